@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Simulator wrapper: sim_run.sh LOG FILELIST TOP SEED [+define+X=Y | +plusarg ...]
+# SIM_BUILD_ONLY=1 compiles and elaborates without running
+set -u
+log=$1
+filelist=$2
+top=$3
+seed=$4
+shift 4
+defines=()
+plusargs=()
+for word in "$@"; do
+  case "$word" in
+    +define+*) defines+=("$word") ;;
+    *) plusargs+=("$word") ;;
+  esac
+done
+mkdir -p "$(dirname "$log")"
+build_only=()
+[ "${SIM_BUILD_ONLY:-0}" = 1 ] && build_only=(--lint-only)
+poppy sim "${build_only[@]}" -f "$filelist" --top "$top" --seed "$seed" --timescale 1ns/1ps \
+  "${defines[@]}" "${plusargs[@]}" >"$log" 2>&1
+status=$?
+# Count a reported error even where the exit status missed it
+if [ $status -eq 0 ] && grep -Eq '^ERROR:' "$log"; then
+  status=1
+fi
+exit $status

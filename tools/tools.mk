@@ -1,0 +1,9 @@
+# Tool bindings for the make targets
+
+# Simulation of unit and top-level tests
+SIM := $(TOP_DIR)/tools/sim_run.sh
+
+# Elaboration check of the whole design
+ELAB_CMD = gatesyn lint --top alp_top --rules chip --no-latches -f $(RTL_LIST)
+
+TOOLS_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
