@@ -1,0 +1,669 @@
+Alappuzha-TLB interface specification
+=====================================
+
+Alappuzha-TLB translates the virtual addresses of up to eight RISC-V cores to
+host-physical addresses and returns, with every translation, the memory type
+and the tag-check attributes of the page. Each core has a data TLB with two
+lookup ports and an instruction TLB with one. Misses are served by a shared L2
+TLB in up to four slices, by up to sixteen concurrent page walks through an
+AXI5 manager, and by a tag-attribute engine that reads the tag tables. Fences
+from the cores and tag-policy commands written over APB invalidate cached
+translations in hardware.
+
+This document specifies what you see at the ports of ``alp_top`` and in its
+registers. The internal organisation is described in the microarchitecture
+guide.
+
+Configuration
+-------------
+
+The block takes one parameter, ``Cfg`` of type ``alp_pkg::alp_cfg_t``. One
+configuration ships (``alp_pkg::AlpDefaultCfg``). The testbench runs the
+others in the supported ranges, and the top level refuses an illegal
+configuration at elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Supported
+     - Meaning
+   * - ``NumCores``
+     - 8
+     - 1 to 8
+     - cores, each with a DTLB and an ITLB
+   * - ``NumSlices``
+     - 4
+     - 1, 2, 4
+     - L2 slices
+   * - ``NumWalkers``
+     - 16
+     - 4 to 16
+     - concurrent walk contexts
+   * - ``DtlbEntries``
+     - 48
+     - 16 to 64
+     - entries per DTLB
+   * - ``ItlbEntries``
+     - 32
+     - 32
+     - entries per ITLB
+   * - ``L1MissEntries``
+     - 4
+     - 4
+     - miss entries per L1 TLB
+   * - ``RespWaitEntries``
+     - 16
+     - 16
+     - requests waiting on misses, per core
+   * - ``L2Sets``, ``L2Ways``
+     - 128, 4
+     - fixed
+     - way array of each slice
+   * - ``SuperEntries``
+     - 32
+     - fixed
+     - 2 MiB and 1 GiB entries per slice
+   * - ``SliceMissEntries``
+     - 8
+     - fixed
+     - miss entries per slice
+   * - ``VsNonLeafEntries``, ``GNonLeafEntries``, ``GLeafEntries``
+     - 32, 32, 128
+     - fixed
+     - walk caches
+   * - ``TagContexts``, ``TagCacheEntries``
+     - 8, 64
+     - fixed
+     - tag-attribute engine
+   * - ``AxiIds``
+     - 32
+     - fixed
+     - AXI read and write IDs
+   * - ``LinkDepth``
+     - 2
+     - fixed
+     - receive buffer of each crossbar link
+   * - ``InvHistory``
+     - 4
+     - fixed
+     - finished invalidations each unit remembers
+   * - ``FenceQueueDepth``, ``CmdQueueDepth``
+     - 4, 4
+     - fixed
+     - fence queue per core, tag-policy command queue
+
+The widths are fixed by the package: 64-bit virtual addresses, 56-bit
+physical addresses, 16-bit ASIDs, 14-bit VMIDs, 8-bit request tags, 4-bit
+fence IDs, 5-bit AXI IDs and 128-bit AXI data.
+
+Ports
+-----
+
+Every port is synchronous to the rising edge of ``clk_i``. Arrays are indexed
+by core (and by lookup port for the DTLB). A transfer with a ``ready`` takes
+place in a cycle where ``valid`` and ``ready`` are both high. The block never
+makes a ``valid`` depend on a ``ready`` in the same cycle, and it holds the
+payload of a ``valid`` stable until it is taken. You must do the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 384 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``dtlb_req_valid_i[c][p]``, ``dtlb_req_i``, ``dtlb_req_ready_o``
+     - in, in, out
+     - ``lookup_req_t``
+     - data lookups, two ports per core
+   * - ``dtlb_rsp_valid_o[c][p]``, ``dtlb_rsp_o``
+     - out
+     - ``lookup_rsp_t``
+     - data responses, no ready
+   * - ``itlb_req_valid_i[c]``, ``itlb_req_i``, ``itlb_req_ready_o``
+     - in, in, out
+     - ``lookup_req_t``
+     - instruction lookups
+   * - ``itlb_rsp_valid_o[c]``, ``itlb_rsp_o``
+     - out
+     - ``lookup_rsp_t``
+     - instruction responses, no ready
+   * - ``fence_req_valid_i[c]``, ``fence_req_i``, ``fence_req_ready_o``
+     - in, in, out
+     - ``fence_req_t``
+     - fence operations
+   * - ``fence_ack_valid_o[c]``, ``fence_ack_o``
+     - out
+     - ``fence_ack_t``
+     - fence completion, no ready
+   * - ``chk_req_valid_o``, ``chk_req_o``, ``chk_req_ready_i``
+     - out, out, in
+     - ``chk_req_t``
+     - PMP and PMA check of each memory access
+   * - ``chk_rsp_valid_i``, ``chk_rsp_i``
+     - in
+     - ``chk_rsp_t``
+     - check result, in request order, no ready
+   * - ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``, ``axi_ar_*``, ``axi_r_*``
+     - AXI5 manager
+     - ``axi_aw_t`` and so on
+     - page-table and tag-table accesses
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - APB4 completer
+     - ``apb_req_t``, ``apb_rsp_t``
+     - registers
+   * - ``events_o``
+     - out
+     - ``events_t``
+     - per-cycle event counts
+
+Lookups
+-------
+
+Request
+~~~~~~~
+
+A lookup carries the request tag, the full virtual address, the access kind
+(load, store, AMO or fetch), the HLVX flag and the translation state of the
+core in ``xlate_ctx_t``. The block keeps no CSR state of its own, so every
+lookup is translated with the state it carries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``xlate_ctx_t``
+     - Meaning
+   * - ``priv``
+     - effective privilege of the access (U, S or M), after MPRV and after
+       HLV, HLVX and HSV, which use ``hstatus.SPVP``
+   * - ``virt``
+     - effective virtualization mode V (MPV under MPRV, 1 for HLV, HLVX and
+       HSV)
+   * - ``satp_mode``, ``satp_asid``, ``satp_ppn``
+     - ``satp``
+   * - ``vsatp_mode``, ``vsatp_asid``, ``vsatp_ppn``
+     - ``vsatp``
+   * - ``hgatp_mode``, ``hgatp_vmid``, ``hgatp_ppn``
+     - ``hgatp``
+   * - ``sum``, ``mxr``
+     - ``mstatus.SUM`` and ``mstatus.MXR``
+   * - ``vs_sum``, ``vs_mxr``
+     - ``vsstatus.SUM`` and ``vsstatus.MXR``
+   * - ``adue``, ``pbmte``
+     - ``menvcfg.ADUE`` and ``menvcfg.PBMTE``, which govern single-stage
+       and G-stage page tables
+   * - ``vs_adue``, ``vs_pbmte``
+     - ``henvcfg.ADUE`` and ``henvcfg.PBMTE``, which govern VS-stage page
+       tables
+
+The regime of a lookup follows from this state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Regime
+     - Condition
+     - Address space identifier
+   * - Bare
+     - M-mode, or V = 0 with ``satp`` Bare
+     - none
+   * - single-stage
+     - V = 0, not M-mode, ``satp`` Sv39 or Sv48
+     - ``satp.ASID``
+   * - G-stage only
+     - V = 1 with ``vsatp`` Bare
+     - ``hgatp.VMID``
+   * - two-stage
+     - V = 1 with ``vsatp`` Sv39 or Sv48
+     - ``vsatp.ASID`` and ``hgatp.VMID``
+
+``hgatp`` may be Bare, Sv39x4 or Sv48x4. Other modes are treated as Bare
+translation by the core and must not be sent.
+
+The request tag must be unique among the requests of one core that have not
+been answered. The core may reuse a tag in the cycle after its response.
+
+Response
+~~~~~~~~
+
+Every accepted lookup is answered exactly once, on the response port of the
+same TLB and port number that accepted it (a DTLB lookup accepted on port 0
+is answered on DTLB response port 0). The response ports have no ready, so
+you must take a response in the cycle it is valid. Responses to different
+tags may come back in any order. A lookup that hits in the L1 is answered two
+cycles after it is accepted (accepted in cycle t, ``rsp_valid`` in cycle
+t + 2). A lookup that misses is answered after its fill, through the same
+lookup pipeline, so a replayed response competes with new lookups and takes
+priority over them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``lookup_rsp_t``
+     - Meaning
+   * - ``tag``
+     - tag of the request
+   * - ``fault``
+     - 1 when the access traps
+   * - ``cause``
+     - exception code when ``fault`` is 1
+   * - ``tval``
+     - faulting virtual address (the request address) when ``fault`` is 1
+   * - ``gpa``
+     - guest-physical address for ``htval`` (write ``gpa >> 2``) on a
+       guest-page fault, otherwise 0
+   * - ``implicit``
+     - the guest-page fault arose on an implicit access to a VS-stage page
+       table (a PTE read or an A/D update), for ``htinst``
+   * - ``implicit_write``
+     - that implicit access was an A/D update
+   * - ``paddr``
+     - translated address when ``fault`` is 0
+   * - ``pbmt``
+     - effective Svpbmt memory type when ``fault`` is 0
+   * - ``tag_attr``
+     - tag-check mode, granule and tag-storage-present of the page when
+       ``fault`` is 0
+
+Ready
+~~~~~
+
+``dtlb_req_ready_o`` and ``itlb_req_ready_o`` are low while the logic behind
+them is in reset and while the waiting-request buffer of the core could not
+hold a miss of every lookup in flight. Ready may drop while misses are
+outstanding and never depends on the valid of the same port.
+
+Translation
+-----------
+
+The block implements Bare, Sv39 and Sv48, and the hypervisor extension's
+two-stage translation with Sv39x4 and Sv48x4 in the G stage, as the RISC-V
+privileged specification defines them (chapters "Supervisor-Level ISA" and
+"Hypervisor Extension"), with Svnapot (64 KiB pages only), Svpbmt, Svinval,
+Svadu and Svade. Page sizes are 4 KiB, 64 KiB, 2 MiB and 1 GiB. A leaf at
+level 3 of Sv48 or Sv48x4 (a 512 GiB page) is outside the supported sizes and
+is reported as a page fault (a guest-page fault in the G stage).
+
+The walk, the PTE checks and the order of the checks are those of the
+privileged specification, section "Virtual Address Translation Process",
+with the extensions' additions. Summarised, a walk reports a page fault (a
+guest-page fault when the PTE belongs to the G stage) for: V = 0; W = 1 with
+R = 0; any of bits 60:54 set; PBMT other than 0 with the governing PBMTE
+clear, or PBMT = 3; N = 1 on a non-leaf PTE, on a leaf above level 0, or
+with PPN[3:0] other than 4'b1000; D, A or U set on a non-leaf PTE; a
+misaligned superpage; a non-canonical virtual address; and, in the G stage,
+a guest-physical address beyond the Sv39x4 or Sv48x4 range or a leaf with
+U = 0. A PPN with bits above the 56-bit physical address set is an access
+fault.
+
+Hardware A/D updates
+~~~~~~~~~~~~~~~~~~~~
+
+When the governing ADUE bit is set (Svadu), a walk that reaches a leaf with
+A = 0, or a store or AMO walk that reaches a leaf with D = 0, updates the PTE
+in memory with an AXI5 AtomicCompare of the old value against the new one.
+The store's permission in both stages is checked first: a store that would
+fault on permission never sets D. If the compare fails because software
+changed the PTE, the walk reads that PTE again and repeats the level with the
+new value. When ADUE is clear (Svade), A = 0 is a page fault for every access
+and D = 0 is a page fault for stores and AMOs only. A guest's VS-stage A/D
+update is a store to the page-table page through the G stage, so the G stage
+must permit it.
+
+Causes
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Fetch
+     - Load
+     - Store or AMO
+   * - access fault (check port denial, AXI error on a walk or tag read,
+       PPN beyond 56 bits, refused A/D update, reserved tag encoding)
+     - 1
+     - 5
+     - 7
+   * - page fault (single-stage or VS stage)
+     - 12
+     - 13
+     - 15
+   * - guest-page fault (G stage)
+     - 20
+     - 21
+     - 23
+
+HLVX is a load and reports load causes. A failed D update that only stores
+meet (refused by the check port, or an AXI error on its AtomicCompare) is an
+access fault for the store and leaves loads to the page unaffected.
+
+Permission checks
+~~~~~~~~~~~~~~~~~
+
+Each access is checked on its own, in the order the privileged specification
+gives: U-mode needs U = 1; S-mode needs U = 0 except for loads and stores with
+SUM = 1, and never executes from U = 1 pages; a load needs R, or X when MXR
+is set; HLVX needs X, and ignores R; a store or AMO needs W and D = 1. For
+V = 1, the VS stage uses ``vs_sum`` and ``vs_mxr`` or ``mxr`` (either makes
+executable pages readable), the G stage checks every access as a user access
+and uses ``mxr``. A VS-stage check that fails is a page fault; a G-stage check
+that fails is a guest-page fault with the guest-physical address in ``gpa``.
+
+Tag attributes
+--------------
+
+Tag attributes come from a two-level table in host-physical memory. The
+``TAG_BASE`` register holds the address of the summary table, and
+``TAG_REGIONS`` the number of 2 MiB regions it covers, starting at physical
+address 0. The summary of region n (``hpa[55:21]`` = n) is the 64-bit word at
+``TAG_BASE + 8 * n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Summary bits
+     - Field
+     - Meaning
+   * - 0
+     - uniform
+     - 1: the region's attributes are in this word
+   * - 2:1
+     - mode
+     - 0 off, 1 synchronous, 2 asynchronous, 3 store-only
+   * - 4:3
+     - granule
+     - 0 16 bytes, 1 32 bytes, 2 64 bytes, 3 reserved
+   * - 5
+     - storage
+     - tag storage is present
+   * - 9:6
+     - reserved
+     - must be 0
+   * - 55:10
+     - desc_base
+     - non-uniform region: address bits 55:10 of its descriptor array
+   * - 63:56
+     - reserved
+     - must be 0
+
+A non-uniform summary points to 512 16-bit descriptors, one for each 4 KiB
+page of the region in address order. The descriptor of page k
+(``hpa[20:12]`` = k) is the halfword at ``desc_base * 1024 + 2 * k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor bits
+     - Field
+   * - 1:0
+     - mode
+   * - 3:2
+     - granule
+   * - 4
+     - storage
+   * - 15:5
+     - reserved, must be 0
+
+A summary or descriptor with a reserved granule or a nonzero reserved field
+completes the translation with an access fault. With tagging disabled
+(``CTRL.TAG_ENABLE`` = 0), or for a page in a region at or above
+``TAG_REGIONS``, the attributes are mode off, granule 16 bytes, storage 0.
+The block returns these bits with every translation and never checks tags
+itself.
+
+Fences
+------
+
+Each core has a fence port. ``fence_req_t`` carries an ID, the operation,
+the global flag and the operands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Operands
+     - Entries removed
+   * - ``FENCE_SFENCE_VMA``
+     - ``addr`` (virtual) if ``addr_valid``, ``asid`` if ``asid_valid``
+     - single-stage entries that map ``addr`` at their leaf size (all if no
+       address), of ``asid`` and not global (all if no ASID)
+   * - ``FENCE_HFENCE_VVMA``
+     - as above, with ``vmid`` (the current ``hgatp.VMID``) in ``vmid``
+     - two-stage entries of ``vmid``, by the same address and ASID rules
+   * - ``FENCE_HFENCE_GVMA``
+     - ``addr`` (guest-physical) if ``addr_valid``, ``vmid`` if
+       ``vmid_valid``
+     - all entries with V = 1 of ``vmid`` (every VMID if none) that map
+       ``addr`` in the G stage (all if no address)
+   * - ``FENCE_INVAL_IR``
+     - none
+     - none; completes when every earlier operation of this core has
+
+SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA are sent as the corresponding fence
+operations, and SFENCE.INVAL.IR as ``FENCE_INVAL_IR``. SFENCE.W.INVAL needs no
+operation at this port. The core decides whether it waits for the
+acknowledgment.
+
+A local operation (``global_op`` = 0) removes entries from the L1 TLBs of the
+issuing core and from every shared structure (L2 slices, walk caches). A
+global operation also removes them from every other core's L1 TLBs. Every
+operation is acknowledged exactly once on the issuing core's
+``fence_ack_valid_o`` with its ID, in the order the core sent them. When the
+acknowledgment is valid, no entry the operation covers remains anywhere in
+the block and no walk that began before the operation can install one, so a
+lookup accepted in or after the cycle of the acknowledgment sees the page
+tables as they were when the fence was sent, or newer. A lookup accepted
+before the acknowledgment may return the translation from before or after
+the change. The block may remove more than an operation covers.
+
+Memory port
+-----------
+
+Page-table and tag-table accesses use the AXI5 manager. Reads are single
+beats (``len`` 0, ``size`` 3, ``burst`` INCR) of an 8-byte aligned word, which
+the subordinate returns in the half of the 128-bit data bus that address bit
+3 selects. A/D updates are AtomicCompare transactions (``atop`` =
+6'b110001) of 16 outbound bytes, with the compare and swap values in the
+halves of the 128-bit beat that the AMBA AXI protocol specification,
+section "Atomic transactions", defines for an AtomicCompare of an 8-byte
+value, ``size`` 4, ``len`` 0. The subordinate returns the original value on R
+and completes the write on B. Responses to different IDs may come back in any
+order, and the block reuses an ID only after its last response. SLVERR and
+DECERR become access faults of the one walk or tag read that issued them.
+
+Before each access the block sends the physical address, the core whose miss
+started it and the kind of access (PTE read, PTE update, tag read) on the
+check port. You must answer every accepted check exactly once, in order, one
+or more cycles later. ``allow`` = 0 makes the access an access fault without
+any AXI transaction. For a PTE update, ``atomic_ok`` = 0 does the same.
+
+Registers
+---------
+
+The control registers are 32 bits wide on APB4 (``apb_req_t``,
+``apb_rsp_t``). An access to an unmapped address, a write to a read-only
+register and a push into a full command queue complete with ``pslverr`` = 1
+and change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Bits
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x414C_0100
+     - block identification and version
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - from ``Cfg``
+     - 3:0 cores, 7:4 slices, 12:8 walkers, 22:16 DTLB entries
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``TAG_ENABLE``, 1 ``SHARED_IDS``
+   * - 0x010
+     - ``TAG_BASE_LO``
+     - RW
+     - 0
+     - 31:3 summary table address bits 31:3
+   * - 0x014
+     - ``TAG_BASE_HI``
+     - RW
+     - 0
+     - 23:0 summary table address bits 55:32
+   * - 0x018
+     - ``TAG_REGIONS_LO``
+     - RW
+     - 0
+     - 31:0 regions covered, bits 31:0
+   * - 0x01C
+     - ``TAG_REGIONS_HI``
+     - RW
+     - 0
+     - 2:0 regions covered, bits 34:32
+   * - 0x020
+     - ``CMD_BASE_LO``
+     - RW
+     - 0
+     - 31:12 range base address bits 31:12
+   * - 0x024
+     - ``CMD_BASE_HI``
+     - RW
+     - 0
+     - 23:0 range base address bits 55:32
+   * - 0x028
+     - ``CMD_PAGES_LO``
+     - RW
+     - 0
+     - 31:0 range size in 4 KiB pages, bits 31:0
+   * - 0x02C
+     - ``CMD_PAGES_HI``
+     - RW
+     - 0
+     - 11:0 range size in 4 KiB pages, bits 43:32
+   * - 0x030
+     - ``CMD_PUSH``
+     - WO
+     - none
+     - writing 1 to bit 0 queues a tag-policy invalidation of the range
+   * - 0x034
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - 2:0 queue level, 8 busy, 31:16 completed commands (wraps)
+
+A range of zero pages is refused with ``pslverr``. A tag-policy invalidation
+removes every cached translation whose host-physical range overlaps the
+command's range, in every L1 and slice, and every cached summary and
+descriptor of the regions it touches. After changing ``TAG_ENABLE``,
+``TAG_BASE`` or ``TAG_REGIONS``, or a summary or descriptor in memory, you
+must push a tag-policy invalidation that covers what changed (the whole
+physical range for the first three) and wait for ``CMD_STATUS`` to count it
+before relying on the new attributes.
+
+``SHARED_IDS`` = 1 declares that ASIDs and VMIDs name the same address space
+on every core. While it is 0 (the ISA's rule, and the reset value), the shared
+structures keep each core's translations apart. Software changes it only
+while the cores are not translating, followed by a fence without operands.
+
+Events
+------
+
+``events_o`` gives per-cycle counts that you can sum into performance
+counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``l1d_hits[c]``, ``l1d_misses[c]``
+     - DTLB lookups of core c that hit or missed this cycle (0 to 2)
+   * - ``l1i_hits[c]``, ``l1i_misses[c]``
+     - ITLB lookups of core c that hit or missed this cycle
+   * - ``l2_hits[s]``, ``l2_misses[s]``
+     - lookups of slice s that hit or missed this cycle
+   * - ``walks_busy``
+     - walk contexts in use this cycle
+   * - ``shootdown_start``, ``shootdown_done``
+     - an invalidation started or completed this cycle
+
+Reset
+-----
+
+``rst_ni`` is asynchronous and active low. The block has one clock and one
+reset, so there is no reset of part of the block. While reset is asserted
+every ready output is low, ``chk_req_valid_o`` and the AXI valids are low,
+``pready`` is low, and no response or acknowledgment is valid. Reset clears
+every cached translation, every queue and every register. Requests in flight
+are lost without a response, so the cores, the check port and the AXI
+subordinate must be reset together with the block. In the first cycle after
+``rst_ni`` rises, the lookup ports accept requests.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two lookups to one page in one cycle on the two DTLB ports
+     - Both are answered. If both miss they wait on one miss entry and one
+       walk. The order of their responses is free.
+   * - A lookup and the fill of its page in the same cycle
+     - The lookup either hits the new entry or waits on the miss entry and
+       is answered from its fill. It never starts a second walk for the
+       page.
+   * - A load and a store to one page, both missing
+     - The load may wait on the store's walk. The store never waits on a
+       load's walk, because only a store walk sets D.
+   * - A store or AMO that hits an entry with D = 0
+     - Treated as a miss. With Svadu the walk sets D and the new entry
+       replaces the old one, so two entries never match one page.
+   * - Lookups from several cores to one page, missing in the L2
+     - They share one walk in the slice, and every waiting core receives the
+       same fill.
+   * - A lookup and an overlapping fence
+     - Accepted before the acknowledgment: old or new translation.
+       Accepted in or after the cycle of the acknowledgment: new.
+   * - A miss in flight and an overlapping fence
+     - A fill from a walk that began before the fence completed is discarded
+       and the walk is repeated, so the response follows the rule above.
+   * - Two walks that read one PTE
+     - Both read it. Two A/D updates of one PTE are two AtomicCompares, and
+       the second one fails its compare, reads the PTE again and finds the
+       bit set.
+   * - An AtomicCompare and a software write of the same PTE
+     - If the software write reaches memory first, the compare fails and the
+       walk repeats the level with the new PTE. If it comes after, the
+       update succeeds and software must fence to remove the old
+       translation.
+   * - Fences from several cores, and tag-policy commands
+     - Run one at a time. Operations of one core and commands of the APB
+       queue keep their own order. The order between cores and the queue is
+       free.
+   * - A fence and a tag-policy command covering the same entries
+     - Run one after the other in either order. Each is acknowledged only
+       when nothing it covers remains.
+   * - An AXI error on one walk while others are pending
+     - Only that walk's requests receive an access fault. Every other walk
+       completes normally.
