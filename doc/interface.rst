@@ -359,6 +359,11 @@ V = 1, the VS stage uses ``vs_sum`` and ``vs_mxr`` or ``mxr`` (either makes
 executable pages readable), the G stage checks every access as a user access
 and uses ``mxr``. A VS-stage check that fails is a page fault; a G-stage check
 that fails is a guest-page fault with the guest-physical address in ``gpa``.
+An implicit access to a VS-stage page table is checked in the G stage as a
+user load (or store, for an A/D update), and ``mxr`` does not apply to it, as
+in the ISA reference simulator. The checks run in the ISA's order, so a
+waiting request's own VS-stage permission fault takes precedence over a
+G-stage fault that the walk met on the final guest-physical address.
 
 Tag attributes
 --------------

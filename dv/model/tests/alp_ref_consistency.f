@@ -1,0 +1,2 @@
+-f dv/model/alp_ref.f
+dv/model/tests/alp_ref_consistency.sv
