@@ -3,7 +3,7 @@
 TOP_DIR := $(abspath .)
 BUILD_DIR ?= $(TOP_DIR)/build
 RTL_LIST := $(TOP_DIR)/rtl/alp.f
-TEST_LIST ?= $(TOP_DIR)/dv/tests.list
+TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list)
 JOBS ?= $(shell nproc)
 
 include $(TOP_DIR)/tools/tools.mk
@@ -23,7 +23,7 @@ lint-verilator:
 
 lint-slang:
 	@echo "lint: slang on the default build"
-	slang --top alp_top -Weverything -Wno-unused-but-set-variable -f $(RTL_LIST)
+	slang --top alp_top -Wextra -Werror -f $(RTL_LIST)
 
 elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
@@ -31,7 +31,9 @@ elab:
 
 test:
 	@echo "test: unit and top-level tests"
-	cd $(TOP_DIR) && SIM=$(SIM) dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/test $(JOBS)
+	mkdir -p $(BUILD_DIR)/test
+	cat $(TEST_LISTS) > $(BUILD_DIR)/test/all.list
+	cd $(TOP_DIR) && SIM=$(SIM) dv/run_tests.sh $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -10,12 +10,14 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-TESTS = ROOT / "dv" / "tests.list"
 
 
 def load_tests():
     tests = {}
-    for line in TESTS.read_text().splitlines():
+    lists = [ROOT / "dv" / "model" / "tests.list", *sorted((ROOT / "dv" / "unit").glob("*/tests.list")),
+             ROOT / "dv" / "tb" / "tests.list"]
+    lines = [line for path in lists if path.exists() for line in path.read_text().splitlines()]
+    for line in lines:
         words = line.split()
         if words and not words[0].startswith("#"):
             tests[words[0]] = words[1:]
