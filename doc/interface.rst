@@ -575,7 +575,25 @@ and change nothing.
      - 0
      - 2:0 queue level, 8 busy, 31:16 completed commands (wraps)
 
-A range of zero pages is refused with ``pslverr``. A tag-policy invalidation
+Registers are selected by ``paddr[11:2]``, and ``paddr[1:0]`` and ``pprot``
+are ignored. Every access phase completes with ``pready`` = 1, without wait
+states, and read data is 0 on an error. A write changes only the bytes whose
+``pstrb`` bit is set. Reserved bits read as 0 and ignore writes. A read of
+``CMD_PUSH`` returns 0 without error. ``CONFIG`` fields hold the counts
+themselves (eight cores read as 8). ``TAG_BASE`` and ``TAG_REGIONS`` take
+effect one half at a time as written, so write them while ``TAG_ENABLE`` is 0.
+
+A write to ``CMD_PUSH`` queues a command only when byte 0 is strobed and bit 0
+is 1. Otherwise it does nothing and completes without error, even if the
+queue is full. The command's first page is ``CMD_BASE >> 12`` and its last
+page is the first plus ``CMD_PAGES`` minus 1, capped at the top of the 56-bit
+space. The range is taken at the push, so later writes to ``CMD_BASE`` or
+``CMD_PAGES`` do not change queued commands. A push is refused when the
+queue holds four commands in its access phase, or when ``CMD_PAGES`` is 0.
+The queue level counts commands not yet taken by the shootdown controller,
+which holds one more while it runs. Busy is 1 while a command is queued or
+not yet completed. The level, busy and the completed count change in the
+cycle after the event. A tag-policy invalidation
 removes every cached translation whose host-physical range overlaps the
 command's range, in every L1 and slice, and every cached summary and
 descriptor of the regions it touches. After changing ``TAG_ENABLE``,

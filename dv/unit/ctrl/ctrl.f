@@ -1,0 +1,3 @@
+rtl/alp_pkg.sv
+rtl/alp_ctrl.sv
+dv/unit/ctrl/tb_ctrl.sv
