@@ -1,0 +1,13 @@
+rtl/alp_pkg.sv
+rtl/alp_l2_pkg.sv
+rtl/alp_ram_sp.sv
+rtl/alp_l2_ways.sv
+rtl/alp_l2_super.sv
+rtl/alp_l2_miss.sv
+rtl/alp_l2_inv.sv
+rtl/alp_l2_fill.sv
+rtl/alp_l2_fill_queue.sv
+rtl/alp_l2_slice.sv
++incdir+dv/unit/slice
+dv/unit/slice/slice_tb_pkg.sv
+dv/unit/slice/tb_slice.sv

@@ -1,0 +1,360 @@
+// L2 miss entries, parked misses and walk requests
+module alp_l2_miss
+  import alp_pkg::*;
+  import alp_l2_pkg::*;
+#(
+    parameter alp_cfg_t Cfg = AlpDefaultCfg,
+    parameter slice_id_t SliceId = '0,
+    parameter type miss_req_t = alp_pkg::miss_req_t,
+    parameter type walk_req_t = alp_pkg::walk_req_t,
+    localparam int unsigned Entries = Cfg.SliceMissEntries,
+    localparam int unsigned NumCores = Cfg.NumCores
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic shared_ids_i,
+
+    // Compare in S3
+    input  lookup_key_t               s3_key_i,
+    input  logic                      s3_store_i,
+    output logic        [Entries-1:0] s3_match_o,
+
+    // Merge, allocate or park in S4
+    input logic                             s4_valid_i,
+    input miss_req_t                        s4_req_i,
+    input lookup_key_t                      s4_key_i,
+    input logic        [       Entries-1:0] s4_match_i,
+    input logic                             s4_same_as_last_i,
+    input logic                             s4_retry_i,
+    input logic        [ParkCountWidth-1:0] retries_in_flight_i,
+
+    // Parked misses back to S1
+    output logic                           park_valid_o,
+    output miss_req_t                      park_req_o,
+    input  logic                           park_pop_i,
+    output logic      [ParkCountWidth-1:0] park_count_o,
+
+    // Entries for the walk fill
+    output logic           entry_valid_o [Entries],
+    output lookup_key_t    entry_key_o   [Entries],
+    output l1_miss_mask_t  waiters_o     [Entries][NumCores],
+    input  logic           close_i,
+    input  slice_miss_id_t close_index_i,
+    input  logic           rewalk_i,
+    input  slice_miss_id_t rewalk_index_i,
+    input  logic           free_i,
+    input  slice_miss_id_t free_index_i,
+
+    // Walk request
+    output logic      walk_valid_o,
+    output walk_req_t walk_o,
+    input  logic      walk_ready_i,
+    input  epoch_t    epoch_i
+);
+
+  localparam int unsigned EntryCountWidth = $clog2(Entries + 1);
+  localparam int unsigned ParkIndexWidth = $clog2(ParkEntries);
+
+  typedef logic [EntryCountWidth-1:0] entry_count_t;
+  typedef logic [ParkCountWidth-1:0] park_count_t;
+  typedef logic [ParkIndexWidth-1:0] park_index_t;
+
+  if (Entries > (1 << SliceMissIdWidth)) begin : gen_shape_check
+    $error("alp_l2_miss holds at most %0d entries", 1 << SliceMissIdWidth);
+  end
+
+  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] open_q;
+  logic [Entries-1:0] pending_q;
+  logic [Entries-1:0] store_q;
+  lookup_key_t key_q[Entries];
+  miss_req_t req_q[Entries];
+  l1_miss_mask_t waiters_q[Entries][NumCores];
+
+  logic last_alloc_q;
+  slice_miss_id_t last_index_q;
+
+  miss_req_t park_q[ParkEntries];
+  park_index_t park_head_q;
+  park_index_t park_tail_q;
+  park_count_t park_count_q;
+  park_count_t retry_credit_q;
+
+  logic walk_valid_q;
+  walk_req_t walk_q;
+
+  // Compare against open entries
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_compare
+    logic key_match;
+    assign key_match = same_key(key_q[entry], s3_key_i, shared_ids_i);
+    assign s3_match_o[entry] = valid_q[entry] && open_q[entry] && key_match &&
+        (!s3_store_i || store_q[entry]);
+  end
+
+  // Count free entries
+  entry_count_t free_count;
+  logic free_found;
+  slice_miss_id_t free_index;
+
+  always_comb begin
+    free_count = '0;
+    free_found = 1'b0;
+    free_index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (!valid_q[entry]) begin
+        free_count = free_count + 1'b1;
+        if (!free_found) free_index = slice_miss_id_t'(entry);
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  // Decide the S4 miss
+  logic merge;
+  slice_miss_id_t merge_index;
+  logic alloc;
+  logic park;
+  logic can_alloc;
+  park_count_t reserved;
+
+  assign reserved  = park_count_q + retries_in_flight_i;
+  assign can_alloc = free_found && (s4_retry_i || 32'(free_count) > 32'(reserved));
+
+  always_comb begin
+    merge = 1'b0;
+    merge_index = '0;
+    if (s4_same_as_last_i && last_alloc_q) begin
+      merge = 1'b1;
+      merge_index = last_index_q;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (s4_match_i[entry] && !merge) begin
+          merge = 1'b1;
+          merge_index = slice_miss_id_t'(entry);
+        end
+      end
+    end
+    merge = merge && s4_valid_i;
+    alloc = s4_valid_i && !merge && can_alloc;
+    park  = s4_valid_i && !merge && !can_alloc;
+  end
+
+  // Walk register, loaded from a pending entry or straight from S4
+  logic walk_free;
+  logic pending_found;
+  slice_miss_id_t pending_index;
+  logic load_pending;
+  logic load_s4;
+
+  always_comb begin
+    pending_found = 1'b0;
+    pending_index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (pending_q[entry] && !pending_found) begin
+        pending_found = 1'b1;
+        pending_index = slice_miss_id_t'(entry);
+      end
+    end
+  end
+
+  assign walk_free = !walk_valid_q || walk_ready_i;
+  assign load_pending = walk_free && pending_found;
+  assign load_s4 = walk_free && !pending_found && alloc;
+
+  // A walk needs neither the miss id nor the walk-required flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic walk_req_t walk_of(miss_req_t req, slice_miss_id_t index, epoch_t epoch);
+    walk_req_t walk;
+    walk.slice = SliceId;
+    walk.miss_id = index;
+    walk.core = req.core;
+    walk.vpn = req.vpn;
+    walk.access = req.access;
+    walk.hlvx = req.hlvx;
+    walk.ctx = req.ctx;
+    walk.epoch = epoch;
+    return walk;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Update entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      open_q <= '0;
+      pending_q <= '0;
+      store_q <= '0;
+      last_alloc_q <= 1'b0;
+      last_index_q <= '0;
+    end else begin
+      if (alloc) begin
+        valid_q[free_index] <= 1'b1;
+        open_q[free_index] <= 1'b1;
+        pending_q[free_index] <= !load_s4;
+        store_q[free_index] <= access_writes(s4_req_i.access);
+      end
+      if (load_pending) pending_q[pending_index] <= 1'b0;
+      if (rewalk_i) pending_q[rewalk_index_i] <= 1'b1;
+      if (close_i) open_q[close_index_i] <= 1'b0;
+      if (free_i) valid_q[free_index_i] <= 1'b0;
+      last_alloc_q <= alloc;
+      last_index_q <= free_index;
+    end
+  end
+
+  // Capture entry contents
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      key_q[free_index] <= s4_key_i;
+      req_q[free_index] <= s4_req_i;
+    end
+  end
+
+  // Set waiter masks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        for (int unsigned core = 0; core < NumCores; core++) waiters_q[entry][core] <= '0;
+      end
+    end else begin
+      if (alloc) begin
+        for (int unsigned core = 0; core < NumCores; core++) begin
+          waiters_q[free_index][core] <=
+              (core_id_t'(core) == s4_req_i.core) ? l1_miss_mask_t'(1) << s4_req_i.miss_id : '0;
+        end
+      end
+      if (merge) begin
+        waiters_q[merge_index][s4_req_i.core][s4_req_i.miss_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Retry parked misses, oldest first
+  logic park_retry;
+  assign park_retry = park_count_q != '0 &&
+      (retry_credit_q != '0 || 32'(free_count) > 32'(retries_in_flight_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_head_q <= '0;
+      park_tail_q <= '0;
+      park_count_q <= '0;
+      retry_credit_q <= '0;
+    end else begin
+      park_count_t next_count;
+      next_count = park_count_q + park_count_t'(park) - park_count_t'(park_pop_i);
+      if (park) park_tail_q <= park_tail_q + 1'b1;
+      if (park_pop_i) park_head_q <= park_head_q + 1'b1;
+      park_count_q <= next_count;
+      if (alloc || free_i) retry_credit_q <= next_count;
+      else if (park_pop_i && retry_credit_q != '0) retry_credit_q <= retry_credit_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) park_q[park_tail_q] <= s4_req_i;
+  end
+
+  assign park_valid_o = park_retry;
+  assign park_req_o   = park_q[park_head_q];
+  assign park_count_o = park_count_q;
+
+  // Hold the walk request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+    end else if (walk_free) begin
+      walk_valid_q <= load_pending || load_s4;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_pending) walk_q <= walk_of(req_q[pending_index], pending_index, epoch_i);
+    else if (load_s4) walk_q <= walk_of(s4_req_i, free_index, epoch_i);
+  end
+
+  assign walk_valid_o = walk_valid_q;
+  assign walk_o = walk_q;
+
+  // Expose entries to the walk fill
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry_out
+    assign entry_valid_o[entry] = valid_q[entry];
+    assign entry_key_o[entry]   = key_q[entry];
+    for (genvar core = 0; core < NumCores; core++) begin : gen_core
+      assign waiters_o[entry][core] = waiters_q[entry][core];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Each L1 miss waits on one entry, once
+  for (genvar core = 0; core < NumCores; core++) begin : gen_held_once
+    for (genvar bit_index = 0; bit_index < L1MissMaskWidth; bit_index++) begin : gen_bit
+      logic [Entries-1:0] holders;
+      for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
+        assign holders[entry] = valid_q[entry] && waiters_q[entry][core][bit_index];
+      end
+      alp_l2_miss_held_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
+    end
+  end
+
+  for (genvar first = 0; first < Entries; first++) begin : gen_unique
+    for (genvar second = first + 1; second < Entries; second++) begin : gen_pair
+      logic both_open;
+      logic same_page;
+      logic same;
+      assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
+      assign same_page = same_key(key_q[first], key_q[second], shared_ids_i);
+      assign same = same_page && store_q[first] == store_q[second];
+
+      alp_l2_miss_open_unique :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(both_open && same));
+    end
+  end
+
+  alp_l2_miss_merge_new_waiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge |-> valid_q[merge_index] && !waiters_q[merge_index][s4_req_i.core][s4_req_i.miss_id]);
+
+  logic merge_store;
+  assign merge_store = merge && access_writes(s4_req_i.access);
+
+  alp_l2_miss_merge_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index]);
+
+  alp_l2_miss_merge_not_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge && free_i |-> merge_index != free_index_i);
+
+  alp_l2_miss_close_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_i |-> valid_q[close_index_i] && open_q[close_index_i]);
+
+  alp_l2_miss_free_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_i |-> valid_q[free_index_i] && !open_q[free_index_i] && !pending_q[free_index_i]);
+
+  alp_l2_miss_rewalk_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rewalk_i |-> valid_q[rewalk_index_i] && open_q[rewalk_index_i] && !pending_q[rewalk_index_i]);
+
+  alp_l2_miss_park_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(park_count_q) + 32'(park) <= ParkEntries && !(park_pop_i && park_count_q == '0));
+
+  logic walk_held;
+  assign walk_held = walk_valid_o && !walk_ready_i;
+
+  alp_l2_miss_walk_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_held |=> walk_valid_o);
+
+  alp_l2_miss_walk_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_held |=> $stable(walk_o));
+
+  alp_l2_miss_walk_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_valid_o |-> valid_q[walk_o.miss_id] && open_q[walk_o.miss_id]);
+`endif
+
+endmodule

@@ -1,0 +1,138 @@
+// L2 way arrays
+module alp_l2_ways
+  import alp_pkg::*;
+  import alp_l2_pkg::*;
+#(
+    parameter alp_cfg_t Cfg = AlpDefaultCfg,
+    parameter type inv_t = alp_pkg::inv_t,
+    parameter type way_entry_t = alp_pkg::way_entry_t,
+    localparam int unsigned Ways = Cfg.L2Ways,
+    localparam int unsigned WayIndexWidth = $clog2(Ways)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // RAM access in S1
+    input logic                           ram_read_i,
+    input logic                           ram_write_i,
+    input set_index_t                     ram_set_i,
+    input logic       [WayIndexWidth-1:0] ram_way_i,
+    input way_entry_t                     ram_wdata_i,
+
+    // Read data in S3
+    output logic       rvalid_o[Ways],
+    output way_entry_t rdata_o [Ways],
+
+    // Flops of the S3 set
+    input  set_index_t                      s3_set_i,
+    output logic                            s3_valid_o      [Ways],
+    output way_filter_t                     s3_filter_o     [Ways],
+    output logic        [WayIndexWidth-1:0] s3_victim_o,
+    input  logic                            s3_clear_i      [Ways],
+    input  logic                            s3_fill_i,
+    input  logic        [WayIndexWidth-1:0] s3_fill_way_i,
+    input  way_filter_t                     s3_fill_filter_i,
+    input  logic                            s3_touch_i,
+    input  logic        [WayIndexWidth-1:0] s3_touch_way_i,
+
+    // Flash clear
+    input logic flash_i,
+    input inv_t inv_i
+);
+
+  localparam int unsigned Sets = Cfg.L2Sets;
+  localparam int unsigned EntryWidth = $bits(way_entry_t);
+
+  if (Ways != MaxL2Ways || Sets != (1 << L2SetIndexWidth)) begin : gen_shape_check
+    $error("alp_l2_ways supports %0d ways of %0d sets", MaxL2Ways, 1 << L2SetIndexWidth);
+  end
+
+  logic [Ways-1:0] valid_q[Sets];
+  way_filter_t filter_q[Sets][Ways];
+  logic [2:0] plru_q[Sets];
+
+  // Way RAMs
+  for (genvar way = 0; way < Ways; way++) begin : gen_way
+    logic [EntryWidth-1:0] rdata;
+
+    alp_ram_sp #(
+        .Depth(Sets),
+        .Width(EntryWidth)
+    ) u_ram (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (ram_read_i || (ram_write_i && int'(ram_way_i) == way)),
+        .we_i    (ram_write_i),
+        .addr_i  (ram_set_i),
+        .wdata_i (ram_wdata_i),
+        .rvalid_o(rvalid_o[way]),
+        .rdata_o (rdata)
+    );
+
+    assign rdata_o[way] = way_entry_t'(rdata);
+  end
+
+  // Read the flops of the S3 set
+  for (genvar way = 0; way < Ways; way++) begin : gen_s3_read
+    assign s3_valid_o[way]  = valid_q[s3_set_i][way];
+    assign s3_filter_o[way] = filter_q[s3_set_i][way];
+  end
+
+  assign s3_victim_o = plru4_victim(plru_q[s3_set_i]);
+
+  // Update valid bits, a fill winning over clears decided on older data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < Sets; set++) valid_q[set] <= '0;
+    end else begin
+      for (int unsigned set = 0; set < Sets; set++) begin
+        for (int unsigned way = 0; way < Ways; way++) begin
+          if (flash_i && inv_flash_way(inv_i, filter_q[set][way])) valid_q[set][way] <= 1'b0;
+        end
+      end
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (s3_clear_i[way]) valid_q[s3_set_i][way] <= 1'b0;
+      end
+      if (s3_fill_i) valid_q[s3_set_i][s3_fill_way_i] <= 1'b1;
+    end
+  end
+
+  // Store filter bits, reset so that they stay flops rather than a memory
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < Sets; set++) begin
+        for (int unsigned way = 0; way < Ways; way++) filter_q[set][way] <= '0;
+      end
+    end else if (s3_fill_i) begin
+      filter_q[s3_set_i][s3_fill_way_i] <= s3_fill_filter_i;
+    end
+  end
+
+  // Update replacement state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < Sets; set++) plru_q[set] <= '0;
+    end else if (s3_touch_i) begin
+      plru_q[s3_set_i] <= plru4_touch(plru_q[s3_set_i], s3_touch_way_i);
+    end
+  end
+
+`ifndef SYNTHESIS
+  alp_l2_ways_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_read_i && ram_write_i));
+
+  alp_l2_ways_fill_same_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_fill_i |-> ram_write_i && ram_set_i == s3_set_i && ram_way_i == s3_fill_way_i);
+
+  alp_l2_ways_fill_not_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_fill_i |-> !s3_clear_i[s3_fill_way_i]);
+
+  logic ram_access;
+  assign ram_access = ram_read_i || ram_write_i;
+
+  alp_l2_ways_set_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_access |-> !$isunknown(ram_set_i));
+`endif
+
+endmodule
