@@ -605,7 +605,9 @@ before relying on the new attributes.
 ``SHARED_IDS`` = 1 declares that ASIDs and VMIDs name the same address space
 on every core. While it is 0 (the ISA's rule, and the reset value), the shared
 structures keep each core's translations apart. Software changes it only
-while the cores are not translating, followed by a fence without operands.
+while the cores are not translating, and then removes every cached
+translation with a global SFENCE.VMA and a global HFENCE.GVMA, both without
+operands.
 
 Events
 ------
@@ -654,8 +656,9 @@ Requests that meet
        walk. The order of their responses is free.
    * - A lookup and the fill of its page in the same cycle
      - The lookup either hits the new entry or waits on the miss entry and
-       is answered from its fill. It never starts a second walk for the
-       page.
+       is answered from its fill. It never starts a second walk for a page
+       whose fill is installed. A fault fill is not installed, so a later
+       lookup to a faulting page walks again.
    * - A load and a store to one page, both missing
      - The load may wait on the store's walk. The store never waits on a
        load's walk, because only a store walk sets D.

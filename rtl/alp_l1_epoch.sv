@@ -1,0 +1,102 @@
+// L1 invalidation target and epoch history
+module alp_l1_epoch
+  import alp_pkg::*;
+  import alp_l1_pkg::*;
+#(
+    parameter alp_cfg_t Cfg = AlpDefaultCfg,
+    parameter core_id_t CoreId = '0,
+    parameter type inv_t = alp_pkg::inv_t,
+    parameter type l1_item_key_t = alp_l1_pkg::l1_item_key_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Invalidation channel
+    input  logic   inv_valid_i,
+    input  inv_t   inv_i,
+    output logic   inv_ack_o,
+    input  epoch_t epoch_i,
+
+    // Operation state for the TLBs
+    output logic   inv_apply_o,
+    output logic   inv_first_o,
+    output epoch_t stamp_o,
+
+    // Receipt check of an arriving fill
+    input  l1_item_key_t check_item_i,
+    input  epoch_t       check_epoch_i,
+    output logic         check_current_o
+);
+
+  localparam int unsigned HistoryDepth = Cfg.InvHistory + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic applies;
+    inv_t op;
+  } history_t;
+
+  logic seen_q;
+  logic ack_q;
+  logic first_cycle;
+  logic applies;
+  history_t history_q[HistoryDepth];
+  logic [HistoryDepth-1:0] history_hit;
+  logic too_old;
+
+  assign applies = alp_l1_op_applies(inv_i, CoreId);
+  assign first_cycle = inv_valid_i && !seen_q;
+
+  // Clear in the first cycle and acknowledge in the next
+  assign inv_apply_o = first_cycle && applies;
+  assign inv_first_o = first_cycle;
+  assign inv_ack_o = ack_q;
+  assign stamp_o = (inv_valid_i && seen_q) ? inv_i.epoch : epoch_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= 1'b0;
+      ack_q  <= 1'b0;
+    end else begin
+      seen_q <= inv_valid_i;
+      ack_q  <= first_cycle;
+    end
+  end
+
+  // Record every operation from its first cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < HistoryDepth; index++) begin
+        history_q[index].valid <= 1'b0;
+        history_q[index].applies <= 1'b0;
+        history_q[index].op <= '0;
+      end
+    end else if (first_cycle) begin
+      history_q[0].valid <= 1'b1;
+      history_q[0].applies <= applies;
+      history_q[0].op <= inv_i;
+      for (int unsigned index = 1; index < HistoryDepth; index++) begin
+        history_q[index] <= history_q[index-1];
+      end
+    end
+  end
+
+  // Drop an item that a newer overlapping operation may have missed. Fills are
+  // not taken in the first cycle of an operation, so the history alone holds it.
+  always_comb begin
+    for (int unsigned index = 0; index < HistoryDepth; index++) begin
+      history_hit[index] = history_q[index].valid && history_q[index].applies &&
+          alp_epoch_after(history_q[index].op.epoch, check_epoch_i) &&
+          alp_l1_overlaps(history_q[index].op, check_item_i);
+    end
+    too_old = alp_epoch_after(epoch_i, check_epoch_i + epoch_t'(Cfg.InvHistory));
+    check_current_o = history_hit == '0 && !too_old;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ack_o |=> !inv_ack_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_valid_i && seen_q |-> $stable(inv_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ack_o |-> $past(inv_valid_i));
+`endif
+
+endmodule

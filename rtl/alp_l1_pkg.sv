@@ -1,0 +1,144 @@
+// L1 translation front-end definitions
+package alp_l1_pkg;
+  import alp_pkg::*;
+
+  // Lookup ports of one core, DTLB first
+  localparam int unsigned L1Ports = DtlbLookupPorts + ItlbLookupPorts;
+  localparam int unsigned ItlbPortIndex = DtlbLookupPorts;
+  localparam int unsigned PortIdWidth = $clog2(L1Ports);
+  localparam int unsigned NumTlbs = 2;
+  localparam int unsigned ItlbIndex = 1;
+
+  // Miss entries and fill copies per TLB
+  localparam int unsigned MissIndexWidth = $clog2(L1MissPerTlb);
+  localparam int unsigned CopySlots = L1MissPerTlb;
+  localparam int unsigned CopyIndexWidth = $clog2(CopySlots);
+
+  // 1 GiB region of a virtual page number
+  localparam int unsigned RegionLsb = 18;
+  localparam int unsigned RegionWidth = VpnWidth - RegionLsb;
+
+  typedef logic [PortIdWidth-1:0] port_id_t;
+  typedef logic [MissIndexWidth-1:0] miss_index_t;
+  typedef logic [CopyIndexWidth-1:0] copy_index_t;
+  typedef logic [RegionWidth-1:0] region_t;
+
+  // Key of a translation in transit, compared with invalidations
+  typedef struct packed {
+    regime_e regime;
+    logic global_page;
+    asid_t asid;
+    vmid_t vmid;
+    region_t region;
+    logic has_leaf;
+    ppn_t ppn_first;
+    ppn_t ppn_last;
+  } l1_item_key_t;
+
+  // Translation offered to the permission check in stage 2
+  typedef struct packed {
+    logic hit;
+    logic stale;
+    ppn_t ppn;
+    page_size_e size;
+    vs_perm_t vs_perm;
+    g_perm_t g_perm;
+    pbmt_e pbmt;
+    tag_attr_t tag_attr;
+    fault_t fault;
+    fault_t store_fault;
+    logic gpa_valid;
+    vpn_t gpa_vpn;
+  } l1_answer_t;
+
+  // Miss held by a waiting request or a miss entry
+  typedef struct packed {
+    vpn_t vpn;
+    access_e access;
+    logic hlvx;
+    logic walk_required;
+    xlate_ctx_t ctx;
+    slice_id_t slice;
+  } l1_miss_key_t;
+
+  // Page-number mask over the full PPN width
+  function automatic ppn_t alp_l1_ppn_mask(page_size_e size);
+    return {{(PpnWidth - EntryVpnWidth) {1'b1}}, alp_size_mask(size)};
+  endfunction
+
+  function automatic logic alp_l1_is_store(access_e access);
+    return access == ACC_STORE || access == ACC_AMO;
+  endfunction
+
+  function automatic logic alp_l1_has_asid(regime_e regime);
+    return regime == REGIME_SINGLE || regime == REGIME_TWO;
+  endfunction
+
+  function automatic logic alp_l1_has_vmid(regime_e regime);
+    return regime == REGIME_TWO || regime == REGIME_GONLY;
+  endfunction
+
+  // Context fields that select the walk; privilege, SUM and MXR only
+  // change the per-request check, so misses that differ there merge.
+  function automatic xlate_ctx_t alp_l1_walk_ctx(xlate_ctx_t ctx);
+    xlate_ctx_t walk_ctx;
+    walk_ctx = ctx;
+    walk_ctx.priv = (ctx.priv == PRIV_M) ? PRIV_M : PRIV_S;
+    walk_ctx.sum = 1'b0;
+    walk_ctx.mxr = 1'b0;
+    walk_ctx.vs_sum = 1'b0;
+    walk_ctx.vs_mxr = 1'b0;
+    return walk_ctx;
+  endfunction
+
+  // Operation reaches this core's L1s
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic alp_l1_op_applies(inv_t op, core_id_t core);
+    return op.op == INV_TAG_POLICY || op.global_op || op.core == core;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Conservative overlap of an operation with a translation in transit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic alp_l1_overlaps(inv_t op, l1_item_key_t key);
+    logic asid_match;
+    logic vmid_match;
+    logic addr_match;
+    asid_match = !op.asid_valid || key.global_page || key.asid == op.asid;
+    vmid_match = !op.vmid_valid || key.vmid == op.vmid;
+    addr_match = !op.addr_valid || key.region == op.vpn[VpnWidth-1:RegionLsb];
+    case (op.op)
+      INV_SFENCE_VMA: return key.regime == REGIME_SINGLE && asid_match && addr_match;
+      INV_HFENCE_VVMA: return key.regime == REGIME_TWO && vmid_match && asid_match && addr_match;
+      INV_HFENCE_GVMA: return alp_l1_has_vmid(key.regime) && vmid_match;
+      default:
+      return !key.has_leaf || (key.ppn_first <= op.hpa_last && key.ppn_last >= op.hpa_first);
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Exception cause of a fault kind for an access
+  function automatic cause_e alp_l1_cause(fault_e kind, access_e access);
+    case (kind)
+      FAULT_GUEST:
+      case (access)
+        ACC_FETCH: return CAUSE_FETCH_GUEST;
+        ACC_LOAD:  return CAUSE_LOAD_GUEST;
+        default:   return CAUSE_STORE_GUEST;
+      endcase
+      FAULT_ACCESS:
+      case (access)
+        ACC_FETCH: return CAUSE_FETCH_ACCESS;
+        ACC_LOAD:  return CAUSE_LOAD_ACCESS;
+        default:   return CAUSE_STORE_ACCESS;
+      endcase
+      default:
+      case (access)
+        ACC_FETCH: return CAUSE_FETCH_PAGE;
+        ACC_LOAD:  return CAUSE_LOAD_PAGE;
+        default:   return CAUSE_STORE_PAGE;
+      endcase
+    endcase
+  endfunction
+
+endpackage
