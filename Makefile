@@ -9,11 +9,11 @@ JOBS ?= $(shell nproc)
 include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model clean
+.PHONY: all ci lint lint-verilator lint-slang elab test mutants model clean
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab mutants test
 
 lint: lint-verilator lint-slang
 
@@ -34,6 +34,10 @@ test:
 	mkdir -p $(BUILD_DIR)/test
 	cat $(TEST_LISTS) > $(BUILD_DIR)/test/all.list
 	cd $(TOP_DIR) && SIM=$(SIM) dv/run_tests.sh $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS)
+
+mutants:
+	@echo "mutants: deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy"
+	cd $(TOP_DIR) && SIM=$(SIM) python3 dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

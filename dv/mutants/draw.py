@@ -46,7 +46,8 @@ def candidate_lines(path):
                 in_checks = False
             continue
         code = text.split("//")[0]
-        if not code.strip() or SKIP.match(code):
+        # Leave out the reset condition, whose inversion every test sees at once
+        if not code.strip() or SKIP.match(code) or "rst_ni" in code:
             continue
         ops = [(old, new) for old, new in OPERATORS if old in code and not (old == "!" and "!=" in code)]
         # Keep the non-blocking assignment out of the comparison operators
