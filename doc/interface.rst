@@ -420,8 +420,10 @@ page of the region in address order. The descriptor of page k
    * - 15:5
      - reserved, must be 0
 
-A summary or descriptor with a reserved granule or a nonzero reserved field
-completes the translation with an access fault. With tagging disabled
+A uniform summary or a descriptor with a reserved granule, or any summary or
+descriptor with a nonzero reserved field, completes the translation with an
+access fault. The mode, granule and storage fields of a non-uniform summary
+are ignored. With tagging disabled
 (``CTRL.TAG_ENABLE`` = 0), or for a page in a region at or above
 ``TAG_REGIONS``, the attributes are mode off, granule 16 bytes, storage 0.
 The block returns these bits with every translation and never checks tags
