@@ -481,10 +481,12 @@ Page-table and tag-table accesses use the AXI5 manager. Reads are single
 beats (``len`` 0, ``size`` 3, ``burst`` INCR) of an 8-byte aligned word, which
 the subordinate returns in the half of the 128-bit data bus that address bit
 3 selects. A/D updates are AtomicCompare transactions (``atop`` =
-6'b110001) of 16 outbound bytes, with the compare and swap values in the
-halves of the 128-bit beat that the AMBA AXI protocol specification,
-section "Atomic transactions", defines for an AtomicCompare of an 8-byte
-value, ``size`` 4, ``len`` 0. The subordinate returns the original value on R
+6'b110001) of 16 outbound bytes, ``size`` 4, ``len`` 0, all strobes set, as
+the AMBA AXI protocol specification, section "Atomic transactions", defines
+them for an 8-byte value. The address is that of the PTE, so the compare
+value sits in the half of the beat that address bit 3 selects and the swap
+value in the other half. The burst is INCR when address bit 3 is 0 and WRAP
+when it is 1. Every request carries ``cache`` 4'b0010 and ``prot`` 3'b001. The subordinate returns the original value on R
 and completes the write on B. Responses to different IDs may come back in any
 order, and the block reuses an ID only after its last response. SLVERR and
 DECERR become access faults of the one walk or tag read that issued them.
