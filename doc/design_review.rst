@@ -5,7 +5,7 @@ The architecture was reviewed before design work began by reviewers who
 worked concrete cases through it: operations that meet on the same state,
 full queues, errors and resets in mid-operation, and the budgets. Each finding
 below was shown with a failing case and changed the architecture. A second
-reading of the plan later added the cases S1 to S6. The last column names the
+reading of the architecture later added the cases S1 to S6. The last column names the
 test or run that covers the case, or says that none exists yet.
 
 .. list-table::
@@ -27,15 +27,21 @@ test or run that covers the case, or says that none exists yet.
        fences at the leaf size, and way entries from larger leaves carry
        filter bits (size class, leaf-region hash) in flops that a matching
        address fence flash-clears.
-     - not yet written
+     - L1 unit case ``inv_kinds`` (SFENCE.VMA at the base of a 2 MiB leaf
+       cached as 4 KiB pieces, in every ``l1_*`` entry) and ``slice_inv_race``
+       (address fences over 2 MiB, 64 KiB and 1 GiB leaves held as pieces, with
+       another piece looked up after the acknowledgment). The top-level test is
+       not yet written.
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting
        requests, so a load after the fence uses the freed page.
      - data corruption
-     - A fill that fails the epoch check answers nobody. The miss entry
-       keeps its waiters and sends the miss again.
-     - not yet written
+     - A fill that fails the epoch check answers nobody. Its waiters go
+       back to the parked queue and send the miss again.
+     - L1 unit case ``r2_stale_fill`` (a fill older than a completed fence, one
+       more than the history behind, one during the operation and one in its
+       first cycle). The top-level test is not yet written.
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -43,7 +49,8 @@ test or run that covers the case, or says that none exists yet.
      - hang
      - Such a miss is marked walk-required and is never answered from the
        slice arrays. The walk supplies the guest-physical address.
-     - not yet written
+     - ``top_guest_write_protect``, L1 unit case ``walk_required``,
+       ``slice_random`` (walk-required phase)
    * - R4
      - Under Svade a load merged into a store walk that finds D = 0 receives
        the store's page fault. G-stage W = 0, X = 0 and refused D updates
@@ -52,14 +59,18 @@ test or run that covers the case, or says that none exists yet.
      - A walk returns its leaf with permissions, A/D state and any failure
        that only stores meet. Only faults every access meets are fault
        fills, and each waiter is checked on its own.
-     - not yet written
+     - ``top_merged_outcomes`` (G-stage W = 0, G-stage X = 0 and a refused D
+       update), ``top_svadu_svade`` (load, store and fetch on one page under
+       Svade), ``walk_ad`` (store-only faults returned beside the leaf)
    * - R5
      - With Svadu a store waits on an L1 load miss entry, receives D = 0,
        misses again on the same entry and is never answered.
      - hang
      - A store waits only on a store miss entry, and a replayed request that
        misses again takes a new miss entry.
-     - not yet written
+     - L1 unit case ``r5_load_store`` (Svadu and Svade, checks that the store
+       did not wait on the load's entry), ``top_svadu_svade`` (load then store
+       two cycles apart)
    * - R6
      - A global HFENCE.GVMA sweep passes set 0. A fill for the same VMID
        arrives two cycles later, passes the epoch check because the
@@ -69,7 +80,9 @@ test or run that covers the case, or says that none exists yet.
      - The receipt check counts the operation in progress from the cycle it
        starts. Array reads during an operation carry the epoch before it
        until the acknowledgment.
-     - slice pipeline model (``make model``); slice test not yet written
+     - ``slice_inv_race`` (a fill presented at each offset around the start of
+       every operation kind, and at each sweep position), slice pipeline model
+       (``make model``)
    * - R7
      - With tagging on, a 1 GiB leaf straddles the end of the tag table. The
        first access falls outside the table and the whole 1 GiB is cached
@@ -77,14 +90,18 @@ test or run that covers the case, or says that none exists yet.
      - wrong tag mode
      - With tagging on, a page wider than 2 MiB always fills as the 2 MiB
        piece looked up.
-     - not yet written
+     - ``tag_r7_table_end`` (the tag engine alone, 1 GiB page across the table
+       end with the first access outside). The top-level test is not yet
+       written.
    * - R8
      - The L2-hit path had six registers, not five, giving a seven-cycle
        miss loop and about 3.43 fills per cycle against 3.5.
      - target miss
      - A hit's fill is registered at the end of S3 into the fill-link
        register, and the receive buffer is the only register on a link.
-     - not yet written
+     - ``top_bench_l2hit`` (asserts the unloaded latency, reports the fill rate
+       and the median), ``slice_smoke`` (asserts the unloaded latency of the
+       slice)
    * - R9
      - A single-page global HFENCE.GVMA swept all 128 sets, because entries
        do not hold the guest-physical page, and took about 263 cycles
@@ -92,7 +109,10 @@ test or run that covers the case, or says that none exists yet.
      - target miss
      - V = 1 way entries keep a VMID hash and a guest 1 GiB region hash in
        flops, and a GVMA with an address flash-clears the matches.
-     - not yet written
+     - ``slice_inv_race`` (HFENCE.GVMA with an address, cleared by the filter
+       bits), ``top_smoke_unit`` (one global single-page SFENCE.VMA on an idle
+       block, checked against 48 cycles). The benchmark of the three operations
+       under the L2-hit workload is not yet written.
    * - R10
      - The walk target needs at most three reads per walk, which holds only
        for a hugepage-backed guest with compact page tables.
@@ -106,14 +126,16 @@ test or run that covers the case, or says that none exists yet.
        their slots, just under half their peak rate.
      - target miss
      - A sweep takes at most two of every five slots.
-     - not yet written
+     - ``slice_throughput`` (1 GiB tag-policy range in one slice under one
+       lookup per cycle, checks 400 cycles and half the lookup rate). The
+       top-level benchmark is not yet written.
    * - R12
      - Caching Bare translations made the way entry 131 bits.
      - area
      - A Bare entry compares its page number against its PPN field, so the
        way entry fits in two 64-bit RAM halves.
-     - ``way_entry_t`` in the package is 128 bits; synthesis report not yet
-       run
+     - not yet written (no synthesis report exists). ``way_entry_t`` in the
+       package is 127 bits.
    * - S1
      - A tag summary read in flight returns after a tag-policy invalidation
        of another page of its region and refills the tag cache with the old
@@ -122,7 +144,7 @@ test or run that covers the case, or says that none exists yet.
      - Tag contexts and cached summaries are matched at 2 MiB region
        granularity. A matching context discards its outstanding response
        and reads again.
-     - not yet written (tag engine not built)
+     - ``tag_s1_region_race``
    * - S2
      - A hardware A/D update of a guest PTE does not set G-stage D of the
        page-table page, so live migration misses the dirty table page.
@@ -130,7 +152,9 @@ test or run that covers the case, or says that none exists yet.
      - A VS-stage A/D update is a store to the table's guest-physical page.
        It needs G-stage W and sets G-stage D first, walking the G stage
        again when the cached leaf has D = 0.
-     - not yet written (two-stage walks not built)
+     - ``walk_two_stage`` (a VS-stage A update to a table page without G-stage
+       W takes a guest-page fault). Setting G-stage D on a table page is not
+       yet tested.
    * - S3
      - A store that hits D = 0 walks again and the new entry is installed
        beside the old one, so an AND-OR hit select can return a mix of two
@@ -138,7 +162,10 @@ test or run that covers the case, or says that none exists yet.
      - data corruption
      - Every install first removes other entries that match the same page
        and key, in the L1 CAM, the slice set and the superpage CAM.
-     - not yet written
+     - ``slice_smoke`` (a store walk after D = 0 replaces the old entry), L1
+       unit case ``r5_load_store`` (load and store fills installed back to
+       back), ``top_svadu_svade``. Assertions in the L1 CAM and the slice check
+       that no lookup meets two entries.
    * - S4
      - Two cores use one ASID for different address spaces, as the ISA
        allows, and receive each other's translations from the shared L2,
@@ -147,7 +174,9 @@ test or run that covers the case, or says that none exists yet.
      - ``CTRL.SHARED_IDS`` (reset 0) declares IDs cluster-wide. While it is
        0, shared entries, merges and walk-cache entries also match the
        core number, held in three spare bits of the way entry.
-     - not yet written
+     - ``slice_merge`` (private IDs keep the cores apart), ``slice_random``
+       (private-ID phases). The walk caches and the top level are not yet
+       tested.
    * - S5
      - A stream of single-page HFENCE.GVMA operations marks every walk of
        the VMID stale, restarting it before its first read returns, so no
@@ -157,7 +186,10 @@ test or run that covers the case, or says that none exists yet.
        holds its next operation until that walk has filled, or until a
        cycle limit expires so that stalled memory cannot block
        invalidations.
-     - not yet written (shootdown controller not built)
+     - ``shootdown_starve``, ``shootdown_starve_c2s4q1`` (hold, release, the
+       cycle limit, a barrier and a reset during a hold, with the flag driven
+       by the testbench). The walk scheduler's flag after four restarts is not
+       yet tested.
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.
@@ -165,4 +197,5 @@ test or run that covers the case, or says that none exists yet.
      - A store walk checks the store's permission in both stages before any
        D update. A merged store that is permitted but receives D = 0
        starts its own store walk.
-     - not yet written
+     - ``walk_ad`` (stores to a read-only and to a supervisor page leave D
+       clear and issue no AtomicCompare)

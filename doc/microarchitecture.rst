@@ -5,236 +5,791 @@ The block runs on one clock and one active-low asynchronous reset. Each core
 has a front end with a data TLB, an instruction TLB and a fault and response
 unit. Misses cross a crossbar to one of the L2 slices, chosen by the address
 bits above 2 MiB. A slice that misses hands the walk to the walk scheduler,
-which runs the walks over three walk caches and one AXI5 memory port. A
-decoded leaf passes through the tag-attribute engine, which joins its tag
-attributes, and fills the slice and every L1 that waits for it. The shootdown
-controller runs every invalidation, one at a time, on an invalidation channel
-of its own.
+which runs the walks over three walk caches and the memory port. Each walk
+result passes through the tag-attribute engine, which joins the page's tag
+attributes, and then fills the slice and the L1s that wait for it. The
+shootdown controller runs the invalidations one at a time on an
+invalidation channel of its own. The ports and registers are specified in the
+interface specification.
 
 Units
 -----
 
+Numbers in parentheses are the fields of ``alp_pkg::alp_cfg_t`` with their
+default values.
+
 .. list-table::
    :header-rows: 1
+   :widths: 18 27 15 40
 
    * - Unit
-     - Module
+     - Modules
      - Instances
      - Storage
    * - core front end
-     - ``alp_core_front``
+     - ``alp_core_front``, ``alp_l1_epoch``
      - one per core
-     - none of its own
+     - request-link registers, history of five operations
    * - L1 TLB
-     - ``alp_l1_tlb``
+     - ``alp_l1_tlb``, ``alp_l1_cam``, ``alp_l1_miss``, ``alp_l1_plru``
      - DTLB and ITLB per core
-     - entries, PLRU and miss entries in flops
+     - ``DtlbEntries`` (48) or ``ItlbEntries`` (32) entries, tree PLRU,
+       four miss entries and four fill copies, all in flops
    * - fault and response
-     - ``alp_resp``
+     - ``alp_resp``, ``alp_resp_check``, ``alp_perm_check``
      - one per core
-     - waiting requests in flops
+     - ``RespWaitEntries`` (16) waiting requests in flops
    * - crossbar
      - ``alp_xbar``, ``alp_link_buf``
      - one
-     - a two-entry receive buffer per link
+     - a receive buffer of ``LinkDepth`` (2) entries and a credit counter
+       per link
    * - invalidation network
      - ``alp_inv_net``
      - one
-     - registered broadcast and acknowledgments
-   * - L2 slice
-     - ``alp_l2_slice``
-     - ``NumSlices``
-     - four way RAMs of 128 x 128 bits; valid, PLRU and filter bits and a
-       32-entry superpage CAM in flops
-   * - walk scheduler
-     - ``alp_walk_sched``
+     - broadcast and acknowledgment registers, a two-entry fence buffer per
+       core
+   * - shootdown controller
+     - ``alp_shootdown``
      - one
-     - walk contexts, age matrix
+     - a fence queue of ``FenceQueueDepth`` (4) entries per core, one
+       command register
+   * - L2 slice
+     - ``alp_l2_slice``, ``alp_l2_ways``, ``alp_l2_super``, ``alp_l2_miss``,
+       ``alp_l2_fill``, ``alp_l2_fill_queue``, ``alp_l2_inv``
+     - ``NumSlices`` (4)
+     - four way RAMs of 128 x 127 bits, valid, PLRU and filter flops, a
+       32-entry superpage CAM, eight miss entries, an eight-entry park
+       buffer, a three-entry output queue per core
+   * - walk scheduler
+     - ``alp_walk_sched``, ``alp_walk_age``, ``alp_walk_step``,
+       ``alp_walk_queue``
+     - one
+     - ``NumWalkers`` (16) walk contexts, age matrix, four-entry memory and
+       result queues
    * - walk caches
      - ``alp_walk_cache``
      - VS non-leaf, G non-leaf, G leaf
      - 32, 32 and 128 entries in flops
-   * - memory port
-     - ``alp_mem_port``
+   * - tag-attribute engine
+     - ``alp_tag_engine``, ``alp_tag_cache``, ``alp_tag_epoch``,
+       ``alp_tag_out``, ``alp_tag_arb``
      - one
-     - AXI ID free list, requester table, check queue
+     - ``TagContexts`` (8) contexts, a cache of ``TagCacheEntries`` (64)
+       words, a two-entry bypass queue
+   * - memory port
+     - ``alp_mem_port``, ``alp_mem_pool``
+     - one
+     - an eight-entry check queue, a free list and table of ``AxiIds`` (32)
+       IDs, four AtomicCompare data slots
+   * - control block
+     - ``alp_ctrl``
+     - one
+     - APB4 registers, a command queue of ``CmdQueueDepth`` (4) entries
    * - top level
      - ``alp_top``
      - one
      - none
 
-Arrays larger than 4,096 bits go through the RAM wrapper ``alp_ram_sp``,
-which has a behavioural model for simulation and maps to the PDK's macros in
-layout. Only the L2 way arrays are that large. Every associative search is a
-CAM in flops, and no unit searches a RAM with a loop.
+Arrays larger than 4,096 bits go through the RAM wrapper ``alp_ram_sp``.
+Only the L2 way arrays are that large. The wrapper reads in two cycles, the
+array read and an output register. Associative searches are CAMs in
+flops, and no unit searches a RAM with a loop.
 
 Translation entries
 -------------------
 
 An entry maps one looked-up virtual (or guest-virtual) page to a host-physical
-page. It is keyed by the regime, the ASID unless the entry is global, the
-VMID for V = 1, the core when IDs are private to each core, the page number
-and the size. It holds the host PPN, the VS-stage (or single-stage)
-permissions R, W, X, U and D, the G-stage permissions R, W, X and D, the
-effective PBMT and the tag attributes. The entry also keeps the size of the
-leaf it was built from, because an address fence must remove every entry
-built from the leaf it names.
+page. It is keyed by the regime (Bare, single-stage, two-stage or G-stage
+only), the ASID unless the entry is global, the VMID for V = 1, the page
+number and the size. In the shared structures it also keeps the core that
+missed, which takes part in the match while ``CTRL.SHARED_IDS`` is 0. It
+holds the host PPN, the VS-stage (or single-stage) permissions R, W, X, U and
+D, the G-stage permissions R, W, X and D, the effective PBMT and the tag
+attributes. The entry also keeps the size of the leaf it was built from,
+because an address fence must remove all entries built from the leaf it
+names.
 
 The entry size is the smallest of the VS-stage leaf, the G-stage leaf and the
 tag rule. With tagging on, a page wider than 2 MiB fills as the 2 MiB piece
 that was looked up, and that piece is kept whole only over a uniform region
 or outside the tag table. A page over a non-uniform region fills as the
-looked-up 4 KiB page. Bare translations are cached too, because the
-load-store unit needs the tag mode of every access. A Bare entry compares the
-page number against its PPN field.
+looked-up 4 KiB page. With tagging off, pages fill whole. Bare translations
+are cached too, because the load-store unit needs the tag mode of each
+access. A Bare walk returns a 1 GiB page, which the tag rule cuts down like
+any other, and a Bare entry compares the page number against its PPN field.
 
 A leaf with A = 0 is never cached, and neither is a fault. A store or AMO
 that hits an entry with D = 0 in either stage is a miss, so that its walk
-sets D (Svadu) or reports the page fault (Svade). A guest access whose
-VS-stage check passes but whose G-stage check fails is sent as a
-walk-required miss, because only a walk knows the guest-physical address for
-``htval``.
+sets D (Svadu) or reports the page fault (Svade). Cached entries do not hold
+the guest-physical page. A guest access whose VS-stage check passes but
+whose G-stage check fails is therefore sent again as a walk-required miss,
+because only a walk knows the guest-physical address for ``htval``.
 
-L1 TLB and response unit
-------------------------
+Core front end
+--------------
 
-A lookup takes two cycles. The first checks the address range and compares
-the page against every entry at the entry's size. The second selects the hit,
-checks the permissions and registers the response. The DTLB answers two
-lookups per cycle and the ITLB one.
+``alp_core_front`` joins the two DTLB ports and the ITLB port of a core into
+one row of three lookup ports. They share the fault and response unit, the
+waiting buffer, the invalidation target and the request links to the slices.
 
-A miss allocates one of four miss entries, or waits on an entry that already
-covers its page. A store or AMO waits only on a miss entry that was sent for
-a store. The waiting requests are held in the response unit. When a current
-fill arrives, it is written into the CAM at the PLRU victim (after any other
-entry for the same page is removed), and the waiting requests are replayed
-through the lookup ports, where a replay takes priority over a new request.
-A fault fill is not installed but still answers its waiters. A fill that
-fails the epoch check answers nobody, and the miss entry sends its miss
-again. A replayed request that misses again takes a new miss entry.
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Accept a new lookup or a replay on each port. Check the address range
+       and canonical form. Compare the page against all CAM entries at the
+       entry's size, and against the fill taken in this cycle and the entry
+       installed in this cycle.
+   * - 2
+     - Select the hit with the valid flops as they are now, or read the
+       fill copy for a replay. Run the permission check in the ISA's order
+       and register the response, or offer the miss to the miss entries.
+
+A response is valid two cycles after its lookup was accepted. The response
+ports have no ready, and hits are answered under outstanding misses. A lookup
+that meets a fill in stage 1 hits the incoming entry in stage 2 instead of
+starting a second miss.
+
+Misses
+~~~~~~
+
+Each TLB has four miss entries. A stage-2 miss merges into a busy entry for
+the same page and walk context. The walk context ignores the privilege (U or
+S), SUM and MXR, which change only each request's own check. A store or AMO
+merges only into an entry sent for a store, and a walk-required miss only
+into a walk-required entry. A miss that does not merge is parked in the
+waiting buffer.
+
+Each TLB has one park candidate register. It takes parked misses round
+robin, or a miss straight from stage 2 of the TLB's first port when nothing
+else is parked. The candidate merges into a busy entry or allocates the
+lowest free entry, and a new entry is offered to its link in the cycle it is
+allocated. Each request link has one register, loaded round robin from the
+eight miss entries (four DTLB, four ITLB) of its slice.
+
+The waiting buffer holds the requests that are not answered in stage 2. Its
+entries move through these states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - free
+     - available
+   * - parked
+     - waiting for a miss entry
+   * - candidate
+     - held in its TLB's park candidate register
+   * - on a miss
+     - waiting on a miss entry in flight
+   * - answered
+     - holding a fill copy, waiting for its port
+   * - replaying
+     - back in the lookup pipeline
+
+Fills and replays
+~~~~~~~~~~~~~~~~~
+
+The core takes one fill per cycle from its fill receive buffers, round robin
+over the slices. It takes none in the first cycle of an operation, and none
+while a TLB that the fill names has no free fill copy. The fill's
+miss-entry mask names the entries it answers, and they are all freed when
+the fill is popped. A parked miss can take an entry freed in that
+cycle and goes out on its link in the next cycle.
+
+The receipt check (see `Invalidation and epochs`_) decides whether the fill
+is current. A current fill is written into a free fill copy of each TLB it
+names, and its waiters become answered. A current fill that is not a fault
+is installed in the CAM in the next cycle. The install first removes any
+entry that matches the same page and key, then writes over one of them, else
+over a free entry, else over the PLRU victim. Hits and installs touch the
+tree PLRU.
+
+Answered waiters replay through their own lookup port, where a replay takes
+priority over a new request, and read their fill copy in stage 2 instead of
+the CAM. A fault fill is not installed but still answers its waiters. A later
+lookup to a faulting page therefore walks again. A fill that fails the receipt
+check answers nobody. Its waiters go back to parked and send the miss again. A
+replay that misses again (a copy marked stale, a store that meets D = 0, or a
+G-stage failure without a guest-physical page) merges or parks like a new
+miss, because the entry that answered it is already free. A G-stage failure is
+answered directly only in G-stage-only translation, where the request address
+is the guest-physical address, or from a fill that a walk-required miss
+brought.
+
+Ready rule
+~~~~~~~~~~
+
+A port is ready when it is not replaying and the free waiting entries are at
+least the new lookups still in stage 2 plus the ports that are not replaying.
+All ports see the same count, which keeps any of them from starving while the
+buffer runs low. Ready is low in reset. ``RespWaitEntries`` counts per core,
+is shared by the DTLB and the ITLB, and must be at least three.
 
 Crossbar
 --------
 
-Every core has a request link to every slice and every slice a fill link to
-every core. A link ends in a two-entry receive buffer, which is its only
-register, and the sender keeps a credit counter for it. The slice of a page
-is the XOR fold of virtual-address bits 21 and up into log2(NumSlices) bits,
-so a 2 MiB page lives in one slice. A fill carries the miss-entry mask of the
-core (four DTLB and four ITLB bits), so one message answers every merged miss
-of that core.
+Every core has a request link to every slice, and every slice a fill link to
+every core. A link is an ``alp_link_buf``, a receive buffer of ``LinkDepth``
+entries at the receiver with a credit counter at the sender. The counter
+starts full, and a credit returns in the cycle after the receiver pops. The
+sender drives the link from a register of its own (the core's request-link
+register, or the first slot of the slice's output queue), and the receive
+buffer is the only register on a link. A slice is never held up by a busy core
+on another link, and the fill side needs no allocator.
+
+The slice of a page is the XOR fold of virtual-address bits 21 and up into
+log2(``NumSlices``) bits, so a 2 MiB page lives in one slice. A 1 GiB entry
+can be held by several slices, each copy filled on that slice's own miss. A
+fill carries the core's miss-entry mask (four DTLB and four ITLB bits), so
+one message answers all merged misses of that core.
 
 L2 slice
 --------
 
 A slice holds a 4-way array of 128 sets for 4 KiB and 64 KiB entries and a
-32-entry fully associative array for 2 MiB and 1 GiB entries. The set index
-is VA[18:12] XOR VMID[6:0]. A 64 KiB entry, and any 4 KiB piece of a larger
-leaf, lives in the set of the 4 KiB page that missed.
+32-entry fully associative CAM for 2 MiB and 1 GiB entries. The set index is
+VA[18:12] XOR VMID[6:0], with the VMID taken as 0 for V = 0. A 64 KiB entry,
+and any 4 KiB piece of a larger leaf, lives in the set of the 4 KiB page that
+missed. A way entry is 127 bits. It holds the key without the page bits that
+the set index implies, and the entry's size and leaf size sit in the filter
+flops beside the valid bit.
+
+Pipeline
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
+   :widths: 10 90
 
    * - Stage
      - Work
    * - S1
-     - pick an operation, compute the index, present the address to the way
-       RAMs, compare the superpage CAM
+     - Grant one operation, compute the set, start the RAM read and compare
+       the superpage CAM.
    * - S2
-     - RAM access, register the read data and the CAM result
+     - Read the RAM, register its data and select the first superpage match.
    * - S3
-     - compare tags against the current valid flops, select the hit,
-       compare the miss entries, update PLRU, register a hit's fill into
-       the fill-link register
+     - Compare the tags against the valid flops as they are now, select the
+       hit, check a store against D, compare the miss entries, touch the
+       PLRU and push a hit's answer into the core's output queue. An
+       install removes duplicates and writes here.
    * - S4
-     - allocate or merge a miss entry, or park the miss, and send the walk
-       request
+     - Merge, allocate or park the miss, and load the walk request register.
 
-S1 takes, in order, invalidation work, fill installs, parked misses and new
-lookups. A sweep takes at most two of every five slots while lookups wait. A
-lookup enters S1 only when the fill-link credit for its answer is reserved,
-so the pipeline never stalls. Eight miss entries merge misses for the same
-page and context from every core. A miss that can neither merge nor allocate
-is parked and retried when an entry frees. A miss entry is freed only after
-its fill is installed and visible to every lookup already in the pipeline.
+S1 grants, in this order, invalidation reads, walk-fill installs, parked
+misses and new lookups. New lookups take the request links round robin. A new
+lookup enters S1 only when its core's output queue has room for its answer,
+counting the lookups in S2 and S3, when no walk answer waits for that core,
+and when the park buffer has room for all lookups that might still park.
+These reservations let the pipeline run without stalls, one lookup per
+cycle.
 
-Walks
------
+A hit is used unless the request is walk-required or is a store that meets
+D = 0. Its answer carries the looked-up 4 KiB page, the entry's size and
+attributes, the one miss bit of the request and the slice's
+completed-operation count as its epoch. Each core has an output queue of
+three entries whose first slot is the fill-link register. A hit is pushed
+ahead of a walk answer in the same cycle.
 
-The walk scheduler holds up to sixteen walk contexts. Each holds one walk and
-at most one memory access. Contexts that are ready for a step compete for one
-step pipeline, oldest first through an age matrix, and the pipeline takes
-one step per cycle: a walk-cache lookup, a PTE decode, or the issue of a
-memory access. A walk starts at the deepest level that the VS non-leaf cache
-holds. A two-stage walk translates every VS-stage table address, and the
-final guest-physical address, through the G leaf cache or a G-stage walk that
-starts at the deepest level the G non-leaf cache holds.
+Miss entries and the park buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At a leaf that needs A (or, for a store walk, D) set with Svadu on, the walk
-checks the store's permission and then issues an AtomicCompare of the old
-PTE against the updated one. A failed compare makes the walk read the PTE
-again and redo the level. The walk's result is either a fault that every
-access meets, or the leaf with its permissions, A/D state, guest-physical
-page and any failure that only stores meet.
+Eight miss entries merge misses for the same key and page from all cores,
+D and I alike. The key is the regime, the ASID (single-stage and two-stage),
+the VMID (V = 1) and the core (while IDs are private, except for Bare). A
+store or AMO merges only into an entry opened by a store. A miss right
+behind an allocating miss for the same page merges into the new entry in S4.
+
+A new miss allocates only while more entries are free than parked misses and
+retries in flight claim, which lets parked misses go first. Otherwise it is
+parked in an eight-entry FIFO. Parked misses retry oldest first, ahead of new
+lookups, whenever an entry may be free for them, and a retry takes any free
+entry. Hits keep flowing while misses are parked. The walk request register is
+loaded from the lowest entry that waits to walk (again), else straight from
+S4.
+
+Walk fills
+~~~~~~~~~~
+
+The slice takes one walk result at a time into a holding register. The
+receipt check runs first. A result that fails it is dropped and its miss
+entry walks again. A fault fill skips the install.
+
+An install takes two S1 slots. In its own slot it reads the set and compares
+the superpage CAM for duplicates. In S3 it removes the duplicates and picks
+the place (a duplicate, else an invalid way or slot, else the PLRU victim),
+and it writes the RAM in the S1 slot of that cycle, which was kept free for
+it. A lookup that read the RAM in the cycle before the write takes the
+installed entry from a forwarding register in S3. An operation that overlaps
+the fill before the write aborts it, and the miss entry walks again.
+
+The miss entry stops taking merges in the write cycle, and its answers go out
+two cycles later. A miss that compared against the entry in the write cycle is
+therefore still answered. Each waiting core gets one answer with its
+miss-entry mask as soon as its output queue has room. The entry frees once all
+its cores have their answers.
+
+Walk scheduler and walk caches
+------------------------------
+
+The walk scheduler takes walk requests from the slices round robin into an
+intake register, and in the next cycle places the request in the lowest idle
+context. A context holds one walk and at most one memory access. It takes
+the scheduler's own epoch when it is allocated.
+
+Step pipeline
+~~~~~~~~~~~~~
+
+Contexts ready for a step compete through an age matrix, oldest allocation
+first. One step enters the pipeline per cycle, and a context is never in the
+pipeline twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - grant
+     - The age matrix picks the oldest ready context, when both output
+       queues have room for all steps in flight and no operation is being
+       applied.
+   * - P1
+     - The walk caches compare all entries. The PTE checks, the range checks
+       and the AtomicCompare result are computed.
+   * - P2
+     - The walk caches select the deepest matching level.
+   * - P3
+     - The cache answer is registered. The step is resolved, written back to
+       the context and, where it needs one, a memory access or the result is
+       pushed and a walk cache is installed.
+
+A step is a walk-cache lookup and the next address, a PTE decode, the check
+of an A/D update, or a Bare translation. Each of the two output queues
+(memory requests and results) has four entries.
+
+Single-stage and two-stage walks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A single-stage walk starts at the deepest level that the VS non-leaf cache
+holds, or at the root. Each pointer is installed in the VS non-leaf cache and
+the next level is read. A two-stage walk translates each guest-physical
+address it needs through a G-stage lookup whose purpose sets the permission
+it needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Purpose
+     - G stage must allow
+     - Then
+   * - table read
+     - U and R, A set or set now
+     - read the VS-stage PTE
+   * - table write
+     - U and W, A and D set or set now
+     - AtomicCompare the VS-stage PTE
+   * - final
+     - U, A set or set now, D set or set now for a permitted store
+     - finish, or update VS-stage D
+
+A G-stage lookup uses a G leaf cache entry when it allows the purpose.
+Otherwise it walks the G stage from the deepest level that the G non-leaf
+cache holds, or from the 16 KiB root. G-stage pointers go into the G non-leaf
+cache, and G-stage leaves of table pages into the G leaf cache. A cached leaf
+that needs an A or D update is evicted and walked again. The VS-stage A bit
+is set before the final translation, and VS-stage D last, once both stages
+allow the store.
+
+An A/D update is an AtomicCompare of the old PTE against the updated one. A
+failed compare (software changed the PTE) makes the walk read that PTE again
+and redo the level. A refused A update is an access fault, and a refused D
+update a store-only access fault. With ADUE clear, A = 0 is a page fault
+(guest-page fault in the G stage) and D = 0 a store-only fault. A walk
+checks the store's permission in both stages before any D update.
+
+The result is either a fault that all accesses meet or the leaf with its
+permissions, its A and D state, its guest-physical page and any failure that
+only stores meet. It carries the context's epoch and goes to the
+tag-attribute engine through the result queue, which frees the context.
+
+Walk caches
+~~~~~~~~~~~
+
+The three caches are fully associative CAMs in flops. A lookup compares in
+one cycle, selects the deepest matching level in the next and registers the
+answer in the third. The key is the regime, the ASID (VS non-leaf only,
+unless global), the VMID, the core (while IDs are private), the mode width,
+the level and the page. An install replaces an entry of the same page and
+level that its step found, else takes a victim chosen a cycle ahead (an
+invalid entry, else the next entry of the deepest level held). An install
+that repeats one of the last two installs is dropped.
+
+Tag-attribute engine
+--------------------
+
+The engine takes each walk result, runs its receipt check and stamps a result
+that passes with its own completed-operation count. Faults, results with
+tagging off and pages outside the table need no read. They go to a two-entry
+bypass queue with the attributes off, and with tagging on a page wider than 2
+MiB is cut to 2 MiB. Other results take one of the contexts.
+
+A context passes through a two-stage cache pipeline, picked round robin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - P1
+     - Compare the key against all cache entries. Check the region against
+       the table size and form the summary address.
+   * - P2
+     - Resolve the hit word (or the word just read from memory) and choose
+       the next step.
+
+The cache key is either a region's summary or one 8-byte descriptor word,
+which holds four descriptors. A miss reads the word through the memory port,
+one read per context, and the returning word is written into the cache
+(a free entry, else a rotating victim) on its next pass. The summary of
+region n is read at ``TAG_BASE`` + 8n, and a descriptor word at the
+summary's descriptor base with page bits 8:2. A uniform summary gives the
+attributes and cuts the size to 2 MiB. A non-uniform one leads to the
+descriptor, which gives the attributes and a 4 KiB size. A reserved encoding
+or a memory error completes the translation with an access fault.
+
+The output register takes the bypass queue and finished contexts in turn
+when both wait, and the top level routes the fill to the slice it names.
 
 Memory port
 -----------
 
-Every walk and tag access goes first to the check port, in order, and then
-takes an ID from a 32-entry free list. Reads are single 8-byte beats, and A/D
-updates are AtomicCompare transactions. Responses return to their requester
-by ID in any order, and an ID is freed after its last response (R, and B for
-an atomic). A denial, a refused atomic, SLVERR and DECERR become access faults
-for the one requester.
+The walk scheduler and the tag engine share the port. It grants one of them
+per cycle and alternates under contention. Each accepted access enters an
+eight-entry queue that four pointers walk in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Pointer
+     - Moves when
+   * - tail
+     - an access is accepted
+   * - send
+     - its check is sent on the check port
+   * - check
+     - its check answer is recorded
+   * - head
+     - it is issued, or answered with a fault if its check failed
+
+A check fails when ``allow`` is 0, or for a PTE update when ``atomic_ok`` is
+0. The head takes the lowest free ID from the 32-entry free list. A read is
+one AR beat of the 8-byte word. An update is an AtomicCompare, with AW and W
+issued together and an atomic data slot taken to hold its R data until its
+B. The compare value sits in the half of the 128-bit beat that address bit 3
+selects and the swap value in the other half, and a compare in the upper
+half uses a WRAP burst. All AXI outputs come from registers.
+
+A per-ID table records the requester, the context, the kind, the half and
+the data slot. A read completes on R. An update completes on the later of R
+and B and returns the original PTE. An ID goes back to the free list only
+with its last response. SLVERR or DECERR on either channel makes that one
+response a fault. Each requester receives at most one response per cycle,
+and one more is held. B ready drops only when a requester would need a
+third.
+
+Control block
+-------------
+
+The control block is an APB4 completer without wait states. ``pready`` is
+asserted in each access phase, and ``pslverr`` marks an unmapped address, a
+write to a read-only register and a refused push. The register map is in
+the interface specification. The tag and ID settings drive the units
+directly from their registers.
+
+A push computes the command's range at once, from ``CMD_BASE`` and
+``CMD_PAGES``, with the last page saturating at the top of the physical
+space. Commands wait in a four-entry shift queue and are offered to the
+shootdown controller one at a time. The block counts commands taken but not
+completed and stops offering at four to keep its counts from wrapping.
 
 Invalidation and epochs
 -----------------------
 
-The shootdown controller takes operations from the core fence queues and the
-APB command queue in turn and runs them one at a time. It numbers each with
-the next epoch, drives its descriptor to every target and waits for every
-acknowledgment. A target acknowledges when no entry the operation covers
-remains in it. Then the completed-epoch count that every unit sees advances
-and the requester is told.
+An invalidation runs as one operation on a channel of its own, which carries
+no other traffic. No target needs the miss path to make progress on it.
 
-Every item in transit carries the epoch its holder has applied to it. A
-holder refreshes the epoch of items the operation does not overlap and marks
-overlapping ones stale. Each target keeps its last four finished operations
-and the one in progress, counted from the cycle it starts. An arriving item
-is dropped if one of those is newer than the item and overlaps it, or if the
-item is more than four operations behind. The owner of a dropped or stale
-item replays it. The rules, and the cases the protocol models found, are in
-``doc/protocol_models.rst``.
+Invalidation network
+~~~~~~~~~~~~~~~~~~~~
+
+``alp_inv_net`` registers the operation, its valid and the completed count
+once for all targets, and registers the acknowledgments on the way back.
+Each target pulses its acknowledgment for one cycle, and the controller
+ORs them into its own vector. The vector has ``NumCores`` + ``NumSlices`` + 2
+bits in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Bits
+     - Target
+   * - 0 to ``NumCores`` - 1
+     - the L1 TLBs of each core
+   * - ``NumCores`` to ``NumCores`` + ``NumSlices`` - 1
+     - each slice
+   * - ``NumCores`` + ``NumSlices``
+     - the walk scheduler with its walk caches
+   * - ``NumCores`` + ``NumSlices`` + 1
+     - the tag-attribute engine
+
+The network also holds each core's fence buffer, a two-entry ``alp_link_buf``
+in front of the controller's queue, and registers each fence acknowledgment
+on its way to the core.
+
+Shootdown controller
+~~~~~~~~~~~~~~~~~~~~
+
+The controller moves fences from the buffers into per-core queues of
+``FenceQueueDepth`` entries, and holds one APB command in a register. It
+picks among the core queues and the command register round robin and runs
+one operation at a time. The operation is numbered with the next epoch and
+completes when all bits of the acknowledgment vector have been seen. At
+completion the completed count advances, the core's queue pops and the
+fence is acknowledged (or the command reported done). The acknowledgment
+reaches the core two cycles after completion.
+
+An SFENCE.VMA keeps its address and ASID operands. An HFENCE.VVMA always names
+a VMID, the current one that the core sends. An HFENCE.GVMA takes its address
+as the guest-physical address. A barrier (SFENCE.INVAL.IR) at the head of its
+queue has nothing older left in its core and is acknowledged at once without a
+broadcast.
+
+A stream of operations can mark a walk stale before its first read returns
+every time. The walk scheduler therefore raises ``walk_starving`` while any
+busy context has restarted four times. While it is high, the controller holds
+the next operation until the flag drops or 4,096 cycles (``StarveHoldCycles``)
+have passed, so that stalled memory cannot block invalidations. An uncached
+Sv48x4 walk at 80-cycle memory latency fits in that limit with margin. The
+count restarts with each operation, and a later operation is held again.
+
+Epochs
+~~~~~~
+
+A translation in transit or in a context carries an epoch, the number of
+operations its holder has applied to it. A receiver checks an arriving item
+against the last four operations it has finished and the one in progress.
+It drops the item if one of those is newer than the item and overlaps it, or
+if the item is more than four operations behind. The 8-bit counters compare
+modulo 256 inside that window, and an item one operation ahead is accepted.
+A holder that finishes an operation refreshes the epoch of the held items
+that the operation does not overlap and marks the others stale. The owner of a
+dropped or stale item replays it.
+
+Overlap with an item in transit is decided conservatively, because its leaf
+size may not be known. An SFENCE.VMA or HFENCE.VVMA overlaps an item of its
+regime in the same 1 GiB region of virtual address whose ASID and VMID match
+those the fence names. An HFENCE.GVMA overlaps all V = 1 items of its VMID. A
+tag-policy operation overlaps an item whose host range meets the operation's
+range, and any fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 28
+
+   * - Target
+     - In the first cycle of an operation
+     - Acknowledges
+   * - L1 TLBs of a core
+     - clear covered CAM entries, mark overlapping fill copies stale,
+       record the operation, drop an install
+     - in the next cycle
+   * - slice
+     - flash-clear by filter bits and the superpage CAM, start the set reads
+     - in the cycle after the last read has cleared in S3, or in the next
+       cycle without reads
+   * - walk scheduler
+     - mark overlapping contexts, clear covered walk-cache entries, stop
+       intake, steps and installs
+     - three cycles later, once the step pipeline has drained
+   * - tag-attribute engine
+     - for a tag-policy operation, clear cached words of the touched
+       regions, restart the touched contexts, drop the passes in flight
+     - in the next cycle
+
+L1 TLBs
+~~~~~~~
+
+Each core acknowledges all operations, but an operation applies to a
+core's L1s only when it is global, a tag-policy operation or the core's own.
+The CAM matches an address at each entry's leaf size, and a tag-policy range
+at each entry's own size. The receipt check of a fill uses the key of the
+lowest miss entry it answers (regime, ASID, VMID and 1 GiB region) and the
+host range of the fill. Because no fill is taken in the first cycle of an
+operation, the history alone holds the operations the check needs.
+
+Slices
+~~~~~~
+
+Beside its valid bit, each way entry keeps 18 filter bits in flops: the
+regime, the size, the leaf size, a 4-bit hash of the leaf's address region,
+a 4-bit hash of the VMID and a 4-bit hash of the guest-physical 1 GiB
+region. In the first cycle of an operation the slice flash-clears the way
+entries that the filter bits may cover and the superpage entries that the
+operation covers exactly, then reads the sets that are left to check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Operation
+     - Flash-cleared way entries
+     - Set reads
+   * - SFENCE.VMA or HFENCE.VVMA with an address
+     - entries from a larger leaf whose leaf hash (and VMID hash) match
+     - the set of the page
+   * - SFENCE.VMA or HFENCE.VVMA without address or ASID
+     - every entry of the regime (of the VMID hash)
+     - none
+   * - SFENCE.VMA or HFENCE.VVMA with an ASID only
+     - none
+     - all 128 sets
+   * - HFENCE.GVMA
+     - every V = 1 entry, narrowed by the VMID hash and, with an address,
+       the guest-region hash
+     - none
+   * - tag-policy range
+     - none
+     - all 128 sets
+   * - tag-policy of the whole space
+     - every entry
+     - none
+
+A set read clears, in S3, the valid ways that the operation covers
+exactly. A sweep starts at set 0 in the first cycle and takes every S1 slot
+while nothing else waits, but at most two of any five slots while other work
+waits. The slice's receipt check counts the operation in progress from its
+first cycle. A hit during the operation carries the epoch before it until
+the acknowledgment. A walk result in the holding register is refreshed at
+the acknowledgment or, if the operation overlaps it, marked stale, which
+aborts its install.
+
+Walk contexts and walk caches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation marks the busy walks that it overlaps by the rule above, and a
+tag-policy operation marks all of them. A marked walk restarts from its
+first step with the new epoch when its step reaches P3, or when its
+outstanding access returns, whose data is dropped. Walks left unmarked take
+the operation's epoch at the acknowledgment. Each restart counts towards
+``walk_starving``, and the count clears when the context is allocated again.
+
+A fence with an address leaves the non-leaf caches alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cache
+     - Cleared by
+   * - VS non-leaf
+     - SFENCE.VMA and HFENCE.VVMA without an address (matching ASID and
+       VMID), HFENCE.GVMA without an address (two-stage entries of the
+       VMID)
+   * - G non-leaf
+     - HFENCE.GVMA without an address (matching VMID)
+   * - G leaf
+     - every HFENCE.GVMA (matching VMID)
+
+Tag engine
+~~~~~~~~~~
+
+The engine compares an arrival with the operation in its first cycle directly
+from the channel. Tag-policy operations clear the cache by region range and
+restart the contexts they touch, and therefore never leave a context stale. A
+restarted context that waits on memory drops the word when it returns and
+reads again. At the acknowledgment the engine refreshes its contexts, its
+bypass queue and its output register. An item that a fence overlaps, or a
+finished item whose host range a tag-policy operation meets, keeps its old
+epoch. An item that fails the receipt check is forwarded with its old epoch as
+well, and the slice drops it and walks again.
+
+Reset
+-----
+
+``rst_ni`` resets all valid flops, miss entries, contexts, queues, credit
+counters, epoch counters and registers. The filter flops and the superpage CAM
+are reset too, to keep them in flops. RAM contents are not reset and are read
+only behind a valid flop. The lookup ports accept in the first cycle after
+reset. The fence ports, the APB port, the controller's command register, the
+walk scheduler's intake and the memory port's R and B ready open one cycle
+later.
 
 Budgets
 -------
 
+Measured figures come from the named test in ``make test``, at the seed of its
+list entry. Synthesis and layout have not been run, and no timing figure
+exists yet.
+
 .. list-table::
    :header-rows: 1
+   :widths: 16 22 32 30
 
    * - Figure
      - Target
-     - Budget
+     - Design
+     - Measured
    * - clock
      - 384 MHz on ASAP7, slow corner
-     - L1 CAM over two stages, slice RAM read over two stages, one decision
-       per walk step
+     - L1 compare and select in separate stages, slice RAM read over two
+       stages, one decision per walk step stage
+     - not measured
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
+     - two cycles (``l1_seed1`` case ``hit_latency``, ``top_superpages``)
+   * - slice lookups
+     - one per cycle
+     - reservations in S1, no stalls
+     - 1.000 per cycle from every core and from one (``slice_throughput``)
    * - L2 hits
-     - 3.5 fills per cycle over eight cores, median L1-miss-to-fill latency
-       8 cycles or less
-     - 5 cycles unloaded from the miss on the request link to the fill in
-       the L1's receive buffer, and a 6-cycle loop per miss entry
+     - 3.5 fills per cycle over eight cores, median L1-miss-to-fill
+       latency 8 cycles or less
+     - 5 cycles unloaded (receive buffer, S1, S2, S3 into the fill-link
+       register, L1 fill buffer), and a 6-cycle loop per miss entry
+     - 3.59 fills per cycle while every core sends misses, median 6 cycles,
+       5 cycles unloaded (``top_bench_l2hit``)
    * - walks
      - one fill every 20 cycles
-     - three dependent reads per walk in the benchmark, about 270 cycles
-       per walk over sixteen contexts, about 17 cycles per fill
+     - three dependent reads per walk in the benchmark, about 17 cycles per
+       fill over sixteen contexts (estimate)
+     - not measured, benchmark not yet written
    * - single-page global shootdown
      - acknowledged within 48 cycles
-     - about 20 cycles
+     - a single set read in each slice, the other targets in one to three
+       cycles
+     - 10 cycles from fence acceptance to acknowledgment on an idle block
+       with two cores and two slices (``top_smoke_unit``). A slice alone
+       acknowledged a single-page SFENCE.VMA after 4 cycles under one
+       lookup per cycle (``slice_throughput``). Not measured under the
+       L2-hit workload.
    * - 1 GiB tag-policy invalidation
      - within 400 cycles, lookups keeping half their peak rate
-     - 128 sweep reads per slice at two of every five slots, about 330
-       cycles
+     - 128 set reads per slice in parallel, paced as described under
+       Slices
+     - 320 cycles with 0.600 lookups per cycle in one slice
+       (``slice_throughput``). Not measured at the top level.
