@@ -364,9 +364,17 @@ package alp_pkg;
     tag_attr_t tag_attr;
   } way_entry_t;
 
+  // Point of a walk where a fault arose
+  typedef enum logic [1:0] {
+    FAULT_AT_WALK    = 2'd0,
+    FAULT_AFTER_VS   = 2'd1,
+    FAULT_AFTER_LEAF = 2'd2
+  } fault_stage_e;
+
   // Walk fault report
   typedef struct packed {
     fault_e kind;
+    fault_stage_e stage;
     logic implicit;
     logic implicit_write;
     vaddr_t gpa;
