@@ -1,0 +1,2 @@
+-f rtl/alp.f
+dv/unit/top_smoke/tb_top_smoke.sv
