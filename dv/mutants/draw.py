@@ -7,7 +7,8 @@ import subprocess
 import sys
 
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
-HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\n"
+HEADER = ("# Deliberate test bugs: each row is applied to a copy of the tree, never to the design.\n"
+          "id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\n")
 
 # Fixed operator list, tried in this order of preference after the draw
 OPERATORS = [
@@ -93,7 +94,8 @@ def main():
 
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    rows = TABLE.read_text().splitlines()[1:]
+    rows = [line for line in TABLE.read_text().splitlines()
+            if line and not line.startswith(("#", "id\t"))]
     next_id = len(rows) + 1
     with TABLE.open("a") as table:
         for kind, name, number, text, ops in picks:

@@ -27,7 +27,7 @@ def load_tests():
 def run_mutant(row, tests, build, sim):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
-    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True,
+    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"], cwd=ROOT, capture_output=True,
                            text=True, check=True).stdout.split()
     for name in files:
         target = work / name
@@ -70,7 +70,7 @@ def main():
     args = parser.parse_args()
     sim = os.environ["SIM"]
 
-    header, *body = TABLE.read_text().splitlines()
+    header, *body = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     keys = header.split("\t")
     rows = [dict(zip(keys, line.split("\t"))) for line in body if line.strip()]
     tests = load_tests()
