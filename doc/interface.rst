@@ -313,7 +313,10 @@ When the governing ADUE bit is set (Svadu), a walk that reaches a leaf with
 A = 0, or a store or AMO walk that reaches a leaf with D = 0, updates the PTE
 in memory with an AXI5 AtomicCompare of the old value against the new one.
 The store's permission in both stages is checked first: a store that would
-fault on permission never sets D. If the compare fails because software
+fault on permission never sets D. A may be set speculatively, as the
+privileged specification allows, so an access that then faults on permission
+can leave A set in its leaf (VS-stage or G-stage). D is set only for a
+permitted store. If the compare fails because software
 changed the PTE, the walk reads that PTE again and repeats the level with the
 new value. When ADUE is clear (Svade), A = 0 is a page fault for every access
 and D = 0 is a page fault for stores and AMOs only. A guest's VS-stage A/D

@@ -1,0 +1,10 @@
+-f rtl/alp.f
++incdir+dv/model
++incdir+dv/tb
+dv/model/alp_ref_pkg.sv
+dv/tb/alp_tb_pkg.sv
+dv/tb/alp_toptb_pkg.sv
+dv/tb/alp_axi_mem_model.sv
+dv/tb/alp_chk_model.sv
+dv/tb/alp_link_probe.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,2 @@
+-f dv/tb/models.f
+dv/tb/tb_models.sv
