@@ -42,6 +42,7 @@ module alp_l1_epoch
   logic applies;
   history_t history_q[HistoryDepth];
   logic [HistoryDepth-1:0] history_hit;
+  epoch_t behind;
   logic too_old;
 
   assign applies = alp_l1_op_applies(inv_i, CoreId);
@@ -89,9 +90,13 @@ module alp_l1_epoch
           alp_epoch_after(history_q[index].op.epoch, check_epoch_i) &&
           alp_l1_overlaps(history_q[index].op, check_item_i);
     end
-    too_old = alp_epoch_after(epoch_i, check_epoch_i + epoch_t'(Cfg.InvHistory));
     check_current_o = history_hit == '0 && !too_old;
   end
+
+  // Drop anything further behind than the history, except an item one ahead
+  // of the count, which a target finished before the controller did
+  assign behind  = epoch_i - check_epoch_i;
+  assign too_old = behind > epoch_t'(Cfg.InvHistory) && behind != '1;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ack_o |=> !inv_ack_o);

@@ -75,10 +75,10 @@ module alp_resp_check
       .dirty_ok_o(dirty_ok)
   );
 
-  // A page fault or implicit failure of the store arose in the VS stage
+  // Put only a store page fault ahead of the G-stage check. A failed D update of either
+  // stage goes after it, because the walk updates D once both stages allow the store.
   assign walk_fault = answer_i.fault.kind != FAULT_NONE;
-  assign vs_store_fault = answer_i.store_fault.kind != FAULT_NONE &&
-      (answer_i.store_fault.kind == FAULT_PAGE || answer_i.store_fault.implicit);
+  assign vs_store_fault = answer_i.store_fault.kind == FAULT_PAGE;
 
   // Apply the checks in the order of the ISA, a walk fault at the point where it arose
   always_comb begin

@@ -296,6 +296,7 @@
   // Design review R2: a fill that fails the epoch check answers nobody and is sent again
   task automatic test_r2_stale_fill();
     int errors;
+    int misses_before;
     longint unsigned va;
     inv_t op;
     l1_world next;
@@ -356,6 +357,25 @@
     drain("r2 too old");
     expect_true(poison_sent == 1, "old fill not delivered");
     expect_true(misses_of(CtxSv39, va) == 2, "old fill not sent again");
+
+    // Fill behind the count by more than half the epoch range
+    $display("tb_l1:   far behind the count");
+    va = small_page(65);
+    misses_before = misses_of(CtxSv39, va);
+    slice_min_delay = 40;
+    slice_max_delay = 40;
+    poison_sent = 0;
+    poison_armed = 1;
+    poison_vpn = vpn_t'(va >> 12);
+    poison_epoch = epoch_count - epoch_t'(150);
+    poison_delay = 0;
+    issue(0, plain_job(CtxSv39, va, ACC_LOAD, PRIV_S));
+    wait_walk(vpn_t'(va >> 12));
+    slice_min_delay = 2;
+    slice_max_delay = 6;
+    drain("r2 far behind");
+    expect_true(poison_sent == 1, "far behind fill not delivered");
+    expect_true(misses_of(CtxSv39, va) == misses_before + 2, "far behind fill not sent again");
 
     // Fill arriving while an overlapping operation is in progress
     $display("tb_l1:   during the operation");
@@ -662,6 +682,80 @@
     report("copy_stale", errors);
   endtask
 
+  // A fill copy marked stale stays stale when another fill is copied before its waiters replay
+  task automatic test_copy_stale_refill();
+    int errors;
+    int waiters;
+    longint unsigned va;
+    longint unsigned other;
+    longint unsigned key;
+    longint unsigned other_key;
+    longint fill_cycle;
+    longint other_cycle;
+    longint start;
+    l1_world next;
+    inv_t op;
+    errors = error_count;
+    $display("tb_l1: copy_stale_refill");
+    do_reset(2);
+    tick();
+    waiters = (Cfg.RespWaitEntries >= 12) ? 6 : 4;
+    va = small_page(84);
+    other = 64'h40_0123_4000;
+    key = key_of(CtxSv39, va);
+    other_key = key_of(CtxBare, other);
+    first_fill_pop.delete(key);
+    first_fill_pop.delete(other_key);
+
+    // Queue several loads of one page on one port, then a Bare load on the other
+    slice_min_delay = 1000;
+    slice_max_delay = 1000;
+    take_percent = 100;
+    for (int count = 0; count < waiters; count++) begin
+      issue(0, plain_job(CtxSv39, va + 64'(8 * count), ACC_LOAD, PRIV_S));
+    end
+    wait_walk(vpn_t'(va >> 12));
+    issue(1, plain_job(CtxBare, other, ACC_LOAD, PRIV_M));
+    wait_walk(vpn_t'(other >> 12));
+    while (port_queue[0].size() != 0 || port_queue[1].size() != 0) tick();
+    wait_cycles(8);
+
+    // Release both walks; the Bare fill follows one cycle behind
+    $display("tb_l1:   %0d waiters on one fill, a second fill behind it", waiters);
+    foreach (walks[index]) begin
+      if (walks[index].vpn == vpn_t'(va >> 12) || walks[index].vpn == vpn_t'(other >> 12)) begin
+        walks[index].ready_at = cycle;
+      end
+    end
+    start = cycle;
+    while (!first_fill_pop.exists(key) && cycle - start < 100) tick();
+    expect_true(first_fill_pop.exists(key), "first fill never taken");
+
+    // Fence the page in the cycle after its fill, while its waiters queue for replay
+    next = remap();
+    next.vs[CtxSv39][small_leaf(84)].out_base = host_alloc(SIZE_4K);
+    op = make_op(INV_SFENCE_VMA, 1);
+    op.addr_valid = 1;
+    op.vpn = vpn_t'(va >> 12);
+    op.asid_valid = 1;
+    op.asid = world().base_ctx[CtxSv39].satp_asid;
+    run_op(op, 0);
+    slice_min_delay = 2;
+    slice_max_delay = 4;
+    drain("copy_stale_refill");
+
+    // Check that the second copy was written while stale waiters were still queued
+    fill_cycle  = first_fill_pop.exists(key) ? first_fill_pop[key] : -1;
+    other_cycle = first_fill_pop.exists(other_key) ? first_fill_pop[other_key] : -1;
+    $display("tb_l1:   fill at %0d, second fill at %0d, %0d misses for the page", fill_cycle,
+             other_cycle, misses_of(CtxSv39, va));
+    expect_true(other_cycle >= fill_cycle + 2 && other_cycle < fill_cycle + longint'(waiters),
+                "second fill not taken while the stale copy still had waiters");
+    expect_true(misses_of(CtxSv39, va) >= 2, "no miss sent again for the stale copy");
+    slice_normal();
+    report("copy_stale_refill", errors);
+  endtask
+
   // Misses back to back: a miss entry freed by a fill carries the next miss
   task automatic test_miss_loop();
     int errors;
@@ -860,6 +954,7 @@
     if (only == "all" || only == "r5_load_store") test_r5_load_store();
     if (only == "all" || only == "inv_kinds") test_inv_kinds();
     if (only == "all" || only == "copy_stale") test_copy_stale();
+    if (only == "all" || only == "copy_stale_refill") test_copy_stale_refill();
     if (only == "all" || only == "miss_loop") test_miss_loop();
     if (only == "all" || only == "fill_meet") test_fill_meet();
     if (only == "all" || only == "walk_required") test_walk_required();
