@@ -344,6 +344,24 @@ module tb_top_smoke;
     #1;
   endtask
 
+  // Check the reset rule of every ready and request output
+  task automatic check_quiet_in_reset();
+    logic readies;
+    readies = chk_req_valid || axi_aw_valid || axi_w_valid || axi_ar_valid || axi_b_ready ||
+        axi_r_ready || apb_rsp.pready;
+    for (int core = 0; core < Cfg.NumCores; core++) begin
+      for (int port = 0; port < DtlbLookupPorts; port++) begin
+        readies = readies || dtlb_req_ready[core][port] || dtlb_rsp_valid[core][port];
+      end
+      readies = readies || itlb_req_ready[core] || itlb_rsp_valid[core] ||
+          fence_req_ready[core] || fence_ack_valid[core];
+    end
+    if (readies !== 1'b0) begin
+      $display("FAIL top_smoke: a ready, valid or response output is not low in reset");
+      errors++;
+    end
+  endtask
+
   // Stimulus
   initial begin
     paddr_t bare_expected;
@@ -374,9 +392,12 @@ module tb_top_smoke;
     bare_expected = paddr_t'(BareAddr);
     sv39_expected = sv39_translate(ppn_t'(RootTable >> PageOffsetWidth), Sv39Addr);
 
-    // Reset
+    // Reset, with every ready and request output low while it is asserted
     rst_n = 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (5) begin
+      @(posedge clk);
+      #1 check_quiet_in_reset();
+    end
     #1 rst_n = 1'b1;
     $display("[%0d] reset released", cycle);
 
