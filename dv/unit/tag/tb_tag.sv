@@ -188,10 +188,11 @@ module tb;
     forever #1 clk = ~clk;
   end
 
-  // Report a failed check
+  // Report a failed check and stop, so a broken design cannot hang the run
   function automatic void fail(string text);
     errors++;
-    $error("cycle %0d: %s", cycle, text);
+    $display("FAIL cycle %0d: %s", cycle, text);
+    $fatal(1, "tag engine check failed");
   endfunction
 
   // Environment with an empty table
