@@ -128,8 +128,12 @@ The models fix the following rules. The RTL follows them.
    the miss again. A fill that fails the check answers nobody, and the miss
    entry sends its miss again.
 #. The walker restarts an overlapped context from the root with the new
-   epoch. Handing a leaf to the tag engine is a receipt. If it fails, the
-   walker keeps the context and restarts the walk.
+   epoch. The tag engine takes every leaf the walker hands it, without a
+   receipt check that could refuse it. A leaf that an operation overlapped
+   after it left the walker keeps its old epoch, so the slice drops it and
+   the slice miss entry sends the walk again. The message model refuses the
+   handoff instead and restarts the walk in the walker, which costs one
+   walk less but reaches the same state.
 #. The tag engine never discards an overlapped translation. It completes the
    join and sends it with its old epoch, the slice drops it, and the slice
    miss entry sends the walk again.
