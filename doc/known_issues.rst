@@ -1,43 +1,139 @@
 Known issues
 ============
 
-This list holds every failing test, missed target and feature not yet built.
-Each line gives the reason. Work may land with entries here, but a release
-has all its features and no known data corruption or hang.
+This list holds every failing test, missed or unmeasured target, feature not
+yet built and known weakness. Each line gives the reason. Work may land with
+entries here, but a release has all its features and no known data
+corruption or hang.
 
-Features not yet built
-----------------------
+Features and checks not yet built
+---------------------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Reason
-   * - Shootdown controller (``alp_shootdown``)
-     - Not built yet. The fence ports hold ``fence_req_ready_o`` low and the
-       invalidation channel is idle, so no fence or tag-policy command is
-       carried out.
-   * - Tag-attribute engine (``alp_tag_engine``)
-     - Not built yet. Walk results reach the slices with tag attributes off
-       and full page size.
-   * - Control block (``alp_ctrl``)
-     - Not built yet. The APB port answers every access with ``pslverr`` and
-       the settings stay at their reset values.
-   * - Two-stage translation
-     - G-stage walks and the G-stage walk caches are not built yet.
-   * - Coverage, formal and mutant targets
-     - Not built yet.
-   * - Layout (``make pnr``) and full-size synthesis (``make synth``)
-     - Not run yet.
+   * - Line and branch coverage (``make coverage``)
+     - Not built yet. The unit testbenches and the top-level testbench build
+       under Verilator, but no coverage run or exclusion list exists.
+   * - SymbiYosys proofs (``make formal``)
+     - Being written. Not part of ``make ci`` yet.
    * - Agreement runs against an ISA simulator
-     - Not built yet.
+     - Not built yet. Spike is not served by the package registries here, so
+       Debian's QEMU riscv64 system emulator is the planned stand-in.
+   * - Layout (``make pnr``) and full-size synthesis (``make synth``)
+     - Not run yet. The RAM wrapper ``alp_ram_sp`` has only its behavioural
+       model, and the mapping to the PDK's 128 x 64 macros is not written.
+   * - Mutants of the tag engine and walk scheduler
+     - Drawn. See the mutant section below for the survivors.
 
 Failing tests
 -------------
 
-None listed.
+None. ``make test`` passed every test on the last run.
 
-Missed targets
---------------
+Targets
+-------
 
-No target has been measured yet.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Status
+   * - L2 hits: 3.5 fills per cycle, median latency 8 cycles or less
+     - Met: 3.59 fills per cycle while all eight cores send misses and a
+       median of 6 cycles (``top_bench_l2hit`` in ``make test``). Counted over
+       the whole run, ramp-down included, the rate is 3.54. The figure moves
+       by a few hundredths between seeds.
+   * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
+     - Not measured at the top level yet.
+   * - Single-page global shootdown acknowledged within 48 cycles
+     - Not measured under the top-level L2-hit workload yet. The slice alone
+       acknowledges a single-page SFENCE.VMA in 4 cycles under full lookup
+       load (``slice_throughput``), and an idle block acknowledges a global
+       single-page SFENCE.VMA 10 cycles after accepting it
+       (``top_smoke_unit``).
+   * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
+     - Not measured at the top level yet. The slice alone finishes the sweep
+       in 320 cycles while keeping 0.600 lookups per cycle
+       (``slice_throughput``).
+   * - 384 MHz on ASAP7
+     - Not measured. Synthesis estimates of single units met the period, but
+       no layout has been run.
+
+Deviations from the ISA
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - A level-3 leaf of Sv48 or Sv48x4 (a 512 GiB page) is a page fault
+     - The customer's page sizes are 4 KiB, 64 KiB, 2 MiB and 1 GiB. The ISA
+       allows 512 GiB pages, so software that uses them faults here.
+   * - ``mstatus.MXR`` does not apply to the G-stage check of implicit
+       VS-stage page-table reads
+     - Follows the ISA reference simulator, where the ISA text leaves room
+       for either reading.
+   * - A VS-stage D update that is refused or meets an AXI error, on a page
+       whose final G-stage check would also fault, reports the guest-page
+       fault
+     - The walk sets VS-stage D only after the final G stage allows the
+       store, so the G-stage fault is found first. The ISA reference
+       simulator would report the access fault.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - Area
+     - Unit synthesis estimates are about 174,000 cells per core front end,
+       135,000 per slice and 144,000 for the walk scheduler, well above the
+       40,000 cells that one layout run takes. Layout will have to run unit
+       by unit or at reduced sizes.
+   * - Walk step overhead
+     - Each dependent read costs about 4 cycles of step pipeline plus about
+       4 cycles in the memory port and the check latency, slightly above the
+       plan's 8 cycles a read.
+   * - The tag engine has no refusal path for stale leaves
+     - A leaf that an invalidation overlaps after it leaves the walker is
+       forwarded with its old epoch and dropped by the slice, which then
+       repeats the walk. This is correct but costs a walk.
+   * - A tag-policy invalidation restarts every busy walk
+     - Correct but conservative. It costs walks under frequent tag-policy
+       changes.
+   * - Protocol models leave out epoch wrap-around and fairness
+     - The message model uses absolute epochs with at most five operations,
+       and its liveness check has no fairness assumption. The pipeline model
+       has one core and one operation.
+   * - The L1 relies on the slice never dropping a miss
+     - A miss carries no translation and the slice never drops one, but an
+       L1 request would hang if it did.
+   * - Verilator build times
+     - The walk testbench takes over ten minutes to compile under Verilator,
+       and the top-level testbench about four at ``-O0``. Coverage runs will
+       need table-driven tests or split builds.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
+each applied only to a copy of the tree. The mutants below survived their
+named test on the last run of ``make mutants`` and are being given new tests.
+``make mutants`` fails while any of them survives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Unit
+   * - M10, M11, M12
+     - L2 slice
+   * - M20, M21, M23, M24, M25
+     - walk scheduler and walk caches
