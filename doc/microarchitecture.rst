@@ -327,7 +327,7 @@ entry walks again. A fault fill skips the install.
 
 An install takes two S1 slots. In its own slot it reads the set and compares
 the superpage CAM for duplicates. In S3 it removes the duplicates and picks
-the place (a duplicate, else an invalid way or slot, else the PLRU victim),
+the place (a duplicate, else the lowest-numbered invalid way or slot, else the PLRU victim),
 and it writes the RAM in the S1 slot of that cycle, which was kept free for
 it. A lookup that read the RAM in the cycle before the write takes the
 installed entry from a forwarding register in S3. An operation that overlaps

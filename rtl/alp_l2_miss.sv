@@ -210,6 +210,11 @@ module alp_l2_miss
     end
   end
 
+  // Link index of the S4 miss
+  localparam int unsigned CoreIndexWidth = NumCores > 1 ? $clog2(NumCores) : 1;
+  logic [CoreIndexWidth-1:0] s4_core;
+  assign s4_core = CoreIndexWidth'(s4_req_i.core);
+
   // Set waiter masks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +229,7 @@ module alp_l2_miss
         end
       end
       if (merge) begin
-        waiters_q[merge_index][s4_req_i.core][s4_req_i.miss_id] <= 1'b1;
+        waiters_q[merge_index][s4_core][s4_req_i.miss_id] <= 1'b1;
       end
     end
   end
@@ -314,7 +319,7 @@ module alp_l2_miss
 
   alp_l2_miss_merge_new_waiter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge |-> valid_q[merge_index] && !waiters_q[merge_index][s4_req_i.core][s4_req_i.miss_id]);
+      merge |-> valid_q[merge_index] && !waiters_q[merge_index][s4_core][s4_req_i.miss_id]);
 
   logic merge_store;
   assign merge_store = merge && access_writes(s4_req_i.access);

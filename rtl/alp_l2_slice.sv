@@ -232,8 +232,8 @@ module alp_l2_slice
       lookup_ok[core] = req_valid_i[core] && fill_space[core] && !send_want[core] && park_space;
     end
   end
-
-  assign retry_ok = park_valid && fill_space[park_req.core] && !send_want[park_req.core];
+  assign retry_ok = park_valid && fill_space[CoreIndexWidth'(park_req.core)] &&
+      !send_want[CoreIndexWidth'(park_req.core)];
   assign write_slot = s3_valid_q && s3_op_q == OP_INSTALL;
   assign others_waiting = install_req || retry_ok || lookup_ok != '0;
 

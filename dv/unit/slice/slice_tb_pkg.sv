@@ -36,7 +36,7 @@ package slice_tb_pkg;
   endfunction
 
   function automatic vpn_t align(vpn_t vpn, page_size_e size);
-    return vpn & ~vpn_t'(pages_of(size) - 1);
+    return vpn & ~(vpn_t'(pages_of(size)) - 1'b1);
   endfunction
 
   function automatic bit writes(access_e access);
@@ -131,7 +131,7 @@ package slice_tb_pkg;
 
     function ppn_t ppn_of(vpn_t vpn, int ver);
       if (regime == REGIME_BARE) return vpn[PpnWidth-1:0];
-      return (ppn_t'(1) << 40) | (ppn_t'(id) << 24) | (ppn_t'(ver % 64) << 18) | ppn_t'(vpn - base);
+      return (ppn_t'(1) << 40) | (ppn_t'(id) << 24) | (ppn_t'(ver[5:0]) << 18) | ppn_t'(vpn - base);
     endfunction
 
     function tag_attr_t tag_of(int ver);
@@ -158,7 +158,7 @@ package slice_tb_pkg;
       start = align(vpn, piece(ver));
       if (align(vpn, piece(ver)) < base) start = base;
       first = ppn_of(start, ver);
-      last  = first + ppn_t'(pages_of(piece(ver)) - 1);
+      last  = first + ppn_t'(pages_of(piece(ver))) - 1'b1;
     endfunction
   endclass
 
@@ -176,7 +176,7 @@ package slice_tb_pkg;
       leaf.base = align(base, size);
       leaf.fault = fault;
       leaf.version = 0;
-      leaf.vs_d = $urandom_range(1);
+      leaf.vs_d = $urandom_range(1) != 0;
       leaf.g_d = $urandom_range(3) != 0;
       leaf.global_page = pool == PoolGlobal;
       leaf.asid = (pool == PoolAsid2) ? 16'd2 : 16'd1;
@@ -252,6 +252,66 @@ package slice_tb_pkg;
     endfunction
   endclass
 
+  // Tree PLRU of one fully associative array or set, places numbered left to right.
+  // A free place is taken lowest first.
+  class tb_plru;
+    int places;
+    int levels;
+    bit upper_last[];
+    int owner[];
+
+    function new(int count);
+      places = count;
+      levels = $clog2(count);
+      upper_last = new[count];
+      owner = new[count];
+      foreach (owner[place]) owner[place] = -1;
+    endfunction
+
+    // Mark every node on the path as last used towards this place
+    function void touch(int place);
+      int node;
+      node = 1;
+      for (int level = levels - 1; level >= 0; level--) begin
+        bit upper;
+        upper = place[level];
+        upper_last[node] = upper;
+        node = 2 * node + int'(upper);
+      end
+    endfunction
+
+    // Follow every node away from its last used half
+    function int victim();
+      int node;
+      int place;
+      node  = 1;
+      place = 0;
+      for (int level = 0; level < levels; level++) begin
+        bit upper;
+        upper = !upper_last[node];
+        place = 2 * place + int'(upper);
+        node  = 2 * node + int'(upper);
+      end
+      return place;
+    endfunction
+
+    // Look up a key, installing it on a miss, and tell whether it hit
+    function bit lookup(int key);
+      int place;
+      place = -1;
+      foreach (owner[index]) if (owner[index] == key) place = index;
+      if (place >= 0) begin
+        touch(place);
+        return 1'b1;
+      end
+      foreach (owner[index]) if (owner[index] < 0 && place < 0) place = index;
+      if (place < 0) place = victim();
+      owner[place] = key;
+      touch(place);
+      return 1'b0;
+    endfunction
+  endclass
+
   // A translation that the slice may hold
   typedef struct {
     int leaf_id;
@@ -279,7 +339,7 @@ package slice_tb_pkg;
     addr_match = !op.addr_valid || leaf.holds(op.vpn);
     gpa_match = !op.addr_valid || leaf.holds_gpa(op.vpn);
     first = leaf.ppn_of(held.piece_base, held.version);
-    last = first + ppn_t'(pages_of(held.piece) - 1);
+    last = first + ppn_t'(pages_of(held.piece)) - 1'b1;
     case (op.op)
       INV_SFENCE_VMA: return held.regime == REGIME_SINGLE && asid_match && addr_match;
       INV_HFENCE_VVMA: return held.regime == REGIME_TWO && vmid_match && asid_match && addr_match;
@@ -308,8 +368,8 @@ package slice_tb_pkg;
     item.vpn = vpn;
     item.global_page = !has_leaf || entry.global_page;
     item.has_range = has_leaf;
-    item.first = entry.ppn & ~ppn_t'(pages_of(entry.size) - 1);
-    item.last = item.first + ppn_t'(pages_of(entry.size) - 1);
+    item.first = entry.ppn & ~(ppn_t'(pages_of(entry.size)) - 1'b1);
+    item.last = item.first + ppn_t'(pages_of(entry.size)) - 1'b1;
     return item;
   endfunction
 
@@ -338,7 +398,7 @@ package slice_tb_pkg;
   function automatic bit epoch_stale(epoch_t current, epoch_t item);
     epoch_t diff;
     diff = current - item;
-    return diff > EpochWindow && diff != 8'hff;
+    return diff > epoch_t'(EpochWindow) && diff != 8'hff;
   endfunction
 
 endpackage

@@ -19,7 +19,7 @@ endfunction
 task automatic wait_walks(int count, int limit);
   longint start;
   start = cycle;
-  while (walk_requests < count && cycle - start < limit) clocks(1);
+  while (walk_requests < count && cycle - start < longint'(limit)) clocks(1);
 endtask
 
 // Unloaded latency, hits, stores with D clear, faults
@@ -43,7 +43,7 @@ task automatic test_smoke();
   latencies.delete();
   install(1 % Cores, CtxSingleA, page);
   if (walk_requests != 1) fail("hit went to the walker");
-  if (latencies.size() != 1 || latencies[0] != UnloadedLatency) begin
+  if (latencies.size() != 1 || latencies[0] != longint'(UnloadedLatency)) begin
     fail($sformatf("unloaded latency %0d, expected %0d", latencies[0], UnloadedLatency));
   end
   $display("smoke: unloaded latency %0d cycles from the request link to the L1 buffer",
@@ -238,8 +238,8 @@ task automatic test_park();
           start_miss(core, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, core % 4).base, ACC_FETCH, 0);
     end
     start = cycle;
-    while (hits_seen - hits_before < started && cycle - start < 400) clocks(1);
-    if (started == 0 || hits_seen - hits_before < started) begin
+    while (hits_seen - hits_before < longint'(started) && cycle - start < 400) clocks(1);
+    if (started == 0 || hits_seen - hits_before < longint'(started)) begin
       fail("hits did not flow beside parked misses");
     end
     if (total > Cfg.SliceMissEntries && walk_requests != Cfg.SliceMissEntries) begin
@@ -289,7 +289,7 @@ task automatic test_reset();
     clocks($urandom_range(50, 900));
     length = $urandom_range(1, 4);
     $display("reset: round %0d at cycle %0d for %0d cycles", round, cycle, length);
-    #($urandom_range(1, 4));
+    repeat ($urandom_range(1, 4)) #1;
     rst_n = 1'b0;
     drive_idle();
     generate_misses = 1'b0;
@@ -429,10 +429,10 @@ function automatic inv_t race_op(string name, tb_leaf leaf, tb_leaf victim);
   op.asid = leaf.asid;
   op.vmid = leaf.vmid;
   op.hpa_first = leaf.ppn_of(leaf.base, leaf.version);
-  op.hpa_last = op.hpa_first + ppn_t'(leaf.pages() - 1);
+  op.hpa_last = op.hpa_first + ppn_t'(leaf.pages()) - 1'b1;
   if (victim != null) begin
     first = victim.ppn_of(victim.base, victim.version);
-    last  = first + ppn_t'(victim.pages() - 1);
+    last  = first + ppn_t'(victim.pages()) - 1'b1;
     if (first < op.hpa_first) op.hpa_first = first;
     if (last > op.hpa_last) op.hpa_last = last;
   end
@@ -604,6 +604,193 @@ task automatic race_window(int later);
   drain("window after");
 endtask
 
+// Misses of one core that the slice took and the L1 has not popped an answer for
+function automatic int accepted_unanswered(int core);
+  int count;
+  count = -req_buffer[core].size();
+  for (int id = 0; id < MissIds; id++) count += l1[core][id].busy && !l1[core][id].queued;
+  return count;
+endfunction
+
+// A stalled fill link keeps its whole reservation while the other cores run
+task automatic test_link_space();
+  real rate;
+  longint pops_start;
+  $display("link_space: install the working set");
+  install(0, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, 0).base);
+  install(0, CtxSingleA, leaf_of(PoolAsid1, SIZE_2M, 0).base);
+  world.hot.delete();
+  world.hot.push_back(leaf_of(PoolAsid1, SIZE_4K, 0).id);
+  world.hot.push_back(leaf_of(PoolAsid1, SIZE_2M, 0).id);
+  hot_leaves = 100;
+  ctx_choice = CtxSingleA;
+  store_rate = 0;
+  walk_required_rate = 0;
+  new_rate = 1000;
+  pop_rate = 1000;
+  any_tlb = 1'b1;
+  generate_misses = 1'b1;
+  clocks(200);
+
+  for (int round = 0; round < 8; round++) begin
+    int core;
+    int held;
+    core = (round * 3) % Cores;
+    hold_pop[core] = 1'b1;
+    pops_start = pops_seen;
+    clocks(100);
+    rate = real'(pops_seen - pops_start) / 100.0;
+    held = accepted_unanswered(core);
+    $display("link_space: core %0d stalled, %0d answers held for it, %0.3f lookups per cycle",
+             core, held, rate);
+    if (held != LinkDepth + OutputQueueEntries) begin
+      fail($sformatf(
+           "stalled core %0d has %0d answers in flight, expected %0d",
+           core,
+           held,
+           LinkDepth + OutputQueueEntries
+           ));
+    end
+    if (Cores > 1 && rate < 0.97) begin
+      fail($sformatf("lookups fell to %0.3f per cycle beside a stalled link", rate));
+    end
+    hold_pop[core] = 1'b0;
+    clocks(100);
+  end
+  drain("link_space");
+endtask
+
+// Leaves of one pool placed at a stride, kept where their first version fills whole
+function automatic void add_run(int pool, vpn_t base, vpn_t stride, page_size_e size, int count,
+                                ref tb_leaf run[$]);
+  vpn_t next;
+  next = base;
+  while (run.size() < count) begin
+    tb_leaf leaf;
+    world.add(pool, next, size, 1'b0);
+    leaf = world.leaves[world.leaves.size()-1];
+    if (leaf.piece(0) == size) run.push_back(leaf);
+    next += stride;
+  end
+endfunction
+
+// Random loads over more leaves than places, each hit or walk predicted by the reference
+task automatic plru_run(string name, tb_leaf run[$], int places, int accesses);
+  tb_plru model;
+  int hits;
+  model = new(places);
+  hits  = 0;
+  for (int step = 0; step < accesses; step++) begin
+    tb_leaf leaf;
+    int walks_before;
+    bit expect_hit;
+    leaf = run[$urandom_range(run.size()-1)];
+    expect_hit = model.lookup(leaf.id);
+    hits += expect_hit;
+    walks_before = walk_requests;
+    install(step % Cores, CtxSingleA, world.pick_page(leaf));
+    if ((walk_requests == walks_before) != expect_hit) begin
+      fail($sformatf(
+           "%s: access %0d to leaf %0d %s, the replacement order expects a %s",
+           name,
+           step,
+           leaf.id,
+           walk_requests == walks_before ? "hit" : "walked",
+           expect_hit ? "hit" : "walk"
+           ));
+      return;
+    end
+  end
+  $display("plru: %s, %0d accesses, %0d hits and %0d walks as predicted", name, accesses, hits,
+           accesses - hits);
+endtask
+
+task automatic test_plru();
+  tb_leaf supers[$];
+  tb_leaf pages [$];
+  pop_rate = 1000;
+  walk_ready_rate = 1000;
+  walk_min = 2;
+  walk_max = 6;
+
+  $display("plru: superpage array, %0d entries, %0d leaves of 2 MiB", Cfg.SuperEntries,
+           Cfg.SuperEntries + 8);
+  add_run(PoolAsid1, 52'h20_0000, 52'h200, SIZE_2M, Cfg.SuperEntries + 8, supers);
+  plru_run("superpage array", supers, Cfg.SuperEntries, 12 * Cfg.SuperEntries);
+
+  $display("plru: one set of the way array, %0d ways, %0d pages", Cfg.L2Ways, 2 * Cfg.L2Ways);
+  add_run(PoolAsid1, 52'h30_0000, vpn_t'(Cfg.L2Sets), SIZE_4K, 2 * Cfg.L2Ways, pages);
+  plru_run("way set", pages, Cfg.L2Ways, 60 * Cfg.L2Ways);
+  drain("plru");
+endtask
+
+// A freed entry goes to the oldest parked miss, not to a newer miss
+task automatic park_order_once(tb_leaf leaf, int round, int offset);
+  vpn_t base;
+  int walks_before;
+  int order_mark;
+  longint start;
+  base = leaf.base + vpn_t'(round * 12);
+  walks_before = walk_requests;
+  hold_walks = 1'b1;
+
+  // Hold every miss entry with walks of core 0
+  for (int nth = 0; nth < Cfg.SliceMissEntries; nth++) begin
+    void'(start_miss(0, CtxSingleB, base + vpn_t'(nth), nth < DtlbIds ? ACC_LOAD : ACC_FETCH, 0));
+  end
+  start = cycle;
+  while (walk_requests - walks_before < Cfg.SliceMissEntries && cycle - start < 200) clocks(1);
+  clocks(8);
+
+  // Park two misses behind them
+  void'(start_miss(1 % Cores, CtxSingleB, base + 8, ACC_LOAD, 0));
+  clocks(4);
+  void'(start_miss(2 % Cores, CtxSingleB, base + 9, ACC_LOAD, 0));
+  clocks(12);
+  if (walk_requests - walks_before != Cfg.SliceMissEntries) begin
+    fail($sformatf(
+         "%0d walks with %0d miss entries", walk_requests - walks_before, Cfg.SliceMissEntries));
+  end
+
+  // Free one entry, then send a new miss offset cycles later
+  order_mark = walk_order.size();
+  hold_walks = 1'b0;
+  clocks(1);
+  hold_walks = 1'b1;
+  clocks(offset);
+  void'(start_miss(3 % Cores, CtxSingleB, base + 10, ACC_LOAD, 0));
+  start = cycle;
+  while (walk_order.size() == order_mark && cycle - start < 200) clocks(1);
+  if (walk_order.size() == order_mark) begin
+    fail($sformatf("offset %0d: no walk after an entry freed", offset));
+  end else begin
+    $display("park_order: new miss %0d cycles after the free, freed entry walked page %h", offset,
+             walk_order[order_mark].vpn);
+    if (walk_order[order_mark].vpn != base + 8) begin
+      fail($sformatf("offset %0d: oldest parked page %h lost its entry", offset, base + 8));
+    end
+  end
+  hold_walks = 1'b0;
+  drain("park_order");
+endtask
+
+task automatic test_park_order();
+  tb_leaf leaf;
+  int rounds;
+  leaf = leaf_of(PoolAsid2, SIZE_2M, 1);
+  if (leaf.piece(leaf.version) != SIZE_4K) fail("park_order needs a leaf cached in 4 KiB pieces");
+  if (Cfg.SliceMissEntries > MissIds) fail("park_order fills the miss entries from one core");
+  pop_rate = 1000;
+  walk_ready_rate = 1000;
+  walk_min = 2;
+  walk_max = 2;
+  rounds = 30;
+  $display("park_order: %0d rounds, a new miss 0 to %0d cycles after an entry frees", rounds,
+           rounds - 1);
+  for (int offset = 0; offset < rounds; offset++) park_order_once(leaf, offset, offset);
+  $display("park_order: %0d answers, %0d walks", answered, walks_seen);
+endtask
+
 // Test selection and result
 initial begin
   string name;
@@ -641,6 +828,9 @@ initial begin
     "reset": test_reset();
     "throughput": test_throughput();
     "inv_race": test_inv_race();
+    "link_space": test_link_space();
+    "plru": test_plru();
+    "park_order": test_park_order();
     default: begin
       $display("FAIL: unknown test %s", name);
       $fatal(1, "test");

@@ -24,6 +24,7 @@ module tb;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int IdleLimit = 20_000;
   localparam int UnloadedLatency = 5;
+  localparam int OutputQueueEntries = 3;
 
   logic clk;
   logic rst_n;
@@ -171,6 +172,7 @@ module tb;
   int next_serial;
   walk_t delivered[int];
   int walk_requests;
+  walk_req_t walk_order[$];
 
   // Invalidation controller model
   typedef struct {
@@ -225,6 +227,7 @@ module tb;
     walks.delete();
     presenting = 1'b0;
     delivered.delete();
+    walk_order.delete();
     op_queue.delete();
     op_active = 1'b0;
     op_gap = 1;
@@ -530,7 +533,7 @@ module tb;
           if (pool_visible(candidate.pool, kind)) leaf = candidate;
         end
         access = ACC_LOAD;
-        if ($urandom_range(99) < store_rate) access = $urandom_range(1) ? ACC_STORE : ACC_AMO;
+        if ($urandom_range(99) < store_rate) access = $urandom_range(1) != 0 ? ACC_STORE : ACC_AMO;
         else if ($urandom_range(3) == 0) access = ACC_FETCH;
         walk_required = is_virtual(leaf.regime) && $urandom_range(99) < walk_required_rate;
         void'(start_miss(core, kind, world.pick_page(leaf), access, walk_required));
@@ -597,8 +600,8 @@ module tb;
   endfunction
 
   function automatic void walk_timing(ref walk_t item);
-    item.read_at = cycle + $urandom_range(walk_min, walk_max) / 2;
-    item.done_at = item.read_at + $urandom_range(walk_min, walk_max) / 2 + 1;
+    item.read_at = cycle + longint'($urandom_range(walk_min, walk_max)) / 2;
+    item.done_at = item.read_at + longint'($urandom_range(walk_min, walk_max)) / 2 + 1;
   endfunction
 
   function automatic void deliver(walk_t item);
@@ -643,6 +646,7 @@ module tb;
       walk_t item;
       walk_requests++;
       walks_seen++;
+      walk_order.push_back(walk);
       if (walk.slice != SliceId) fail("walk request names another slice");
       foreach (walks[index]) begin
         if (walks[index].req.miss_id == walk.miss_id) fail("second walk for one miss entry");
@@ -655,7 +659,7 @@ module tb;
       next_serial = next_serial == 16383 ? 1 : next_serial + 1;
       item.req = walk;
       item.kind = kind_of(walk.ctx);
-      item.refresh = refresh_mode < 0 ? $urandom_range(1) : refresh_mode;
+      item.refresh = refresh_mode < 0 ? $urandom_range(1) != 0 : refresh_mode != 0;
       item.epoch = walker_epoch();
       walk_timing(item);
       walks.push_back(item);
@@ -772,11 +776,11 @@ module tb;
     inv_t op;
     int   form;
     op = '0;
-    op.global_op = $urandom_range(1);
+    op.global_op = $urandom_range(1) != 0;
     op.core = core_id_t'($urandom_range(Cores - 1));
     op.vpn = leaf.base + vpn_t'($urandom_range((leaf.pages() > 64 ? 64 : leaf.pages()) - 1));
     op.hpa_first = leaf.ppn_of(leaf.base, leaf.version);
-    op.hpa_last = op.hpa_first + ppn_t'(leaf.pages() - 1);
+    op.hpa_last = op.hpa_first + ppn_t'(leaf.pages()) - 1'b1;
     form = $urandom_range(3);
     if (form == 3 || leaf.regime == REGIME_BARE) begin
       op.op = INV_TAG_POLICY;
@@ -786,21 +790,21 @@ module tb;
       REGIME_SINGLE: begin
         op.op = INV_SFENCE_VMA;
         op.addr_valid = form != 2;
-        op.asid_valid = !leaf.global_page && form != 1 && $urandom_range(1);
+        op.asid_valid = !leaf.global_page && form != 1 && $urandom_range(1) != 0;
         op.asid = leaf.asid;
       end
       REGIME_TWO: begin
         op.op = form == 2 ? INV_HFENCE_GVMA : INV_HFENCE_VVMA;
-        op.vmid_valid = op.op == INV_HFENCE_VVMA || $urandom_range(1);
+        op.vmid_valid = op.op == INV_HFENCE_VVMA || $urandom_range(1) != 0;
         op.vmid = leaf.vmid;
-        op.addr_valid = form == 0 || (op.op == INV_HFENCE_GVMA && $urandom_range(1));
-        op.asid_valid = op.op == INV_HFENCE_VVMA && $urandom_range(1);
+        op.addr_valid = form == 0 || (op.op == INV_HFENCE_GVMA && $urandom_range(1) != 0);
+        op.asid_valid = op.op == INV_HFENCE_VVMA && $urandom_range(1) != 0;
         op.asid = leaf.asid;
         if (op.op == INV_HFENCE_GVMA) op.vpn = leaf.gpa_of(op.vpn);
       end
       default: begin
         op.op = INV_HFENCE_GVMA;
-        op.vmid_valid = $urandom_range(1);
+        op.vmid_valid = $urandom_range(1) != 0;
         op.vmid = leaf.vmid;
         op.addr_valid = form == 0;
       end
@@ -815,14 +819,14 @@ module tb;
     op = '0;
     leaf = world.leaves[$urandom_range(world.leaves.size()-1)];
     op.op = inv_op_e'($urandom_range(3));
-    op.global_op = $urandom_range(1);
+    op.global_op = $urandom_range(1) != 0;
     op.core = core_id_t'($urandom_range(Cores - 1));
-    op.addr_valid = $urandom_range(1);
+    op.addr_valid = $urandom_range(1) != 0;
     op.vpn = world.pick_page(leaf);
-    op.asid_valid = $urandom_range(1);
+    op.asid_valid = $urandom_range(1) != 0;
     op.asid = 16'($urandom_range(1, 2));
-    op.vmid_valid = op.op == INV_HFENCE_VVMA || $urandom_range(1);
-    op.vmid = $urandom_range(1) ? VmidA : VmidB;
+    op.vmid_valid = op.op == INV_HFENCE_VVMA || $urandom_range(1) != 0;
+    op.vmid = $urandom_range(1) != 0 ? VmidA : VmidB;
     range_kind = $urandom_range(3);
     case (range_kind)
       0: begin
@@ -835,7 +839,7 @@ module tb;
       end
       default: begin
         op.hpa_first = leaf.ppn_of(leaf.base, leaf.version);
-        op.hpa_last  = op.hpa_first + ppn_t'(leaf.pages() - 1);
+        op.hpa_last  = op.hpa_first + ppn_t'(leaf.pages()) - 1'b1;
       end
     endcase
     return op;
@@ -847,7 +851,7 @@ module tb;
     item.leaf_id = leaf.id;
     item.version = leaf.version;
     leaf.version++;
-    leaf.vs_d = $urandom_range(1);
+    leaf.vs_d = $urandom_range(1) != 0;
     leaf.g_d  = $urandom_range(3) != 0;
     op_queue.push_back(item);
   endfunction
@@ -1004,7 +1008,7 @@ module tb;
     while (outstanding() != 0 || op_active || op_queue.size() != 0 || walks.size() != 0 ||
            presenting) begin
       clocks(1);
-      if (cycle - last_answer > IdleLimit) begin
+      if (cycle - last_answer > longint'(IdleLimit)) begin
         $display("FAIL: %s did not drain, %0d misses waiting", phase, outstanding());
         $fatal(1, "drain");
       end
