@@ -67,10 +67,10 @@ module alp_walk_step
   // verilator lint_off UNUSEDSIGNAL
   function automatic walk_rsp_t make_result(walk_ctx_t walk, fault_t fault, epoch_t epoch);
     walk_rsp_t result;
-    pte_t vs_leaf;
+    pte_t leaf_pte;
     page_size_e vs_size;
-    vs_leaf = pte_t'(walk.vs_pte);
-    vs_size = level_size(walk.vs_level, vs_leaf.n);
+    leaf_pte = pte_t'(walk.vs_pte);
+    vs_size = level_size(walk.vs_level, leaf_pte.n);
     result = '0;
     result.slice = walk.slice;
     result.miss_id = walk.miss_id;
@@ -90,20 +90,20 @@ module alp_walk_step
     case (walk.regime)
       REGIME_SINGLE, REGIME_TWO: begin
         result.fill.entry.vs_perm = '{
-            r: vs_leaf.r,
-            w: vs_leaf.w,
-            x: vs_leaf.x,
-            u: vs_leaf.u,
-            d: vs_leaf.d
+            r: leaf_pte.r,
+            w: leaf_pte.w,
+            x: leaf_pte.x,
+            u: leaf_pte.u,
+            d: leaf_pte.d
         };
         result.fill.entry.leaf_size = vs_size;
         if (walk.regime == REGIME_TWO) begin
           result.fill.entry.size   = smaller_size(vs_size, walk.g_size);
           result.fill.entry.g_perm = walk.g_perm;
-          result.fill.entry.pbmt   = (vs_leaf.pbmt != PBMT_PMA) ? vs_leaf.pbmt : walk.g_pbmt;
+          result.fill.entry.pbmt   = (leaf_pte.pbmt != PBMT_PMA) ? leaf_pte.pbmt : walk.g_pbmt;
         end else begin
           result.fill.entry.size = vs_size;
-          result.fill.entry.pbmt = vs_leaf.pbmt;
+          result.fill.entry.pbmt = leaf_pte.pbmt;
         end
       end
       REGIME_GONLY: begin
@@ -210,7 +210,7 @@ module alp_walk_step
     g_nonleaf_install_key_o = '0;
     g_nonleaf_install_data_o = '0;
 
-    unique case (op_i)
+    case (op_i)
       // Bare: the page itself, range checked
       OP_BARE: begin
         finish = 1'b1;

@@ -66,6 +66,7 @@ module tb;
   logic inv_ack;
   epoch_t epoch;
   logic [BusyCountWidth-1:0] busy;
+  logic walk_starving;
 
   // Check port and AXI
   logic chk_req_valid;
@@ -110,7 +111,8 @@ module tb;
       .inv_i          (inv),
       .inv_ack_o      (inv_ack),
       .epoch_i        (epoch),
-      .busy_o         (busy)
+      .busy_o         (busy),
+      .walk_starving_o(walk_starving)
   );
 
   alp_mem_port #(
@@ -222,7 +224,9 @@ module tb;
   int unsigned max_busy;
   int unsigned stale_results;
   int unsigned extra_reads;
+  int unsigned mem_requests;
   fault_e last_store_fault;
+  walk_rsp_t last_result;
 
   function automatic void fail(string message);
     $error("%0t: %s", $time, message);
@@ -375,6 +379,7 @@ module tb;
     if (!item.check_content) return;
 
     last_store_fault = rsp.fill.store_fault.kind;
+    last_result = rsp;
     if (rsp.fill.fault.kind != FAULT_NONE) fault_kinds[rsp.fill.fault.kind]++;
     if (rsp.fill.store_fault.kind != FAULT_NONE) store_faults++;
     if (item.force_changed) begin
@@ -507,6 +512,7 @@ module tb;
 
       // Memory accesses of the walker
       if (mem_req_valid && mem_req_ready) begin
+        mem_requests++;
         if (mem_req.src[MemSrcIdWidth-1] != 1'b0 || int'(mem_req.src) >= Walkers)
           fail($sformatf("memory request from source %0d", mem_req.src));
         else if (mem_open[mem_req.src])
@@ -641,6 +647,7 @@ module tb;
   endfunction
 
   `include "walk_cases.svh"
+  `include "walk_directed.svh"
 
   initial begin
     string test;

@@ -954,6 +954,13 @@ task automatic run_test(string test);
       two_stage_cases(AtpSv39, AtpSv39);
       two_stage_cases(AtpSv48, AtpSv48);
     end
+    "walk_starving": starving_cases();
+    "walk_gvma_leaf": gvma_leaf_cases();
+    "walk_cache_fill": cache_fill_cases();
+    "walk_gpa": begin
+      gpa_cases(AtpSv39, AtpSv39);
+      gpa_cases(AtpSv48, AtpSv48);
+    end
     default: fail($sformatf("unknown test %s", test));
   endcase
 endtask

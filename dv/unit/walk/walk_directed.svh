@@ -1,0 +1,304 @@
+// Directed walk scheduler and walk cache cases
+
+// Wait until the walker has sent the given number of memory requests
+task automatic wait_requests(string phase, int unsigned count);
+  int unsigned waited = 0;
+  while (mem_requests < count) begin
+    @(negedge clk);
+    waited++;
+    if (waited > WalkBound) begin
+      fail($sformatf("%s: no memory request after %0d cycles", phase, WalkBound));
+      return;
+    end
+  end
+endtask
+
+// A walk that overlapping fences restart four times raises walk_starving until it completes
+task automatic starving_cases();
+  alp_pt_builder space;
+  asid_t asid;
+  xlate_ctx_t ctx;
+  vaddr_t va = 64'h0000_0000_3456_7000;
+  inv_t op;
+  int unsigned first;
+  int unsigned done_before;
+  int unsigned waited;
+
+  space = new_space(AtpSv39, asid);
+  ctx   = ctx_single(AtpSv39, space.root(), asid);
+  space.map(va, data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+  op = '0;
+  op.op = INV_SFENCE_VMA;
+  op.global_op = 1'b1;
+  op.addr_valid = 1'b1;
+  op.vpn = va[XlenWidth-1:PageOffsetWidth];
+  op.asid_valid = 1'b1;
+  op.asid = asid;
+
+  // Slow the memory down until every fence completes while a read is outstanding
+  axi_knobs.latency_min = 60;
+  axi_knobs.latency_max = 60;
+  @(negedge clk);
+  if (walk_starving) fail("walk_starving high with no walk in flight");
+
+  // Restart the walk four times
+  $display("  walk restarted by four overlapping fences");
+  done_before = walks_done;
+  first = mem_requests;
+  send_walk("starving", ctx, va, ACC_LOAD);
+  wait_requests("first read", first + 1);
+  for (int unsigned restart = 1; restart <= 4; restart++) begin
+    if (walk_starving) fail($sformatf("walk_starving high after %0d restarts", restart - 1));
+    board.mark_restart(asid);
+    run_op(op);
+    wait_requests($sformatf("read after restart %0d", restart), first + restart + 1);
+    $display("    restart %0d, walk_starving %0b", restart, walk_starving);
+  end
+
+  // Require it high while the walk is busy
+  repeat (2) @(negedge clk);
+  waited = 0;
+  while (!result_valid && walks_done == done_before && waited < WalkBound) begin
+    if (!walk_starving) begin
+      fail($sformatf(
+           "walk_starving low %0d cycles after the fourth restart, walk still busy", waited + 2));
+      break;
+    end
+    @(negedge clk);
+    waited++;
+  end
+  $display("    walk_starving held %0d cycles until the result", waited + 2);
+
+  // Require it low once the context is free
+  waited = 0;
+  while (!result_valid && walks_done == done_before && waited < WalkBound) begin
+    @(negedge clk);
+    waited++;
+  end
+  repeat (2) @(negedge clk);
+  for (int unsigned cycles = 0; cycles < 64; cycles++) begin
+    if (walk_starving) begin
+      fail($sformatf("walk_starving still high %0d cycles after the walk completed", cycles + 2));
+      break;
+    end
+    @(negedge clk);
+  end
+  wait_idle("starving");
+  if (walk_starving) fail("walk_starving high after the walks drained");
+  default_knobs();
+endtask
+
+// An HFENCE.GVMA drops the cached G-stage leaves of guest page-table pages
+task automatic gvma_leaf_cases();
+  for (int variant = 0; variant < 2; variant++) begin
+    alp_page_pool guest_pool = new(44'h40000, 64'h1000);
+    alp_pt_builder gstage = new(mem, table_pool, AtpSv39, 1'b1);
+    alp_pt_builder vs = new(mem, guest_pool, AtpSv39, 1'b0);
+    vmid_t vmid = next_vmid;
+    asid_t asid = next_asid;
+    xlate_ctx_t ctx;
+    vaddr_t va = 64'h0000_0000_1357_9000;
+    ppn_t guest_page = 44'h0_1000_0;
+    paddr_t table_gpa;
+    paddr_t old_table;
+    paddr_t new_table;
+    ppn_t new_data;
+    pte_t pte;
+    inv_t op;
+    string tag = (variant == 0) ? "GVMA by address" : "GVMA by VMID";
+    next_vmid++;
+    next_asid++;
+    vs.attach_gstage(gstage, flags("VRWUAD"));
+    ctx = ctx_two(AtpSv39, vs.root(), asid, AtpSv39, gstage.root(), vmid);
+    vs.map(va, guest_page, SIZE_4K, flags("VRWAD"));
+    gstage.map(vaddr_t'(guest_page) << PageOffsetWidth, data_page(SIZE_4K), SIZE_4K, flags("VRWUAD"
+               ));
+
+    // Cache the G-stage leaves of the three table pages
+    $display("  %s after a G-stage change of a table page", tag);
+    expect_walk({tag, ", table leaves cached"}, ctx, va, ACC_LOAD, FAULT_NONE);
+    table_gpa = vs.pte_addr(va, 0);
+    if (variant == 0) begin
+      // Unmap the guest page that holds the leaf table
+      gstage.write_raw(vaddr_t'(table_gpa) & ~64'hfff, 0, '0);
+    end else begin
+      // Move the leaf table to a copy whose leaf names another guest page
+      old_table = vs.host_addr(table_gpa) & ~paddr_t'(12'hfff);
+      new_table = paddr_t'(table_pool.alloc(1, 1)) << PageOffsetWidth;
+      for (int unsigned index = 0; index < 512; index++) begin
+        mem.write64(new_table + paddr_t'(index * PteBytes), mem.read64(
+                    old_table + paddr_t'(index * PteBytes)));
+      end
+      new_data = data_page(SIZE_4K);
+      gstage.map(vaddr_t'(guest_page + 1) << PageOffsetWidth, new_data, SIZE_4K, flags("VRWUAD"));
+      pte = mem.read64(new_table + paddr_t'(table_gpa[PageOffsetWidth-1:0]));
+      pte.ppn = guest_page + 1;
+      mem.write64(new_table + paddr_t'(table_gpa[PageOffsetWidth-1:0]), pte);
+      gstage.map(vaddr_t'(table_gpa) & ~64'hfff, new_table[PaWidth-1:PageOffsetWidth], SIZE_4K,
+                 flags("VRWUAD"));
+    end
+
+    // Fence the VMID, then walk again
+    op = '0;
+    op.op = INV_HFENCE_GVMA;
+    op.global_op = 1'b1;
+    op.vmid_valid = 1'b1;
+    op.vmid = vmid;
+    op.addr_valid = variant == 0;
+    op.vpn = vpn_t'(table_gpa >> PageOffsetWidth);
+    run_op(op);
+    expect_walk({tag, ", after the fence"}, ctx, va, ACC_LOAD,
+                (variant == 0) ? FAULT_GUEST : FAULT_NONE);
+    if (variant == 1 && board.last_queued.expected.fill.entry.ppn != new_data)
+      fail($sformatf(
+           "%s: the reference model gives PPN %h, the moved leaf names %h",
+           tag,
+           board.last_queued.expected.fill.entry.ppn,
+           new_data
+           ));
+  end
+endtask
+
+// Thirty pointers, each installed by several walks a cycle or two apart, fit the
+// VS non-leaf cache together. Two entries stay free, because with one free entry
+// left the victim chosen a cycle ahead alternates between it and a valid entry.
+task automatic cache_fill_cases();
+  localparam int unsigned Regions = 29;
+  localparam int unsigned Burst = 4;
+  alp_pt_builder space;
+  asid_t asid;
+  xlate_ctx_t ctx;
+  vaddr_t base = 64'h0000_0000_4000_0000;
+  int unsigned reads;
+  int unsigned misses = 0;
+
+  space = new_space(AtpSv39, asid);
+  ctx   = ctx_single(AtpSv39, space.root(), asid);
+  for (int unsigned region = 0; region < Regions; region++) begin
+    for (int unsigned page = 0; page <= Burst; page++) begin
+      space.map(base + vaddr_t'(region) * 64'h20_0000 + vaddr_t'(page) * 64'h1000, data_page(SIZE_4K
+                ), SIZE_4K, flags("VRWAD"));
+    end
+  end
+
+  // Fix the latency and remove back-pressure to keep the decodes of a burst adjacent
+  axi_knobs.latency_min = 16;
+  axi_knobs.latency_max = 16;
+  axi_knobs.ar_ready_percent = 100;
+  axi_knobs.rsp_percent = 100;
+  chk_knobs.latency_min = 1;
+  chk_knobs.latency_max = 1;
+  chk_knobs.ready_percent = 100;
+  walk_valid_percent = 100;
+  result_ready_percent = 100;
+  $display("  %0d bursts of %0d walks, each burst in one 2 MiB region", Regions, Burst);
+  for (int unsigned region = 0; region < Regions; region++) begin
+    @(negedge clk);
+    for (int unsigned page = 0; page < Burst; page++) begin
+      if (!queue_walk(
+              $sformatf(
+                  "burst %0d walk %0d", region, page
+              ),
+              ctx,
+              base + vaddr_t'(region) * 64'h20_0000 + vaddr_t'(page) * 64'h1000,
+              ACC_LOAD
+          ))
+        fail($sformatf("burst %0d walk %0d not queued", region, page));
+    end
+    wait_idle("burst");
+  end
+  default_knobs();
+
+  // Walk once more in each region, expecting the leaf read alone
+  $display("  one more walk in each region, expecting one read each");
+  for (int unsigned region = 0; region < Regions; region++) begin
+    reads = u_axi.reads;
+    solo_walk($sformatf("region %0d after the bursts", region), ctx,
+              base + vaddr_t'(region) * 64'h20_0000 + vaddr_t'(Burst) * 64'h1000, ACC_LOAD);
+    if (u_axi.reads - reads != 1) begin
+      misses++;
+      fail($sformatf(
+           "region %0d: %0d PTE reads, expected the leaf alone", region, u_axi.reads - reads));
+    end
+  end
+  $display("    %0d of %0d regions walked from a cached pointer", Regions - misses, Regions);
+endtask
+
+// Walk whose fault (or store-only fault) must carry exactly the given guest-physical address
+task automatic expect_gpa(string name, xlate_ctx_t ctx, vaddr_t va, access_e access, fault_e kind,
+                          bit store_only, vaddr_t gpa);
+  alp_walk_item item;
+  fault_t expected;
+  fault_t seen;
+  expect_walk(name, ctx, va, access, kind);
+  item = board.last_queued;
+  expected = store_only ? item.expected.fill.store_fault : item.expected.fill.fault;
+  seen = store_only ? last_result.fill.store_fault : last_result.fill.fault;
+
+  // Cross-check the reference model against the address worked out by hand
+  if (expected.kind != FAULT_GUEST || expected.gpa != gpa) begin
+    $error("%0t: case %s: reference model gives fault %0d gpa %h, the specification gpa %h", $time,
+           name, expected.kind, expected.gpa, gpa);
+    board.model_errors++;
+  end
+  if (last_result.vpn != item.req.vpn) fail($sformatf("%s: no result seen", name));
+  else if (seen.kind != FAULT_GUEST || seen.gpa != expected.gpa)
+    fail($sformatf(
+         "%s: fault %0d gpa %h (htval %h), expected gpa %h (htval %h)",
+         name,
+         seen.kind,
+         seen.gpa,
+         seen.gpa >> 2,
+         expected.gpa,
+         expected.gpa >> 2
+         ));
+endtask
+
+// Exact guest-physical address of G-stage faults on the final address
+task automatic gpa_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
+  alp_page_pool guest_pool = new(44'h40000, 64'h1000);
+  alp_pt_builder gstage = new(mem, table_pool, g_mode, 1'b1);
+  alp_pt_builder vs = new(mem, guest_pool, vs_mode, 1'b0);
+  vmid_t vmid = next_vmid;
+  asid_t asid = next_asid;
+  xlate_ctx_t ctx;
+  xlate_ctx_t svade;
+  vaddr_t va = 64'h0000_0000_2468_a000;
+  vaddr_t big = 64'h0000_0000_7fe0_0000;
+  string tag = $sformatf(
+      "%s/%s", vs_mode == AtpSv48 ? "sv48" : "sv39", g_mode == AtpSv48 ? "sv48x4" : "sv39x4"
+  );
+  next_vmid++;
+  next_asid++;
+  vs.attach_gstage(gstage, flags("VRWUAD"));
+  ctx   = ctx_two(vs_mode, vs.root(), asid, g_mode, gstage.root(), vmid);
+  svade = ctx_two(vs_mode, vs.root(), asid, g_mode, gstage.root(), vmid, PRIV_S, 1'b0);
+  $display("  %s guest-physical address of final-address faults", tag);
+
+  // Final guest page not mapped, VS leaf with A set
+  vs.map(va, 44'h0_8000_3, SIZE_4K, flags("VRWAD"));
+  expect_gpa({tag, " final page unmapped"}, ctx, va, ACC_LOAD, FAULT_GUEST, 1'b0,
+             64'h0000_0000_8000_3000);
+
+  // Final G leaf without U
+  vs.map(va + 64'h1000, 44'h0_9000_5, SIZE_4K, flags("VRWAD"));
+  gstage.map(64'h0000_0000_9000_5000, data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+  expect_gpa({tag, " final G leaf without U"}, ctx, va + 64'h1000, ACC_STORE, FAULT_GUEST, 1'b0,
+             64'h0000_0000_9000_5000);
+
+  // Page inside a 2 MiB VS leaf
+  vs.map(big, 44'h0_a020_0, SIZE_2M, flags("VRXAD"));
+  expect_gpa({tag, " inside a 2 MiB leaf"}, ctx, big + 64'h7_5000, ACC_FETCH, FAULT_GUEST, 1'b0,
+             64'h0000_0000_a027_5000);
+
+  // VS leaf with A clear, set before the final translation
+  vs.map(va + 64'h2000, 44'h0_b000_7, SIZE_4K, flags("VRW"));
+  expect_gpa({tag, " after the VS A update"}, ctx, va + 64'h2000, ACC_LOAD, FAULT_GUEST, 1'b0,
+             64'h0000_0000_b000_7000);
+
+  // Store to a G leaf with D clear under Svade: a store-only fault
+  vs.map(va + 64'h3000, 44'h0_c000_9, SIZE_4K, flags("VRWAD"));
+  gstage.map(64'h0000_0000_c000_9000, data_page(SIZE_4K), SIZE_4K, flags("VRWUA"));
+  expect_gpa({tag, " store, G leaf D clear under Svade"}, svade, va + 64'h3000, ACC_STORE,
+             FAULT_NONE, 1'b1, 64'h0000_0000_c000_9000);
+endtask
