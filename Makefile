@@ -3,7 +3,7 @@
 TOP_DIR := $(abspath .)
 BUILD_DIR ?= $(TOP_DIR)/build
 RTL_LIST := $(TOP_DIR)/rtl/alp.f
-TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list)
+TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list $(TOP_DIR)/dv/sys/tests.list)
 JOBS ?= $(shell nproc)
 
 include $(TOP_DIR)/tools/tools.mk

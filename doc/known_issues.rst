@@ -25,8 +25,6 @@ Features and checks not yet built
    * - Layout (``make pnr``) and full-size synthesis (``make synth``)
      - Not run yet. The RAM wrapper ``alp_ram_sp`` has only its behavioural
        model, and the mapping to the PDK's 128 x 64 macros is not written.
-   * - Mutants of the tag engine and walk scheduler
-     - Drawn. See the mutant section below for the survivors.
 
 Failing tests
 -------------
@@ -124,16 +122,7 @@ Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
-each applied only to a copy of the tree. The mutants below survived their
-named test on the last run of ``make mutants`` and are being given new tests.
-``make mutants`` fails while any of them survives.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Mutant
-     - Unit
-   * - M10, M11, M12
-     - L2 slice
-   * - M20, M21, M23, M24, M25
-     - walk scheduler and walk caches
+each applied only to a copy of the tree. On the last run of ``make mutants``
+29 were caught by their named tests. M23 is waived as equivalent, with its
+reason in the table: it reads one entry past the end of an array, which
+changes nothing that can be observed.

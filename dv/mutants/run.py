@@ -15,7 +15,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 def load_tests():
     tests = {}
     lists = [ROOT / "dv" / "model" / "tests.list", *sorted((ROOT / "dv" / "unit").glob("*/tests.list")),
-             ROOT / "dv" / "tb" / "tests.list"]
+             ROOT / "dv" / "tb" / "tests.list", ROOT / "dv" / "sys" / "tests.list"]
     lines = [line for path in lists if path.exists() for line in path.read_text().splitlines()]
     for line in lines:
         words = line.split()
