@@ -113,6 +113,14 @@ Weaknesses
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
+   * - Walk cache victim choice while the cache first fills
+     - With one invalid entry left, the victim picked a cycle ahead can be a
+       valid entry, so an install may evict a pointer while a slot is still
+       free. It costs walks only, and only until the cache is full.
+   * - Top-level harness written twice
+     - ``dv/sys/tb_sys.sv`` repeats the port declarations and the instance
+       of ``alp_top`` from ``dv/tb/tb_top.sv`` instead of sharing one
+       harness module.
    * - Verilator build times
      - The walk testbench takes over ten minutes to compile under Verilator,
        and the top-level testbench about four at ``-O0``. Coverage runs will
