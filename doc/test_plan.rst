@@ -11,20 +11,24 @@ and the tag attributes. Where a test checks a value the model does not give
 (a latency, a count of memory reads, a PTE left in memory), the expected
 value is written by hand from the specification in the test itself.
 
-Four units have testbenches of their own: the core front end (L1 TLBs and
+Seven units have testbenches of their own: the core front end (L1 TLBs and
 the fault and response unit), the L2 slice, the walk subsystem (walk
-scheduler, walk caches and memory port) and the memory port alone. The
-top-level testbench drives every core port of ``alp_top`` and answers its AXI5
-manager and check port with models that add random latency, reorder
-responses by ID, refuse accesses and return errors. Every test has a cycle
-watchdog, prints its progress, ends with a line that starts with ``PASS`` or
-``FAIL`` and exits non-zero on failure.
+scheduler, walk caches and memory port), the memory port alone, the control
+block, the shootdown controller and the tag-attribute engine. The top-level
+testbench drives every core port of ``alp_top`` and answers its AXI5 manager
+and check port with models that add random latency, reorder responses by ID,
+refuse accesses and return errors. The system testbench adds the fence ports
+and the APB registers, so fences, tag-policy commands and resets meet lookups
+in flight. Every test has a cycle watchdog, prints its progress, ends with a
+line that starts with ``PASS`` or ``FAIL`` and exits non-zero on failure.
 
 Running the tests
 -----------------
 
-``make test`` runs every line of ``dv/tests.list`` through ``dv/run_tests.sh``
-and the simulator wrapper in ``tools/``. A line of the list reads::
+The tests are listed in ``dv/model/tests.list``, ``dv/unit/*/tests.list``,
+``dv/tb/tests.list`` and ``dv/sys/tests.list``. ``make test`` joins these
+lists and runs every line through ``dv/run_tests.sh`` and the simulator
+wrapper in ``tools/``. A line of a list reads::
 
    name filelist top seed [+define+X=Y ...] [+plusarg ...]
 
@@ -35,9 +39,9 @@ line::
    tools/sim_run.sh build/one.log dv/tb/tb.f tb 1 +test=guest_faults
 
 The test passes when the wrapper exits with 0 and the log has a ``PASS`` line
-and no ``FAIL`` line. The tables below give the list entry of each test. The
-testbenches also build under Verilator with ``--binary --timing --assert``,
-which the coverage target uses.
+and no ``FAIL`` line. The results of the last run are kept in
+``doc/known_issues.rst`` and the README, not in this plan. The testbenches
+also build under Verilator with ``--binary --timing --assert``.
 
 Reference model
 ---------------
@@ -53,13 +57,13 @@ levels:
      - Used by
    * - ``predict(req, ctrl)``
      - the exact response to one lookup, with the A/D updates it makes
-     - top-level scoreboard
+     - top-level and system scoreboards
    * - ``walk(walk_req)``
      - the walk result (``fill_t``), tag attributes off
      - walk subsystem testbench
    * - ``tag_join(fill, ctrl)``
      - the fill after the tag rule, or a tag-table fault
-     - the tag engine's testbench, once the engine exists
+     - tag engine testbench
    * - ``answer(req, fill)``
      - the response of one waiting request answered from a fill
      - response checks, the model's own tests
@@ -83,7 +87,7 @@ U = 0) give the same answers at either of two stages.
 ``alp_inv_tracker`` records invalidations and page-table changes. While an
 overlapping invalidation is in flight it accepts the translation from before
 or after the change, and once the invalidation completes it accepts only the
-new one.
+new one. The system testbench checks every response through it.
 
 The model's own tests come first, because every other test depends on them.
 ``ref_selftest`` checks the model against cases computed by hand from the
@@ -99,315 +103,452 @@ page-table reads.
 Tests
 -----
 
-The last column gives the result of the run described in `What was run`_.
+Each table gives the list entries of one testbench and what they check.
+Entries that differ only in seed or defines are named together, and
+`Configurations`_ gives the defines.
 
-Model tests
-~~~~~~~~~~~
+Model and testbench models
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 32 38 12
+   :widths: 26 74
 
    * - Test
-     - List entry
      - Checks
-     - Last run
    * - ``ref_selftest``
-     - ``dv/model/tests/alp_ref_selftest.f alp_ref_selftest 1``
-     - 154 checks of hand-computed cases: every PTE rule, permissions with
-       SUM, MXR and HLVX, Svadu and Svade, Bare, Sv48 and 512 GiB leaves,
-       two-stage and G-stage-only faults with ``htval``, tag attributes,
-       walk results and fault stages, the invalidation tracker and the table
+     - the model against hand-computed cases: every PTE rule, permissions
+       with SUM, MXR and HLVX, Svadu and Svade, Bare, Sv48 and 512 GiB leaves,
+       two-stage and G-stage-only faults with ``htval``, tag attributes, walk
+       results and fault stages, the invalidation tracker and the table
        builders
-     - passes
    * - ``ref_consistency``
-     - ``dv/model/tests/alp_ref_consistency.f alp_ref_consistency 1``
      - ``predict`` against ``walk``, ``tag_join`` and ``answer`` on 20,000
-       random walks (about 80,000 answers)
-     - passes, no disagreement
-   * - ``tb_models``
-     - ``dv/tb/tb_models.f tb_models 1``
-     - the testbench's AXI5 subordinate and check-port models against a
-       shadow memory
-     - passes
+       random walks with four waiters each
+   * - ``top_models``
+     - the AXI5 subordinate and check-port models against a shadow memory,
+       with IDs and addresses made to collide
 
 Core front end
 ~~~~~~~~~~~~~~
 
-All cases run in one simulation (``dv/unit/l1/l1.f tb_l1 1``). ``+TEST=name``
-runs one of them.
+Every ``l1_*`` entry runs all cases below in one simulation, except
+``l1_copy_stale_refill``, which runs its one case (``+TEST=name`` selects a
+case).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 66 12
+   :widths: 26 74
 
    * - Case
      - Checks
-     - Last run
    * - ``reset_first_cycle``
      - a lookup presented during reset is accepted in the first cycle after it
-     - passes
    * - ``hit_latency``
      - a hit is answered two cycles after acceptance on every port
-     - passes
    * - ``merge``
      - lookups to one page share one miss per TLB
-     - passes
    * - ``miss_exhaust``
      - at most four misses per TLB in flight, every lookup answered
-     - passes
    * - ``plru``
      - every entry is used before any is replaced
-     - passes
    * - ``r2_stale_fill``
-     - a fill that fails the epoch check answers nobody and is sent again
-     - passes
+     - a fill that fails the epoch check answers nobody and is sent again:
+       older than a completed fence, more than the history behind, far behind
+       the count (150 operations), during the operation and in its first cycle
    * - ``r5_load_store``
-     - a load then a store to one page two cycles apart
-     - passes
+     - a load then a store to one page two cycles apart, the store never
+       waiting on the load's miss entry
    * - ``inv_kinds``
      - every invalidation kind at the L1, a fractured superpage, a local
        operation of another core
-     - passes
    * - ``copy_stale``
      - a fill copy that a fence covers is not used for waiters still queued
-     - passes
+   * - ``copy_stale_refill``
+     - a page fenced in the cycle after its fill while its waiters queue for
+       replay, with a second fill taken while the stale copy still has
+       waiters, so the page is missed again
+   * - ``miss_loop``
+     - a miss entry freed by a fill carries the next miss in the following
+       cycle
+   * - ``fill_meet``
+     - lookups at every offset around a fill's arrival share its one miss
    * - ``walk_required``
      - a G-stage write refusal on a cached guest page is sent as walk-required
-     - passes
    * - ``fault_fill``
      - a walk fault answers every merged waiter and is never cached
-     - passes
    * - ``random_small``, ``random_wide``
      - random lookups on all ports with operations and remaps between them
-     - passes
    * - ``reset_mid_traffic``
      - reset with lookups, misses and fills in flight, then a lookup in the
        first cycle
-     - passes
 
 L2 slice
 ~~~~~~~~
 
-Each test is ``dv/unit/slice/slice.f tb 1 +TEST=name``.
-
 .. list-table::
    :header-rows: 1
-   :widths: 22 66 12
+   :widths: 26 74
 
    * - Test
      - Checks
-     - Last run
    * - ``slice_smoke``
      - unloaded hit latency of 5 cycles, a store that meets D = 0 walks again,
        faults are never cached, superpage and 64 KiB pieces
-     - passes
-   * - ``slice_random``
-     - random traffic against the reference with every invalidation kind,
-       shared and private IDs, Svade, walk-required misses
-     - passes
+   * - ``slice_random``, ``slice_random_seed2``, ``slice_random_2cores``,
+       ``slice_random_1core``
+     - random lookups, fills, invalidations and remaps from every core, with
+       walk-required and private-ID phases
    * - ``slice_merge``
-     - misses of every core merge, a store needs a store walk, private IDs
-       keep cores apart
-     - passes
+     - same-page merges across cores, stores only on store walks, private IDs
+       keeping cores apart
    * - ``slice_park``
-     - every miss entry busy, misses parked, hits meanwhile
-     - passes
+     - full miss entries park later misses, and every parked miss is answered
+   * - ``slice_park_order``
+     - a freed miss entry goes to the oldest parked miss, not to a new miss
+       arriving 0 to several cycles after the free
    * - ``slice_credit``
-     - fill links and the walk port stalled for long stretches
-     - passes
+     - link credits exhausted, fill links and the walk port stalled
+   * - ``slice_link_space``
+     - a stalled fill link keeps its whole reservation while the other cores
+       run at full rate
+   * - ``slice_plru``
+     - hits and walks of random loads over more leaves than places, each
+       predicted from the replacement rule, in one way-array set and in the
+       superpage array
    * - ``slice_reset``
      - reset in mid-traffic, then a lookup in the first cycle
-     - passes
    * - ``slice_throughput``
-     - one lookup per cycle from all cores and from one core
-     - passes
+     - one lookup per cycle from all cores and from one core, and a 1 GiB
+       tag-policy range swept within 400 cycles at half the lookup rate
    * - ``slice_inv_race``
      - a fill and lookups racing each invalidation kind at every sweep
-       position
-     - passes
+       position, address fences over leaves held as pieces, HFENCE.GVMA
+       cleared by the filter bits
 
 Walk subsystem
 ~~~~~~~~~~~~~~
 
-Each test is ``dv/unit/walk/walk.f tb 1 +test=name``, and
-``dv/unit/walk/tests.list`` holds the entries with their configurations.
-
 .. list-table::
    :header-rows: 1
-   :widths: 22 60 18
+   :widths: 26 74
 
    * - Test
      - Checks
-     - Last run
    * - ``walk_sv39``, ``walk_sv48``
      - every PTE fault rule, check-port denials, SLVERR and DECERR on each
        level
-     - passes
    * - ``walk_pages``
      - 64 KiB, 2 MiB and 1 GiB leaves, PBMT, the Sv48 512 GiB leaf
-     - passes
    * - ``walk_ad``
      - Svadu updates, Svade faults, refused updates, no D for a store that
        faults on permission
-     - passes
    * - ``walk_race``
      - an AtomicCompare that loses to a software write of the PTE
-     - passes
    * - ``walk_error``
      - an AXI error on one walk while fifteen others and a fence wait
-     - passes
    * - ``walk_exhaust``, ``walk_exhaust_ids8``
      - more walks than contexts, more contexts than AXI IDs (8 IDs)
-     - passes
    * - ``walk_inv``
      - covered walks restart, other walks continue, far-behind epochs
-     - passes
+   * - ``walk_starving``
+     - a walk restarted four times by overlapping fences raises
+       ``walk_starving`` until it completes
+   * - ``walk_gvma_leaf``
+     - an HFENCE.GVMA drops the cached G-stage leaves of guest page-table
+       pages
+   * - ``walk_cache_fill``
+     - thirty pointers, each installed by several walks a cycle or two apart,
+       all fit the VS non-leaf cache and serve later walks
+   * - ``walk_gpa``
+     - the exact guest-physical address of G-stage faults on the final
+       address, Sv39 over Sv39x4 and Sv48 over Sv48x4
    * - ``walk_reset``
      - reset with walks in flight, then a walk in the first cycle
-     - passes
    * - ``walk_bare``
      - Bare walks read no memory, addresses beyond 56 bits
-     - passes
    * - ``walk_random``, ``walk_random_w4_s1``
      - 1,000 random walks with refusals and errors, with 16 walkers and four
        slices and with 4 walkers and one slice
-     - passes
    * - ``walk_two_stage``
      - Sv39 over Sv39x4 and Sv48 over Sv48x4, final and implicit guest-page
        faults, A update of a read-only table page, the Sv48x4 512 GiB leaf,
        G-stage only
-     - passes
 
 Memory port
 ~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 32 38 12
+   :widths: 26 74
 
    * - Test
-     - List entry
      - Checks
-     - Last run
    * - ``mem_port``, ``mem_port_seed2``, ``mem_port_ids8``
-     - ``dv/unit/mem_port/mem_port.f tb 1``, seed 2, and 8 AXI IDs
      - directed reads and AtomicCompares, random traffic with denials,
        atomic refusals, AXI errors and software writes, R and B of one
        atomic together, all IDs out, throughput, reset in mid-traffic
-     - passes
+
+Control block
+~~~~~~~~~~~~~
+
+The testbench checks every APB access and the command port against a
+register model, with a random shootdown controller model behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``ctrl``, ``ctrl_seed2``, ``ctrl_small``
+     - reset values and a sweep of every word, unmapped accesses refused,
+       random data and byte strobes on every RW register, writes to ID,
+       CONFIG and CMD_STATUS refused, four commands queued and the fifth and
+       empty ranges refused, ranges up to the top of the physical space,
+       random drains, reset in an access phase, an access in the first cycle
+       after reset
+   * - ``ctrl_count_wrap``
+     - the completed-command count wraps after 65535
+
+Shootdown controller
+~~~~~~~~~~~~~~~~~~~~
+
+A reference model follows every fence until its acknowledgment, and the
+targets acknowledge after random delays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``shootdown_random``, ``shootdown_random_s2``,
+       ``shootdown_random_c1s1``, ``shootdown_random_c3s2q3``
+     - random fences from every core and commands, each broadcast compared
+       with its fence, every fence and command answered exactly once, resets
+       in mid-operation
+   * - ``shootdown_barrier``, ``shootdown_barrier_c2s4q1``
+     - a barrier completes after its own core's operations, never broadcasts
+       and does not wait for another core
+   * - ``shootdown_starve``, ``shootdown_starve_c2s4q1``
+     - the starvation guard holds the next operation, releases it, and gives
+       up at the cycle limit, with a barrier and a reset during a hold
+   * - ``shootdown_reset``, ``shootdown_reset_c1s1``
+     - reset at chosen points of an operation, nothing leaving the block in
+       reset, a fence in the first cycle after it
+
+Tag-attribute engine
+~~~~~~~~~~~~~~~~~~~~
+
+Fills are checked against ``tag_join`` at the epoch of each result, and the
+memory answers out of order with random latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``tag_basic``
+     - encodings, page sizes, table errors, bypass and reuse of cached
+       summaries
+   * - ``tag_s1_region_race``
+     - an operation on one page meets a summary read of its region at every
+       offset (S1)
+   * - ``tag_r7_table_end``
+     - a 1 GiB page across the end of the table, first access outside (R7)
+   * - ``tag_epoch``
+     - receipt checks and epoch refresh
+   * - ``tag_bypass``
+     - results that need no read pass contexts waiting on memory
+   * - ``tag_off``
+     - no table read with tagging off
+   * - ``tag_reset``, ``tag_reset_small``
+     - four resets under random traffic
+   * - ``tag_random``, ``tag_random_slow``, ``tag_random_small``
+     - random tables, results past the table end, walk faults, fences and
+       policy changes, with slow memory (up to 200 cycles) and with two
+       contexts and four cache entries
 
 Top level
 ~~~~~~~~~
 
-``top_smoke`` is ``dv/unit/top_smoke/top_smoke.f tb_top_smoke 1``. The others
-are ``dv/tb/tb.f tb 1 +test=name``.
+``top_smoke_unit`` is a small stand-alone testbench with its own Sv39
+reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 66 12
+   :widths: 26 74
 
    * - Test
      - Checks
-     - Last run
+   * - ``top_smoke_unit``
+     - a barrier in the first cycle after reset, one Bare and one Sv39 miss
+       end to end, hits, a global single-page SFENCE.VMA acknowledged within
+       48 cycles that removes the page from both cores and the slice, the ID
+       register, the count of table reads
    * - ``top_smoke``
-     - one Bare and one Sv39 miss end to end, hits, events, APB refusal
-     - passes
-   * - ``smoke``
      - Bare and Sv39 lookups on every port of every core
-     - passes
-   * - ``pte_faults``
+   * - ``top_pte_faults``
      - every PTE rule under Sv39 and Sv48, check-port denial, DECERR, refused
        A update, 512 GiB leaf
-     - passes
-   * - ``perms``
+   * - ``top_perms``
      - every permission rule, single-stage and two-stage
-     - passes
-   * - ``guest_faults``
+   * - ``top_guest_faults``
      - guest-page faults with ``htval`` and implicit flags, MXR, Svade and
        Svadu in each stage, HLVX, G-stage only
-     - passes
-   * - ``superpages``
+   * - ``top_superpages``
      - 64 KiB, 2 MiB and 1 GiB pages in the L1 and the L2, Sv39, Sv48 and
        Sv39 over Sv48x4
-     - passes
-   * - ``merges``
+   * - ``top_merges``
      - every port of every core on one page, one walk for one core's three
        ports
-     - passes
-   * - ``exhaustion``
+   * - ``top_exhaustion``
      - miss entries, waiting buffers, slice miss entries and link credits all
        full under slow memory
-     - passes
-   * - ``axi_error``
+   * - ``top_axi_error``
      - SLVERR on one leaf read among 48 walks
-     - passes
-   * - ``ad_race``
+   * - ``top_ad_race``
      - an A update that loses to a software PTE write
-     - passes
-   * - ``svadu_svade``
+   * - ``top_svadu_svade``
      - A and D in memory after Svadu, Svade faults, merged load, store and
        fetch, load then store two cycles apart
-     - passes
-   * - ``guest_write_protect``
+   * - ``top_merged_outcomes``
+     - merged load, store and fetch each keep their own outcome under G-stage
+       W = 0, G-stage X = 0 and a refused D update
+   * - ``top_guest_write_protect``
      - a guest store after a load to a G-stage read-only page
-     - passes
-   * - ``asids``
+   * - ``top_asids``
      - Bare, Sv39 and Sv48 spaces with 16-bit ASIDs over the same addresses
-     - passes
-   * - ``random``
-     - 3,000 random lookups over every regime and page size
-     - passes
-   * - ``reset``
+   * - ``top_random_s1`` to ``top_random_s3``, ``top_random_errors``
+     - 3,000 random lookups over every regime and page size, with random
+       subordinate and check-port errors in ``top_random_errors``
+   * - ``top_reset``
      - four resets in mid-traffic, each followed by a lookup in the first
        cycle
-     - passes
-   * - ``bench_l2hit``
+   * - ``top_reset_initreg``, ``top_random_initreg``
+     - reset and random traffic with every register starting from a random
+       value
+   * - ``top_bench_l2hit``
      - the L2-hit target and the unloaded 5-cycle latency
-     - passes (3.53 fills per cycle, median 6 cycles)
+
+System
+~~~~~~
+
+Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``sys_fence_random`` (four entries)
+     - every fence kind, local and global, Svinval groups with their barrier
+       and fences that cover nothing, racing random lookups and PTE changes
+       from every core, checked through ``alp_inv_tracker``, then strict
+       lookups of the changed pages after each acknowledgment (private and
+       shared IDs)
+   * - ``sys_r1_gstage_fracture``
+     - a fence at the base of a VS 2 MiB leaf held as 4 KiB pieces over 4 KiB
+       G-stage pages (R1)
+   * - ``sys_r1_tag_fracture``
+     - the same over a non-uniform tag region (R1)
+   * - ``sys_r1_1g_pieces``, ``sys_r1_1g_pieces_c2s4w4d16``
+     - a 1 GiB page held as 2 MiB pieces with tagging on (R1)
+   * - ``sys_r2_stale_fill``
+     - a fence while the fill of a walk that read the old PTE is in flight,
+       lookups accepted from the acknowledgment on seeing the new page (R2)
+   * - ``sys_r7_table_end``
+     - a 1 GiB page across the end of the tag table, first access outside
+       (R7)
+   * - ``sys_s2_gstage_dirty``
+     - a guest store that sets VS-stage D sets G-stage D of the table page,
+       and takes a store guest-page fault with both D bits clear when the G
+       stage refuses the write (S2)
+   * - ``sys_s3_remap_d0``
+     - a store that hits D = 0 after a remap without a fence never returns a
+       mix of the old and new page (S3)
+   * - ``sys_s3_superpage_over_pieces``
+     - a larger entry installed over cached pieces of the same range, either
+       translation allowed before the fence or command and a mix never (S3)
+   * - ``sys_s4_private_ids``, ``sys_s4_private_ids_c2s1w4d16``
+     - two cores with one ASID and different page tables under private IDs
+       (S4)
+   * - ``sys_s6_cow_store``
+     - a Svadu store to a page it may not write leaves D clear (S6)
+   * - ``sys_tag_policy``, ``sys_tag_policy_c2s2w4d16``
+     - tag attributes set through the registers and changed under traffic by
+       commands, part of a cached 2 MiB entry changed, the range taken at the
+       push, several commands queued, reserved encodings as access faults,
+       tagging switched off again
+   * - ``sys_regs``, ``sys_regs_c1s2w4d64``
+     - register reads, writes and error responses at the top level
+   * - ``sys_reset``, ``sys_reset_c2s2w4d16``
+     - reset in the middle of fences, commands and lookups, at a clock edge
+       or mid-cycle, then a lookup, a fence and an APB access in the first
+       cycle, and no cached translation surviving
+   * - ``sys_bench_shootdown``
+     - single-page global fences of each kind under the L2-hit workload with
+       80-cycle memory, against 48 cycles (R9)
+   * - ``sys_bench_tag_policy``
+     - a 1 GiB tag-policy invalidation under the L2-hit workload, against 400
+       cycles and half the lookup rate (R11)
+   * - ``sys_bench_walks``
+     - walks over a 16 GiB guest footprint under Sv48x4 with 2 MiB G-stage
+       pages and tables in one 64 MiB range, against one fill every 20
+       cycles, and the all-4 KiB reading reported beside it (R10)
+
+The benchmarks print each figure with ``MET`` or ``MISSED``. The figures of
+the last run are listed in ``doc/known_issues.rst``.
 
 Configurations
 ~~~~~~~~~~~~~~
 
-The testbenches take their sizes from defines. The default configuration runs
-every test. These others were run:
+The testbenches take their sizes from defines, which the list entries set.
+Entries without defines use the default configuration (8 cores, 4 slices,
+16 walkers, 48 DTLB entries).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 48 12
+   :widths: 30 70
 
-   * - Test
-     - Defines
-     - Last run
-   * - top ``random``
-     - ``ALP_CORES=1 ALP_SLICES=1 ALP_WALKERS=4 ALP_DTLB=16``
-     - passes
-   * - top ``random``
-     - ``ALP_CORES=2 ALP_SLICES=2 ALP_WALKERS=8 ALP_DTLB=64``
-     - passes
-   * - top ``reset``
-     - ``ALP_CORES=1 ALP_SLICES=1 ALP_WALKERS=4 ALP_DTLB=16``
-     - passes
-   * - ``slice_random``
-     - ``SLICE_TB_CORES=1``
-     - passes
-   * - core front end, all cases
-     - ``L1_TB_SLICES=1 L1_TB_DTLB=16``
-     - passes
-   * - ``walk_exhaust_ids8``, ``walk_random_w4_s1``
-     - ``WALK_TB_AXI_IDS=8``, ``WALK_TB_WALKERS=4 WALK_TB_SLICES=1``
-     - passes
-   * - ``mem_port_ids8``
-     - ``MEM_TB_AXI_IDS=8``
-     - passes
+   * - Testbench
+     - Defines varied
+   * - core front end
+     - ``L1_TB_DTLB`` (16, 32, 64), ``L1_TB_SLICES`` (1, 2),
+       ``L1_TB_WAITS`` (8)
+   * - L2 slice
+     - ``SLICE_TB_CORES`` (1, 2)
+   * - walk subsystem
+     - ``WALK_TB_AXI_IDS`` (8), ``WALK_TB_WALKERS`` (4) with
+       ``WALK_TB_SLICES`` (1)
+   * - memory port
+     - ``MEM_TB_AXI_IDS`` (8)
+   * - control block
+     - ``CTRL_TB_CORES``, ``CTRL_TB_SLICES``, ``CTRL_TB_WALKERS``,
+       ``CTRL_TB_DTLB`` (1, 1, 4, 16)
+   * - shootdown controller
+     - ``SD_TB_CORES``, ``SD_TB_SLICES``, ``SD_TB_QUEUE`` in three sets
+       (1/1/default, 3/2/3, 2/4/1)
+   * - tag-attribute engine
+     - ``TAG_TB_CONTEXTS`` (2), ``TAG_TB_CACHE`` (4)
+   * - top level
+     - ``ALP_CORES``, ``ALP_SLICES``, ``ALP_WALKERS``, ``ALP_DTLB`` in five
+       sets (1/1/4/16, 2/2/4/64, 8/2/16/16, 2/4/16/48, 8/1/4/64), each running
+       smoke, PTE faults, guest faults, superpages, exhaustion, AXI error,
+       random and reset
+   * - system
+     - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
+       review, tag-policy, register and reset tests
 
 Cover points
 ------------
 
-Each cover point names the test that reaches it. A directed test reaches its
+Each cover point names the tests that reach it. A directed test reaches its
 case by construction. A random test reaches a case with some probability,
-which the coverage target will count once its cover groups exist, so those
-entries say "random". A cover point whose unit is missing names that unit.
+and those entries say "random".
 
 Page sizes and regimes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -421,26 +562,27 @@ Page sizes and regimes
      - Covered by
    * - Bare (M-mode, satp Bare)
      - 1 GiB entries, addresses beyond 56 bits
-     - ``top_smoke``, ``merges``, ``asids``, ``walk_bare``
+     - ``top_smoke_unit``, ``top_merges``, ``top_asids``, ``walk_bare``
    * - Sv39
      - 4 KiB, 64 KiB, 2 MiB, 1 GiB, misaligned superpages
-     - ``smoke``, ``superpages``, ``pte_faults``, ``walk_pages``
+     - ``top_smoke``, ``top_superpages``, ``top_pte_faults``, ``walk_pages``
    * - Sv48
      - 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB leaf as a page fault
-     - ``asids``, ``superpages``, ``pte_faults``, ``walk_pages``,
-       ``ref_selftest``
+     - ``top_asids``, ``top_superpages``, ``top_pte_faults``,
+       ``walk_pages``, ``ref_selftest``
    * - Sv39 over Sv39x4, Sv48 over Sv48x4
      - VS 4 KiB and 2 MiB over G 4 KiB and 2 MiB
-     - ``guest_faults``, ``walk_two_stage``
+     - ``top_guest_faults``, ``walk_two_stage``, ``walk_gpa``,
+       ``sys_r1_gstage_fracture``
    * - Sv39 over Sv39x4, Sv48 over Sv48x4
      - VS 64 KiB and 1 GiB over G 4 KiB and 2 MiB
-     - ``random`` (random)
+     - ``top_random_s1`` (random), ``sys_fence_random`` (random)
    * - Sv39 over Sv48x4
      - VS and G 64 KiB, 2 MiB, 1 GiB
-     - ``superpages``
+     - ``top_superpages``
    * - G-stage only, Sv39x4 and Sv48x4
      - 4 KiB, 64 KiB, 2 MiB, 1 GiB, beyond the range
-     - ``guest_faults``, ``walk_two_stage``, ``random`` (random)
+     - ``top_guest_faults``, ``walk_two_stage``, ``top_random_s1`` (random)
    * - Sv48x4 512 GiB G-stage leaf
      - guest-page fault
      - ``walk_two_stage`` (G-stage only), ``ref_selftest`` (final and
@@ -457,23 +599,24 @@ Fault causes
      - Covered by
    * - fetch, load, store access fault (1, 5, 7) from check-port denial,
        SLVERR, DECERR and a refused A update
-     - ``pte_faults``, ``axi_error``, ``walk_sv39``, ``walk_sv48``, ``walk_ad``
+     - ``top_pte_faults``, ``top_axi_error``, ``top_random_errors``,
+       ``walk_sv39``, ``walk_sv48``, ``walk_ad``
    * - fetch, load, store page fault (12, 13, 15)
-     - ``pte_faults``, ``perms``
+     - ``top_pte_faults``, ``top_perms``
    * - fetch, load, store guest-page fault (20, 21, 23) with ``htval``
-     - ``guest_faults``, ``guest_write_protect``
+     - ``top_guest_faults``, ``top_guest_write_protect``, ``walk_gpa``
    * - guest-page fault on an implicit page-table read
-     - ``guest_faults``, ``walk_two_stage``
+     - ``top_guest_faults``, ``walk_two_stage``
    * - guest-page fault on an implicit A/D write
-     - ``walk_two_stage``, ``ref_selftest``, top-level test not yet written
+     - ``walk_two_stage``, ``ref_selftest``, ``sys_s2_gstage_dirty``
    * - access fault from a reserved tag summary or descriptor
-     - ``ref_selftest``, not yet written (waits for the tag-attribute engine
-       and the control block)
+     - ``ref_selftest``, ``tag_basic``, ``sys_tag_policy``
    * - each waiter's own check ahead of a staged fault (VS check before a
        final G-stage fault, G check before a refused G-stage A update or a
        tag-table fault)
      - ``ref_selftest``, ``ref_consistency``, ``walk_two_stage`` through
-       ``fill_match``, response unit and top-level tests not yet written
+       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals). A
+       directed test of the order in the response unit is not yet written.
 
 PTE checks
 ~~~~~~~~~~
@@ -486,37 +629,37 @@ PTE checks
      - Single-stage and VS stage
      - G stage
    * - V = 0, leaf and pointer
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``guest_faults`` (leaf), ``ref_consistency``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_guest_faults`` (leaf), ``ref_consistency``
    * - W = 1 with R = 0
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``ref_consistency``, design test not yet written
    * - reserved bits 60:54
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``ref_consistency``, design test not yet written
    * - PBMT with PBMTE clear, PBMT = 3, PBMT on a pointer
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``ref_consistency``, design test not yet written
    * - N on a pointer, above level 0, with a bad PPN
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``ref_selftest`` (Svnapot 64 KiB), design test not yet written
    * - A, D or U on a pointer
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``ref_consistency``, design test not yet written
    * - misaligned superpage
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``guest_faults`` (2 MiB)
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_guest_faults`` (2 MiB)
    * - pointer at level 0
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``ref_consistency``
    * - non-canonical address, address beyond the G-stage range
-     - ``pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``guest_faults``
+     - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
+     - ``top_guest_faults``
    * - G-stage leaf with U = 0
      - not applicable
-     - ``guest_faults``
+     - ``top_guest_faults``
    * - 512 GiB leaf
-     - ``pte_faults``, ``walk_pages``, ``ref_selftest``
+     - ``top_pte_faults``, ``walk_pages``, ``ref_selftest``
      - ``walk_two_stage``, ``ref_selftest``
 
 Accessed and dirty bits
@@ -529,17 +672,19 @@ Accessed and dirty bits
    * - Case
      - Covered by
    * - Svadu sets A, and D on store walks only, PTEs checked in memory
-     - ``svadu_svade``, ``walk_ad``
+     - ``top_svadu_svade``, ``walk_ad``
    * - Svade: A = 0 faults every access, D = 0 faults stores only
-     - ``svadu_svade``, ``pte_faults``, ``walk_ad``
+     - ``top_svadu_svade``, ``top_pte_faults``, ``walk_ad``
    * - Svadu and Svade in the VS stage and the G stage separately
-     - ``guest_faults``
+     - ``top_guest_faults``
+   * - VS-stage A/D update sets G-stage D of the table page
+     - ``sys_s2_gstage_dirty``
    * - refused A update (access fault), refused D update (store only)
-     - ``pte_faults``, ``walk_ad``
-   * - a store that would fault on permission never sets D (S6)
-     - ``walk_ad``, ``ref_selftest``
+     - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``
+   * - a store that would fault on permission never sets D
+     - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
    * - AtomicCompare that loses to a software PTE write
-     - ``ad_race``, ``walk_race``, ``mem_port``
+     - ``top_ad_race``, ``walk_race``, ``mem_port``
 
 Merges, resources and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -552,26 +697,32 @@ Merges, resources and errors
      - Covered by
    * - same-page merges in the L1, across cores in the slice, stores only on
        store walks
-     - ``merge`` (core front end), ``slice_merge``, ``merges``
+     - ``merge``, ``fill_meet`` (core front end), ``slice_merge``,
+       ``top_merges``, ``top_merged_outcomes``
+   * - private IDs keep cores apart in the slice, merges and walk caches
+     - ``slice_merge``, ``slice_random``, ``sys_s4_private_ids``
    * - L1 miss entries and waiting buffer full
-     - ``miss_exhaust``, ``exhaustion``
-   * - slice miss entries full, parked misses
-     - ``slice_park``, ``exhaustion``
+     - ``miss_exhaust``, ``miss_loop``, ``top_exhaustion``
+   * - slice miss entries full, parked misses and their order
+     - ``slice_park``, ``slice_park_order``, ``top_exhaustion``
    * - link credits exhausted, fill links and walk port stalled
-     - ``slice_credit``, ``exhaustion``
+     - ``slice_credit``, ``slice_link_space``, ``top_exhaustion``
+   * - L1, slice and walk-cache replacement
+     - ``plru`` (core front end), ``slice_plru``, ``walk_cache_fill``
    * - more walks than contexts, all AXI IDs out
      - ``walk_exhaust``, ``walk_exhaust_ids8``, ``mem_port``
    * - AXI error on one walk among many
-     - ``axi_error``, ``walk_error``
+     - ``top_axi_error``, ``top_random_errors``, ``walk_error``
    * - AXI error on one walk while a shootdown is pending
-     - ``walk_error`` (unit), top level not yet written (waits for the
-       shootdown controller)
+     - ``walk_error`` (unit). The top-level test is not yet written.
+   * - APB register map, queue full, refused accesses
+     - ``ctrl``, ``ctrl_count_wrap``, ``sys_regs``
 
 Invalidations
 ~~~~~~~~~~~~~
 
 The units apply every kind from their own invalidation-channel models. At the
-top level the fence ports and the APB command queue do nothing yet.
+top level the fences come through the fence ports and the APB command queue.
 
 .. list-table::
    :header-rows: 1
@@ -581,27 +732,36 @@ top level the fence ports and the APB command queue do nothing yet.
      - Units
      - Top level
    * - SFENCE.VMA by address and ASID, by ASID, all
-     - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``
-     - not yet written (waits for the shootdown controller)
+     - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``,
+       ``shootdown_random``
+     - ``sys_fence_random``, ``top_smoke_unit``, ``sys_bench_shootdown``
    * - HFENCE.VVMA by address, by ASID
-     - ``inv_kinds``, ``slice_inv_race``
-     - not yet written (waits for the shootdown controller)
+     - ``inv_kinds``, ``slice_inv_race``, ``shootdown_random``
+     - ``sys_fence_random``, ``sys_bench_shootdown``
    * - HFENCE.GVMA by address, by VMID, all
-     - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``
-     - not yet written (waits for the shootdown controller)
+     - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``,
+       ``walk_gvma_leaf``, ``shootdown_random``
+     - ``sys_fence_random``, ``sys_r1_gstage_fracture``,
+       ``sys_bench_shootdown``
    * - tag policy by range and in full
-     - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``
-     - not yet written (waits for the shootdown controller, the control
-       block and the tag-attribute engine)
+     - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``, ``tag_epoch``,
+       ``tag_random``, ``shootdown_random``
+     - ``sys_tag_policy``, ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``,
+       ``sys_bench_tag_policy``
    * - local and global operations, Svinval, ``FENCE_INVAL_IR``
-     - ``inv_kinds`` (local of another core)
-     - not yet written (waits for the shootdown controller)
+     - ``inv_kinds`` (local of another core), ``shootdown_random``,
+       ``shootdown_barrier``
+     - ``sys_fence_random``
    * - fence without an address clears walk-cache pointers
      - ``walk_inv``
-     - not yet written (waits for the shootdown controller)
+     - ``sys_fence_random``
    * - stale walk restarts, far-behind epochs
-     - ``walk_inv``
-     - not yet written (waits for the shootdown controller)
+     - ``walk_inv``, ``r2_stale_fill``
+     - ``sys_r2_stale_fill`` (stale fill). Far-behind epochs are not yet
+       reached at the top level.
+   * - starvation guard after four restarts
+     - ``walk_starving``, ``shootdown_starve``
+     - not yet written
 
 Reset
 ~~~~~
@@ -615,83 +775,84 @@ The block has one reset, so each reset alone is ``rst_ni``.
    * - Case
      - Covered by
    * - reset in mid-traffic
-     - ``reset`` (top), ``reset_mid_traffic``, ``slice_reset``,
-       ``walk_reset``, ``mem_port``
+     - ``top_reset``, ``top_reset_initreg``, ``sys_reset``,
+       ``reset_mid_traffic``, ``slice_reset``, ``walk_reset``, ``mem_port``,
+       ``ctrl`` (in an access phase), ``shootdown_reset``, ``tag_reset``
    * - access in the first cycle after reset
-     - ``reset`` (top), ``reset_first_cycle``, ``reset_mid_traffic``,
-       ``slice_reset``, ``walk_reset``, ``mem_port``
+     - ``top_reset``, ``sys_reset``, ``top_smoke_unit``,
+       ``reset_first_cycle``, ``reset_mid_traffic``, ``slice_reset``,
+       ``walk_reset``, ``mem_port``, ``ctrl``, ``shootdown_reset``
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
+The cases are described in ``doc/design_review.rst``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 8 46 46
+   :widths: 8 62 30
 
    * - Id
      - Covered by
      - Still to write
    * - R1
      - ``inv_kinds`` (fractured superpage in the L1), ``slice_inv_race``
-       (fence at the base of a 2 MiB leaf, piece filled 300 pages in)
-     - top-level test for tag-fractured, G-stage-fractured and 1 GiB pieces
-       (waits for the shootdown controller and the tag-attribute engine)
+       (leaves held as pieces), ``sys_r1_gstage_fracture``,
+       ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``
+     - none
    * - R2
-     - ``r2_stale_fill``
-     - top-level test (waits for the shootdown controller)
+     - ``r2_stale_fill``, ``sys_r2_stale_fill``
+     - none
    * - R3
-     - ``guest_write_protect``, ``walk_required``, ``slice_random``
+     - ``top_guest_write_protect``, ``walk_required``, ``slice_random``
      - none
    * - R4
-     - ``svadu_svade`` (merged load, store and fetch under Svade),
-       ``walk_ad``
-     - merged waiters under G-stage W = 0, G-stage X = 0 and a refused D
-       update at the top level
+     - ``top_merged_outcomes``, ``top_svadu_svade``, ``walk_ad``
+     - none
    * - R5
-     - ``r5_load_store``, ``svadu_svade``
+     - ``r5_load_store``, ``top_svadu_svade``
      - none
    * - R6
-     - ``slice_inv_race``, slice pipeline model (``make model``, exists, not
-       yet run)
-     - top-level test (waits for the shootdown controller)
-   * - R7
+     - ``slice_inv_race``, the slice pipeline model (``make model``)
      - none
-     - top-level test (waits for the tag-attribute engine and the control
-       block)
+   * - R7
+     - ``tag_r7_table_end``, ``sys_r7_table_end``
+     - none
    * - R8
-     - ``bench_l2hit``, ``slice_smoke``
+     - ``top_bench_l2hit``, ``slice_smoke``
      - none
    * - R9
+     - ``slice_inv_race``, ``top_smoke_unit``, ``sys_bench_shootdown``
      - none
-     - shootdown benchmark (waits for the shootdown controller)
    * - R10
+     - ``sys_bench_walks`` (both figures)
      - none
-     - walk benchmark with both figures (waits for the tag-attribute engine)
    * - R11
+     - ``slice_throughput``, ``sys_bench_tag_policy``
      - none
-     - tag-policy benchmark (waits for the shootdown controller, the control
-       block and the tag-attribute engine)
    * - R12
      - none
-     - slice synthesis report (``make synth``, not yet run)
+     - slice synthesis report (full-size synthesis has not been run)
    * - S1
+     - ``tag_s1_region_race``
      - none
-     - tag-engine test (waits for the tag-attribute engine)
    * - S2
-     - ``walk_two_stage`` and ``guest_faults`` (table-page write permission)
-     - a VS A/D update over a table page with G-stage D = 0
-   * - S3
-     - ``slice_smoke`` (store walk after D = 0), random remaps in the core
-       front end and slice tests
-     - directed reinstall with a changed PPN at the top level
-   * - S4
-     - ``slice_merge``, ``slice_random`` (private IDs)
-     - top-level test (waits for the control block)
-   * - S5
+     - ``walk_two_stage``, ``sys_s2_gstage_dirty``
      - none
-     - test of the restart limit (waits for the shootdown controller)
+   * - S3
+     - ``slice_smoke``, ``r5_load_store``, ``top_svadu_svade``,
+       ``sys_s3_remap_d0``, ``sys_s3_superpage_over_pieces``, and assertions
+       in the L1 CAM and the slice that no lookup meets two entries
+     - none
+   * - S4
+     - ``slice_merge``, ``slice_random``, ``sys_s4_private_ids``
+     - none
+   * - S5
+     - ``shootdown_starve`` (flag driven by the testbench),
+       ``walk_starving`` (flag after four restarts)
+     - top-level test with a stream of single-page HFENCE.GVMA operations
    * - S6
-     - ``walk_ad``, ``ref_selftest``
+     - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
      - none
 
 Requirement corner cases
@@ -704,44 +865,38 @@ Requirement corner cases
    * - Case
      - Covered by
    * - an invalidation between a leaf read and its tag join
-     - not yet written (waits for the shootdown controller and the
-       tag-attribute engine)
+     - ``tag_epoch``, ``tag_random`` (random), ``sys_tag_policy`` (random)
    * - a policy change over part of a cached 2 MiB entry
-     - not yet written (waits for the shootdown controller, the control block
-       and the tag-attribute engine)
+     - ``sys_tag_policy``, ``sys_r1_tag_fracture``
    * - a guest page-table address that faults in the G stage
-     - ``guest_faults``, ``walk_two_stage``
+     - ``top_guest_faults``, ``walk_two_stage``
    * - an AXI error on one walk while fifteen others and a shootdown are
        pending
-     - ``walk_error`` (unit), top level not yet written (waits for the
-       shootdown controller)
+     - ``walk_error`` (unit). The top-level test is not yet written.
    * - an AtomicCompare A update that loses to a software PTE write
-     - ``ad_race``, ``walk_race``
+     - ``top_ad_race``, ``walk_race``
 
 Targets
 ~~~~~~~
 
+The figures of the last run, and any target missed, are listed in
+``doc/known_issues.rst``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 60 40
 
    * - Target
      - Test
-     - Last run
    * - L2 hits: 3.5 fills per cycle, median 8 cycles or less
-     - ``bench_l2hit``
-     - 3.53, median 6
+     - ``top_bench_l2hit``
    * - walks: one fill every 20 cycles under Sv48x4
-     - not yet written (waits for the tag-attribute engine)
-     - not measured
+     - ``sys_bench_walks``
    * - single-page global shootdown within 48 cycles
-     - not yet written (waits for the shootdown controller)
-     - not measured
+     - ``sys_bench_shootdown``, ``top_smoke_unit`` (idle block)
    * - 1 GiB tag-policy invalidation within 400 cycles at half the lookup
        rate
-     - not yet written (waits for the shootdown controller, the control
-       block and the tag-attribute engine)
-     - not measured
+     - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
 
 Limits of the comparison
 ------------------------
@@ -753,17 +908,24 @@ Svadu, is answered with a tag-table fault of the fill, while its own walk
 would first fault on the implicit write of the D update when the G stage
 refuses writes to the table page. A waiter whose ``mstatus.MXR`` differs
 from the walk's can meet a different G-stage result for the walk's
-page-table reads. No top-level test reaches either case yet. Tag-table faults
-need the control block, and the top-level tests that draw ``mstatus.MXR`` per
-lookup keep the G-stage table pages readable.
+page-table reads. No test is written to reach either case, and the top-level
+tests that draw ``mstatus.MXR`` per lookup keep the G-stage table pages
+readable.
 
-What was run
-------------
+Mutants
+-------
 
-The results in this plan come from one run of the 50 tests listed above, each
-at the seed of its list entry, in the default configuration and in the listed
-configurations. All 50 passed. ``ref_selftest`` and ``ref_consistency`` also
-passed under Verilator, and ``ref_consistency`` passed at eight more seeds
-with 50,000 walks each. Lint, elaboration, the protocol models, the coverage,
-formal and mutant targets and the Verilator builds of the other testbenches
-were not run for this plan.
+``make mutants`` checks that the tests can fail. ``dv/mutants/mutants.tsv``
+holds 30 deliberate test bugs across the L1, the slice, the crossbar, the
+walk subsystem, the memory port, the control block, the shootdown
+controller and the tag engine, each with the list entry that must catch it.
+Each one is applied to a copy of the tree and its test is run there. A mutant
+counts as caught when its test fails. M23 carries a waiver, because
+equivalence checking shows it equal to the design. The target reports the
+mutants caught, waived and missed.
+
+Not yet part of the runs
+------------------------
+
+Formal proofs and line and branch coverage are not part of the runs this plan
+describes. Their state is given in ``doc/known_issues.rst``.
