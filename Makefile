@@ -3,17 +3,18 @@
 TOP_DIR := $(abspath .)
 BUILD_DIR ?= $(TOP_DIR)/build
 RTL_LIST := $(TOP_DIR)/rtl/alp.f
-TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list $(TOP_DIR)/dv/sys/tests.list)
+TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list $(TOP_DIR)/dv/sys/tests.list $(TOP_DIR)/formal/sim/tests.list)
 JOBS ?= $(shell nproc)
 
 include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
+include $(TOP_DIR)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test mutants model clean
+.PHONY: all ci lint lint-verilator lint-slang elab test mutants model formal clean
 
 all: lint elab test
 
-ci: lint elab mutants test
+ci: lint elab formal mutants test
 
 lint: lint-verilator lint-slang
 

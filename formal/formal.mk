@@ -1,0 +1,24 @@
+# Formal proofs: make formal
+
+TOP_DIR ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BUILD_DIR ?= $(TOP_DIR)/build
+FORMAL_DIR := $(TOP_DIR)/formal
+FORMAL_BUILD := $(BUILD_DIR)/formal
+
+# Proofs as unit-task pairs
+FORMAL_PROOFS := mem_port-ids mem_port-responses mem_port-bound walk_sched-safety
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed"
+
+# A short TMPDIR keeps the proof engine from stalling on its temporary files
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "formal: $(subst -, task ,$*), log $(FORMAL_BUILD)/$*.log"
+	@cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* \
+	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1 || \
+	  { tail -n 20 $(FORMAL_BUILD)/$*.log; echo "FAIL formal $*"; exit 1; }
+	@grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'
+	@echo "PASS formal $*"

@@ -1,0 +1,36 @@
+[tasks]
+ids
+responses
+bound
+
+[options]
+ids: mode prove
+responses: mode bmc
+responses: depth 15
+bound: mode bmc
+bound: depth 25
+timeout 300
+
+[engines]
+ids: abc pdr
+responses: abc bmc3
+bound: abc bmc3
+
+[script]
+ids: read_slang -D FORMAL alp_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv
+responses: read_slang -D FORMAL alp_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv -G SourceWidth=1 -G AxiIds=2 -G CheckDepth=2 -G AmoSlots=1
+bound: read_slang -D FORMAL alp_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv -G SourceWidth=1 -G AxiIds=2 -G CheckDepth=2 -G AmoSlots=1 -G ReadyStall=1 -G CheckLatency=1 -G MemLatency=1 -G ResponseBound=15
+prep -top alp_mem_port_fv
+flatten
+memory_map
+opt -fast
+ids: chformal -remove alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*counted alp_mem_port_fv/*expected
+responses: chformal -remove alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*unused alp_mem_port_fv/*apart
+bound: chformal -remove alp_mem_port_fv/*counted alp_mem_port_fv/*expected alp_mem_port_fv/*unused alp_mem_port_fv/*apart
+
+[files]
+../rtl/alp_pkg.sv
+../rtl/alp_mem_pool.sv
+../rtl/alp_mem_port.sv
+alp_mem_port_props.sv
+alp_mem_port_fv.sv
