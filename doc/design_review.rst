@@ -30,8 +30,9 @@ test or run that covers the case, or says that none exists yet.
      - L1 unit case ``inv_kinds`` (SFENCE.VMA at the base of a 2 MiB leaf
        cached as 4 KiB pieces, in every ``l1_*`` entry) and ``slice_inv_race``
        (address fences over 2 MiB, 64 KiB and 1 GiB leaves held as pieces, with
-       another piece looked up after the acknowledgment). The top-level test is
-       not yet written.
+       another piece looked up after the acknowledgment). At the top level,
+       ``sys_r1_gstage_fracture``, ``sys_r1_tag_fracture`` and
+       ``sys_r1_1g_pieces``.
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting
@@ -41,7 +42,7 @@ test or run that covers the case, or says that none exists yet.
        back to the parked queue and send the miss again.
      - L1 unit case ``r2_stale_fill`` (a fill older than a completed fence, one
        more than the history behind, one during the operation and one in its
-       first cycle). The top-level test is not yet written.
+       first cycle). At the top level, ``sys_r2_stale_fill``.
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -91,8 +92,8 @@ test or run that covers the case, or says that none exists yet.
      - With tagging on, a page wider than 2 MiB always fills as the 2 MiB
        piece looked up.
      - ``tag_r7_table_end`` (the tag engine alone, 1 GiB page across the table
-       end with the first access outside). The top-level test is not yet
-       written.
+       end with the first access outside). At the top level,
+       ``sys_r7_table_end``.
    * - R8
      - The L2-hit path had six registers, not five, giving a seven-cycle
        miss loop and about 3.43 fills per cycle against 3.5.
@@ -111,8 +112,8 @@ test or run that covers the case, or says that none exists yet.
        flops, and a GVMA with an address flash-clears the matches.
      - ``slice_inv_race`` (HFENCE.GVMA with an address, cleared by the filter
        bits), ``top_smoke_unit`` (one global single-page SFENCE.VMA on an idle
-       block, checked against 48 cycles). The benchmark of the three operations
-       under the L2-hit workload is not yet written.
+       block, checked against 48 cycles), ``sys_bench_shootdown`` (SFENCE.VMA,
+       HFENCE.VVMA and HFENCE.GVMA under the L2-hit workload).
    * - R10
      - The walk target needs at most three reads per walk, which holds only
        for a hugepage-backed guest with compact page tables.
@@ -120,15 +121,15 @@ test or run that covers the case, or says that none exists yet.
      - The benchmark is defined with 2 MiB G-stage pages and page tables in
        one 64 MiB range. The all-4 KiB case is measured in the same test and
        its figure listed as a known issue.
-     - not yet written
+     - ``sys_bench_walks`` (both readings, the strict one reported only)
    * - R11
      - A sweep that takes every other S1 slot leaves lookups exactly half
        their slots, just under half their peak rate.
      - target miss
      - A sweep takes at most two of every five slots.
      - ``slice_throughput`` (1 GiB tag-policy range in one slice under one
-       lookup per cycle, checks 400 cycles and half the lookup rate). The
-       top-level benchmark is not yet written.
+       lookup per cycle, checks 400 cycles and half the lookup rate),
+       ``sys_bench_tag_policy`` (under the L2-hit workload).
    * - R12
      - Caching Bare translations made the way entry 131 bits.
      - area
@@ -153,8 +154,8 @@ test or run that covers the case, or says that none exists yet.
        It needs G-stage W and sets G-stage D first, walking the G stage
        again when the cached leaf has D = 0.
      - ``walk_two_stage`` (a VS-stage A update to a table page without G-stage
-       W takes a guest-page fault). Setting G-stage D on a table page is not
-       yet tested.
+       W takes a guest-page fault), ``sys_s2_gstage_dirty`` (G-stage D set on
+       the table page by a guest store).
    * - S3
      - A store that hits D = 0 walks again and the new entry is installed
        beside the old one, so an AND-OR hit select can return a mix of two
@@ -164,7 +165,8 @@ test or run that covers the case, or says that none exists yet.
        and key, in the L1 CAM, the slice set and the superpage CAM.
      - ``slice_smoke`` (a store walk after D = 0 replaces the old entry), L1
        unit case ``r5_load_store`` (load and store fills installed back to
-       back), ``top_svadu_svade``. Assertions in the L1 CAM and the slice check
+       back), ``top_svadu_svade``, ``sys_s3_remap_d0`` (remap without a fence,
+       then a store on D = 0). Assertions in the L1 CAM and the slice check
        that no lookup meets two entries.
    * - S4
      - Two cores use one ASID for different address spaces, as the ISA
@@ -175,8 +177,8 @@ test or run that covers the case, or says that none exists yet.
        0, shared entries, merges and walk-cache entries also match the
        core number, held in three spare bits of the way entry.
      - ``slice_merge`` (private IDs keep the cores apart), ``slice_random``
-       (private-ID phases). The walk caches and the top level are not yet
-       tested.
+       (private-ID phases), ``sys_s4_private_ids`` (two cores, one ASID, two
+       page tables).
    * - S5
      - A stream of single-page HFENCE.GVMA operations marks every walk of
        the VMID stale, restarting it before its first read returns, so no
@@ -188,8 +190,8 @@ test or run that covers the case, or says that none exists yet.
        invalidations.
      - ``shootdown_starve``, ``shootdown_starve_c2s4q1`` (hold, release, the
        cycle limit, a barrier and a reset during a hold, with the flag driven
-       by the testbench). The walk scheduler's flag after four restarts is not
-       yet tested.
+       by the testbench), ``walk_starving`` (the walk scheduler's flag after
+       four restarts). No top-level test streams single-page fences yet.
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.
@@ -198,4 +200,4 @@ test or run that covers the case, or says that none exists yet.
        D update. A merged store that is permitted but receives D = 0
        starts its own store walk.
      - ``walk_ad`` (stores to a read-only and to a supervisor page leave D
-       clear and issue no AtomicCompare)
+       clear and issue no AtomicCompare), ``sys_s6_cow_store``
