@@ -929,3 +929,143 @@ Not yet part of the runs
 
 Formal proofs and line and branch coverage are not part of the runs this plan
 describes. Their state is given in ``doc/known_issues.rst``.
+
+Formal proofs
+-------------
+
+The proofs run on single units at a small configuration: two cores, one
+slice, two walkers, two tag contexts, four AXI IDs and walk caches of two
+entries each. Each unit is wrapped in a harness under ``formal/`` that
+constrains its inputs with assumptions and instantiates a property module.
+The same property module is bound into the unit testbench, where its
+concurrent assertions run in the simulator. Every property is written twice
+in that module: as a clocked assertion of one expression over helper
+counters and shadow registers, which the proof tools read, and as ordinary
+concurrent SVA for simulation. The proof tools read the RTL with
+``SYNTHESIS`` defined, so the assertions inside the units are not part of
+the proofs.
+
+Run every proof with ``make formal``, or without the top Makefile::
+
+   make -f formal/formal.mk -j4 formal
+
+Each proof prints its engine, run time and result, and its files are kept in
+``build/formal/<unit>-<task>/``. The target fails on any failed, undecided
+or timed-out proof. Every proof has a limit of 300 seconds.
+
+Environment
+~~~~~~~~~~~
+
+The harnesses reset the unit in the first cycle only. The other sides of
+each port follow these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Assumption
+   * - memory-port requesters
+     - a stalled request is held unchanged, and a requester reuses a
+       source only after its response (four sources per requester, two in
+       the reduced proofs)
+   * - check port
+     - ready within 2 cycles, one answer per sent check, in order, 1 to 3
+       cycles after the check was sent
+   * - AXI subordinate
+     - AR, AW and W ready within 2 cycles, R and B only for an outstanding
+       ID, B only after the W of its AW, R and B held while stalled, and
+       an answer within 4 cycles of the address (or of W for B)
+   * - walk requests
+     - held while stalled, one walk per slice miss entry at a time
+   * - walk results and memory requests
+     - ready within 2 cycles
+   * - walker memory answers
+     - one answer per accepted access, 1 to 3 cycles after it, with any
+       data and fault
+   * - invalidation channel
+     - held with a stable payload until the walker acknowledges
+
+Results
+~~~~~~~
+
+The run times were measured with four proofs in parallel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 16 16 16
+
+   * - Property
+     - Proof
+     - Engine
+     - Depth
+     - Time
+   * - no AR or AW carries an outstanding ID, and AR and AW never share
+       an ID
+     - ``mem_port-ids``
+     - PDR
+     - unbounded
+     - 6 s
+   * - each memory-port response answers an accepted request of its own
+       requester and source, and responses never outnumber requests
+     - ``mem_port-responses``
+     - BMC
+     - 15 cycles
+     - 62 s
+   * - every accepted memory-port request is answered within 15 cycles
+     - ``mem_port-bound``
+     - BMC
+     - 25 cycles
+     - 18 s
+   * - a walk context is allocated only when idle, a context has at most
+       one memory access outstanding, a memory answer finds its context
+       waiting, a walk result answers an accepted walk, and a context ready
+       to step is granted within 14 cycles
+     - ``walk_sched-safety``
+     - BMC
+     - 20 cycles
+     - 107 s
+
+The response and bound proofs use a reduced memory port (two sources per
+requester, two AXI IDs, a check queue of two and one atomic slot), because
+the counting properties do not converge at the full small configuration
+within the time limit. The bound proof also uses the fastest environment
+(every ready asserted, check and memory answers after one cycle). The
+bound of 15 cycles is tight there, because a 14-cycle bound fails. With
+slower answers the bound grows by the added check and memory latency of the
+requests queued ahead, and it is checked in simulation with a bound of 4096
+cycles.
+
+A walk takes at most ``MaxStepsPerAccess`` (4) steps between two memory
+answers, which the walker asserts in simulation. With the step grant
+bound of 14 cycles, three pipeline stages and a memory latency of N cycles,
+each access of a walk ends within 4 x (14 + 3) + 2 + N cycles, and a walk
+ends within that figure times its number of accesses. This product is
+derived and not proved, because a whole walk does not fit in the depth that
+the proof reaches in 300 seconds.
+
+Properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The file lists in ``formal/sim/`` add the property modules and their bind
+files to the unit testbenches. Run them like any other test::
+
+   tools/sim_run.sh build/formal/sim/mem_port.log formal/sim/mem_port_sva.f tb 1
+   tools/sim_run.sh build/formal/sim/walk.log formal/sim/walk_sched_sva.f tb 1 +test=walk_random
+
+In simulation the response bound is 4096 cycles for the memory port and
+65,535 cycles for a walk, which allows for invalidations that restart walks.
+
+Not yet proved
+~~~~~~~~~~~~~~
+
+The following properties have no proof yet:
+
+* the L2 slice answers every popped miss exactly once, and merged misses
+  sent to several cores in one cycle carry the same fill,
+* after an acknowledged invalidation the L1 holds no entry it covers until
+  a fill newer than the operation is installed,
+* the response properties of the memory port at four IDs and a check queue
+  of four, and beyond 15 cycles,
+* the walk scheduler properties beyond 20 cycles, and the bound on a whole
+  walk.
