@@ -17,8 +17,16 @@ Features and checks not yet built
    * - Line and branch coverage (``make coverage``)
      - Not built yet. The unit testbenches and the top-level testbench build
        under Verilator, but no coverage run or exclusion list exists.
-   * - SymbiYosys proofs (``make formal``)
-     - Being written. Not part of ``make ci`` yet.
+   * - SymbiYosys proofs of the slice and the L1
+     - ``make formal`` proves the memory port (no AXI ID held twice,
+       unbounded; one response per request, 15 cycles deep; every request
+       answered within 15 cycles) and the walk scheduler (no context held
+       twice and steps granted within 14 cycles, 20 cycles deep) at two
+       cores, one slice, two walkers and two tag contexts. The proofs that
+       merged misses receive the same fill, that every slice request gets one
+       answer, and that nothing an acknowledged invalidation covers remains
+       in the L1 are not written yet. The bound on a whole walk is derived
+       from the step bound, not proved.
    * - Agreement runs against an ISA simulator
      - Not built yet. Spike is not served by the package registries here, so
        Debian's QEMU riscv64 system emulator is the planned stand-in.
@@ -45,17 +53,19 @@ Targets
        the whole run, ramp-down included, the rate is 3.54. The figure moves
        by a few hundredths between seeds.
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
-     - Not measured at the top level yet.
+     - Missed: one fill every 28.3 cycles, with 5.72 memory reads per walk
+       (``sys_bench_walks`` in ``make test``). The strictest reading, 4 KiB
+       pages in both stages with page tables spread over the footprint, gives
+       one fill every 64.9 cycles and is reported only. The walk caches hold
+       fewer upper levels than the plan's three reads per walk assume, and
+       each read costs about 8 cycles of overhead. This is the first measured
+       attempt.
    * - Single-page global shootdown acknowledged within 48 cycles
-     - Not measured under the top-level L2-hit workload yet. The slice alone
-       acknowledges a single-page SFENCE.VMA in 4 cycles under full lookup
-       load (``slice_throughput``), and an idle block acknowledges a global
-       single-page SFENCE.VMA 10 cycles after accepting it
-       (``top_smoke_unit``).
+     - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA each acknowledged within
+       10 cycles under the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Not measured at the top level yet. The slice alone finishes the sweep
-       in 320 cycles while keeping 0.600 lookups per cycle
-       (``slice_throughput``).
+     - Met: finished within 324 cycles while slice lookups kept 0.66 of
+       their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
      - Not measured. Synthesis estimates of single units met the period, but
        no layout has been run.
