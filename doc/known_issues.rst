@@ -37,7 +37,26 @@ Features and checks not yet built
 Failing tests
 -------------
 
-None. ``make test`` passed every test on the last run.
+These tests stay in ``make test`` and are listed in ``dv/known_failing.txt``,
+so they are reported without failing the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``sys_s3_superpage_over_pieces``
+     - When a 2 MiB entry is installed in a slice while 4 KiB pieces of the
+       same leaf are still in its way array (after a tag summary change or
+       ``TAG_ENABLE`` = 0, before the tag-policy command completes), the
+       install removes only the piece of its own looked-up page. A lookup of
+       another piece then matches both entries and the slice assertion
+       ``alp_l2_slice_single_match`` fires. The answers seen at the ports were
+       the new translation, selected by priority, never a mix of the two, but
+       the rule that two entries never match one lookup is broken. The
+       planned fix is for a superpage install to flash-clear the way entries
+       whose filter bits name the same leaf region. ``sys_tag_policy`` meets
+       the same assertion on some seeds (seed 21 at four cores).
 
 Targets
 -------
