@@ -146,6 +146,11 @@ Weaknesses
      - With one invalid entry left, the victim picked a cycle ahead can be a
        valid entry, so an install may evict a pointer while a slot is still
        free. It costs walks only, and only until the cache is full.
+   * - In-flight invalidation tracker and global pages
+     - ``alp_inv_tracker`` builds the old entry with the global bit clear
+       when the old translation faults, so it would accept an SFENCE.VMA
+       with an ASID as settling a change that made a global page fault. The
+       system tests avoid that case by remapping global pages only.
    * - Top-level harness written twice
      - ``dv/sys/tb_sys.sv`` repeats the port declarations and the instance
        of ``alp_top`` from ``dv/tb/tb_top.sv`` instead of sharing one
