@@ -233,6 +233,19 @@ package alp_l2_pkg;
     endcase
   endfunction
 
+  // Piece of a larger leaf that a superpage install overlaps, by filter bits alone
+  function automatic logic leaf_piece_of(way_filter_t piece, way_filter_t leaf, entry_vpn_t vpn);
+    logic region_match;
+    case (piece.leaf_size)
+      SIZE_64K: region_match = piece.leaf_hash == fold_hash(vpn >> Shift64K);
+      SIZE_2M:  region_match = piece.leaf_hash == fold_hash(vpn >> Shift2M);
+      SIZE_1G:  region_match = piece.leaf_hash == fold_hash(vpn >> Shift1G);
+      default:  region_match = 1'b0;
+    endcase
+    return region_match && piece.regime == leaf.regime &&
+        (!regime_virtual(leaf.regime) || piece.vmid_hash == leaf.vmid_hash);
+  endfunction
+
   // Set reads that the flash clear leaves to do
   function automatic inv_read_e inv_read_of(inv_t op);
     case (op.op)

@@ -547,7 +547,10 @@ module alp_l2_slice
       .s3_touch_i      (way_touch),
       .s3_touch_way_i  (way_touch_way),
       .flash_i         (inv_flash),
-      .inv_i           (inv_i)
+      .inv_i           (inv_i),
+      .leaf_clear_i    (super_fill),
+      .leaf_filter_i   (install_filter),
+      .leaf_vpn_i      (install_entry.vpn)
   );
 
   alp_l2_super #(

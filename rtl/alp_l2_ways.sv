@@ -37,7 +37,12 @@ module alp_l2_ways
 
     // Flash clear
     input logic flash_i,
-    input inv_t inv_i
+    input inv_t inv_i,
+
+    // Pieces under a superpage install
+    input logic        leaf_clear_i,
+    input way_filter_t leaf_filter_i,
+    input entry_vpn_t  leaf_vpn_i
 );
 
   localparam int unsigned Sets = Cfg.L2Sets;
@@ -88,6 +93,9 @@ module alp_l2_ways
       for (int unsigned set = 0; set < Sets; set++) begin
         for (int unsigned way = 0; way < Ways; way++) begin
           if (flash_i && inv_flash_way(inv_i, filter_q[set][way])) valid_q[set][way] <= 1'b0;
+          if (leaf_clear_i && leaf_piece_of(filter_q[set][way], leaf_filter_i, leaf_vpn_i)) begin
+            valid_q[set][way] <= 1'b0;
+          end
         end
       end
       for (int unsigned way = 0; way < Ways; way++) begin
@@ -124,6 +132,9 @@ module alp_l2_ways
   alp_l2_ways_fill_same_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_fill_i |-> ram_write_i && ram_set_i == s3_set_i && ram_way_i == s3_fill_way_i);
+
+  alp_l2_ways_leaf_clear_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_clear_i |-> !s3_fill_i);
 
   alp_l2_ways_fill_not_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_fill_i |-> !s3_clear_i[s3_fill_way_i]);
