@@ -37,26 +37,8 @@ Features and checks not yet built
 Failing tests
 -------------
 
-These tests stay in ``make test`` and are listed in ``dv/known_failing.txt``,
-so they are reported without failing the run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``sys_s3_superpage_over_pieces``
-     - When a 2 MiB entry is installed in a slice while 4 KiB pieces of the
-       same leaf are still in its way array (after a tag summary change or
-       ``TAG_ENABLE`` = 0, before the tag-policy command completes), the
-       install removes only the piece of its own looked-up page. A lookup of
-       another piece then matches both entries and the slice assertion
-       ``alp_l2_slice_single_match`` fires. The answers seen at the ports were
-       the new translation, selected by priority, never a mix of the two, but
-       the rule that two entries never match one lookup is broken. The
-       planned fix is for a superpage install to flash-clear the way entries
-       whose filter bits name the same leaf region. ``sys_tag_policy`` meets
-       the same assertion on some seeds (seed 21 at four cores).
+None. ``make test`` passed every test on the last run. Failing tests would be
+listed in ``dv/known_failing.txt``, with their reasons here.
 
 Targets
 -------
@@ -146,6 +128,12 @@ Weaknesses
      - With one invalid entry left, the victim picked a cycle ahead can be a
        valid entry, so an install may evict a pointer while a slot is still
        free. It costs walks only, and only until the cache is full.
+   * - Superpage install over pieces of a smaller leaf
+     - A superpage install clears the way entries whose filter bits name the
+       same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a
+       different, smaller leaf inside the new superpage's range can only
+       exist after a page-table change, and both entries may then match one
+       lookup until the fence that covers the change completes.
    * - In-flight invalidation tracker and global pages
      - ``alp_inv_tracker`` builds the old entry with the global bit clear
        when the old translation faults, so it would accept an SFENCE.VMA
