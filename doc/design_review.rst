@@ -162,11 +162,14 @@ test or run that covers the case, or says that none exists yet.
        physical pages.
      - data corruption
      - Every install first removes other entries that match the same page
-       and key, in the L1 CAM, the slice set and the superpage CAM.
+       and key, in the L1 CAM, the slice set and the superpage CAM. A
+       superpage install also clears the way entries whose filter bits name
+       the same leaf region.
      - ``slice_smoke`` (a store walk after D = 0 replaces the old entry), L1
        unit case ``r5_load_store`` (load and store fills installed back to
        back), ``top_svadu_svade``, ``sys_s3_remap_d0`` (remap without a fence,
-       then a store on D = 0). Assertions in the L1 CAM and the slice check
+       then a store on D = 0), ``sys_s3_superpage_over_pieces`` (a 2 MiB
+       install over 4 KiB pieces of the same leaf). Assertions in the L1 CAM and the slice check
        that no lookup meets two entries.
    * - S4
      - Two cores use one ASID for different address spaces, as the ISA
