@@ -208,20 +208,18 @@ package alp_l2_pkg;
     endcase
   endfunction
 
+  // Way entry from a leaf larger than 4 KiB whose region holds a page
+  function automatic logic leaf_region_match(way_filter_t filter, entry_vpn_t vpn);
+    return filter.leaf_size != SIZE_4K && filter.leaf_hash == leaf_hash_of(vpn, filter.leaf_size);
+  endfunction
+
   // Flash clear of a way entry by its filter bits alone
   function automatic logic inv_flash_way(inv_t op, way_filter_t filter);
-    logic leaf_match;
     logic by_address;
     logic vmid_match;
     logic guest_match;
-    case (filter.leaf_size)
-      SIZE_64K: leaf_match = filter.leaf_hash == fold_hash(op.vpn[EntryVpnWidth-1:0] >> Shift64K);
-      SIZE_2M:  leaf_match = filter.leaf_hash == fold_hash(op.vpn[EntryVpnWidth-1:0] >> Shift2M);
-      SIZE_1G:  leaf_match = filter.leaf_hash == fold_hash(op.vpn[EntryVpnWidth-1:0] >> Shift1G);
-      SIZE_4K:  leaf_match = 1'b0;
-      default:  leaf_match = 1'b1;
-    endcase
-    by_address  = op.addr_valid ? leaf_match : !op.asid_valid;
+    by_address  = op.addr_valid ? leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]) :
+        !op.asid_valid;
     vmid_match  = !op.vmid_valid || filter.vmid_hash == vmid_hash_of(op.vmid);
     guest_match = !op.addr_valid || filter.guest_hash == guest_hash_of(op.vpn);
     case (op.op)
@@ -235,14 +233,7 @@ package alp_l2_pkg;
 
   // Piece of a larger leaf that a superpage install overlaps, by filter bits alone
   function automatic logic leaf_piece_of(way_filter_t piece, way_filter_t leaf, entry_vpn_t vpn);
-    logic region_match;
-    case (piece.leaf_size)
-      SIZE_64K: region_match = piece.leaf_hash == fold_hash(vpn >> Shift64K);
-      SIZE_2M:  region_match = piece.leaf_hash == fold_hash(vpn >> Shift2M);
-      SIZE_1G:  region_match = piece.leaf_hash == fold_hash(vpn >> Shift1G);
-      default:  region_match = 1'b0;
-    endcase
-    return region_match && piece.regime == leaf.regime &&
+    return leaf_region_match(piece, vpn) && piece.regime == leaf.regime &&
         (!regime_virtual(leaf.regime) || piece.vmid_hash == leaf.vmid_hash);
   endfunction
 
