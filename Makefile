@@ -38,7 +38,8 @@ test:
 
 mutants:
 	@echo "mutants: deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy"
-	cd $(TOP_DIR) && SIM=$(SIM) python3 dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(JOBS)
+	cd $(TOP_DIR) && SIM=$(SIM) python3 dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --lists $(TEST_LISTS)
 
 clean:
 	rm -rf $(BUILD_DIR)

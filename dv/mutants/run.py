@@ -12,11 +12,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
 
-def load_tests():
+def load_tests(lists):
     tests = {}
-    lists = [ROOT / "dv" / "model" / "tests.list", *sorted((ROOT / "dv" / "unit").glob("*/tests.list")),
-             ROOT / "dv" / "tb" / "tests.list", ROOT / "dv" / "sys" / "tests.list"]
-    lines = [line for path in lists if path.exists() for line in path.read_text().splitlines()]
+    lines = [line for path in lists for line in pathlib.Path(path).read_text().splitlines()]
     for line in lines:
         words = line.split()
         if words and not words[0].startswith("#"):
@@ -24,11 +22,9 @@ def load_tests():
     return tests
 
 
-def run_mutant(row, tests, build, sim):
+def run_mutant(row, tests, files, build, sim):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
-    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"], cwd=ROOT, capture_output=True,
-                           text=True, check=True).stdout.split()
     for name in files:
         target = work / name
         target.parent.mkdir(parents=True, exist_ok=True)
@@ -67,42 +63,34 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--lists", nargs="+", required=True, help="test lists naming each row's test")
     args = parser.parse_args()
     sim = os.environ["SIM"]
 
     header, *body = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     keys = header.split("\t")
     rows = [dict(zip(keys, line.split("\t"))) for line in body if line.strip()]
-    tests = load_tests()
+    tests = load_tests(args.lists)
+    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
 
     print(f"mutants: {len(rows)} rows, each a deliberate test bug applied to a copy")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, tests, build, sim) for row in rows]
+        futures = [pool.submit(run_mutant, row, tests, files, build, sim) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             results.append((row, outcome))
             print(f"{row['id']} {row['file']}:{row['line']} {outcome}", flush=True)
 
-    # Survivors still waiting for a test are listed, with reasons, in doc/known_issues.rst
-    open_file = ROOT / "dv" / "mutants" / "open_survivors.txt"
-    open_ids = set()
-    if open_file.exists():
-        open_ids = {line.split()[0] for line in open_file.read_text().splitlines()
-                    if line.strip() and not line.startswith("#")}
-
     killed = sum(1 for _, o in results if o == "killed")
     waived = sum(1 for r, o in results if o == "survived" and r["waiver"] != "-")
-    missed = [(r, o) for r, o in results if o != "killed" and not (o == "survived" and r["waiver"] != "-")]
-    known = [(r, o) for r, o in missed if o == "survived" and r["id"] in open_ids]
-    bad = [(r, o) for r, o in missed if (r, o) not in known]
-    for row, outcome in sorted(known, key=lambda item: item[0]["id"]):
-        print(f"known survivor, listed in doc/known_issues.rst: {row['id']}")
+    bad = [(r, o) for r, o in results if o != "killed" and not (o == "survived" and r["waiver"] != "-")]
     for row, outcome in sorted(bad, key=lambda item: item[0]["id"]):
         print(f"not killed: {row['id']} {outcome}: {row['old']} -> {row['new']}")
-    print(f"{killed} killed, {waived} waived, {len(known)} known survivors, {len(bad)} not killed")
+    print(f"{killed} killed, {waived} waived, {len(bad)} not killed")
     print(f"{killed + waived} passed, {len(bad)} failed")
     return 0 if not bad and waived <= 2 else 1
 
