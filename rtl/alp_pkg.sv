@@ -147,12 +147,13 @@ package alp_pkg;
     REGIME_GONLY  = 2'd3
   } regime_e;
 
-  // Page and leaf sizes
-  typedef enum logic [1:0] {
-    SIZE_4K  = 2'd0,
-    SIZE_64K = 2'd1,
-    SIZE_2M  = 2'd2,
-    SIZE_1G  = 2'd3
+  // Page and leaf sizes, an entry holding at most 1 GiB of a 512 GiB leaf
+  typedef enum logic [2:0] {
+    SIZE_4K   = 3'd0,
+    SIZE_64K  = 3'd1,
+    SIZE_2M   = 3'd2,
+    SIZE_1G   = 3'd3,
+    SIZE_512G = 3'd4
   } page_size_e;
 
   // satp, vsatp and hgatp modes
@@ -622,6 +623,7 @@ package alp_pkg;
       SIZE_64K: return ~entry_vpn_t'(4'hf);
       SIZE_2M: return ~entry_vpn_t'(9'h1ff);
       SIZE_1G: return ~entry_vpn_t'(18'h3ffff);
+      SIZE_512G: return ~entry_vpn_t'(27'h7ffffff);
       default: return '1;
     endcase
   endfunction
