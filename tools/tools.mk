@@ -3,7 +3,8 @@
 # Simulation of unit and top-level tests
 SIM := $(TOP_DIR)/tools/sim_run.sh
 
-# Elaboration check of the whole design
-ELAB_CMD = gatesyn lint --top alp_top --rules chip --no-latches -f $(RTL_LIST)
+# Elaboration check of the whole design, RAM macros kept as black boxes
+ELAB_CMD = gatesyn lint --top alp_top --rules chip --no-latches \
+  $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(RAM_MACROS)) -f $(RTL_LIST)
 
 TOOLS_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
