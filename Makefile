@@ -3,6 +3,10 @@
 TOP_DIR := $(abspath .)
 BUILD_DIR ?= $(TOP_DIR)/build
 RTL_LIST := $(TOP_DIR)/rtl/alp.f
+# Simulation models of the RAM macros, never read by synthesis
+MACRO_LIST := $(TOP_DIR)/rtl/macros.f
+MACRO_MODELS := $(addprefix $(TOP_DIR)/,$(shell cat $(MACRO_LIST)))
+RAM_MACROS := $(basename $(notdir $(MACRO_MODELS)))
 TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list $(TOP_DIR)/dv/sys/tests.list $(TOP_DIR)/formal/sim/tests.list)
 JOBS ?= $(shell nproc)
 
@@ -20,11 +24,11 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@echo "lint: Verilator -Wall on the default build"
-	verilator --lint-only -Wall --top-module alp_top $(TOP_DIR)/lint/verilator.vlt -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module alp_top $(TOP_DIR)/lint/verilator.vlt -f $(RTL_LIST) -f $(MACRO_LIST)
 
 lint-slang:
 	@echo "lint: slang on the default build"
-	slang --top alp_top -Wextra -Werror -f $(RTL_LIST)
+	slang --top alp_top -Wextra -Werror -f $(RTL_LIST) -f $(MACRO_LIST)
 
 elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"

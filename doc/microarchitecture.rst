@@ -91,10 +91,10 @@ default values.
      - one
      - none
 
-Arrays larger than 4,096 bits go through the RAM wrapper ``alp_ram_sp``.
-Only the L2 way arrays are that large. The wrapper reads in two cycles, the
-array read and an output register. Associative searches are CAMs in
-flops, and no unit searches a RAM with a loop.
+Arrays larger than 4,096 bits go through the RAM wrapper ``alp_ram_sp``,
+which maps them to the PDK's RAM macros. Only the L2 way arrays are that
+large. Associative searches are CAMs in flops, and no unit searches a RAM
+with a loop.
 
 Translation entries
 -------------------
@@ -263,6 +263,58 @@ and any 4 KiB piece of a larger leaf, lives in the set of the 4 KiB page that
 missed. A way entry is 127 bits. It holds the key without the page bits that
 the set index implies, and the entry's size and leaf size sit in the filter
 flops beside the valid bit.
+
+Way RAMs
+~~~~~~~~
+
+Each way is one ``alp_ram_sp`` of 128 words of 127 bits. The wrapper picks
+its form from the array size. An array of more than 4,096 bits is built from
+``fakeram7_128x64`` macros, one per 64-bit column, so a way takes two macros
+and a slice eight. The top bit of the second macro is written as zero and
+never read. A smaller array, as in a slice with a reduced ``L2Sets``, stays
+in flops. The parameter ``FlopArray`` forces the flop form, and the RAM
+wrapper test (``ram_sp_127`` and ``ram_sp_128``) uses it to run both forms
+side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper port
+     - Macro pin
+     - Use
+   * - ``clk_i``
+     - ``clk``
+     - clock
+   * - ``req_i``
+     - ``ce_in``
+     - access in this cycle
+   * - ``we_i``
+     - ``we_in``
+     - write (no write mask)
+   * - ``addr_i``
+     - ``addr_in[6:0]``
+     - word
+   * - ``wdata_i``
+     - ``wd_in[63:0]``
+     - write data, one column a macro
+   * - ``rdata_o``
+     - ``rd_out[63:0]``
+     - read data, registered in the wrapper
+
+A read takes two cycles. The address is presented in S1 and the macro
+drives its data in S2, 218 ps after the clock edge at the slow corner. The
+wrapper registers the data at the end of S2, so the tag compare in S3 starts
+from a flop. A macro's read data is unknown in a write cycle, and the
+wrapper never registers it then. The macros need 50 ps of setup on every
+input.
+
+The simulation model of the macro is ``rtl/macros/fakeram7_128x64.sv``,
+listed in ``rtl/macros.f``. It has the platform's module and pin names, so
+synthesis and layout bind the real macro, and it is read only by
+simulation, lint and the elaboration check, never by synthesis. The layout
+takes the macro's abstract and timing through ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS`` (``fakeram7_128x64.lef`` and ``fakeram7_128x64.lib`` of
+the ASAP7 platform).
 
 Pipeline
 ~~~~~~~~

@@ -2,6 +2,8 @@
 module alp_ram_sp #(
     parameter int unsigned Depth = 128,
     parameter int unsigned Width = 128,
+    // Arrays over 4,096 bits map to the PDK's RAM macros, smaller ones stay in flops
+    parameter bit FlopArray = Depth * Width <= 4096,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -14,15 +16,48 @@ module alp_ram_sp #(
     output logic [    Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] macro_rdata;
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned PaddedWidth = Columns * MacroWidth;
+
+  logic [Width-1:0] array_rdata;
   logic             read_q;
 
-  // Storage array, read data out of the array one cycle after the request
-  logic [Width-1:0] mem_q[Depth];
+  if (FlopArray) begin : gen_flops
+    logic [Width-1:0] mem_q[Depth];
 
-  always_ff @(posedge clk_i) begin
-    if (req_i && we_i) mem_q[addr_i] <= wdata_i;
-    if (req_i && !we_i) macro_rdata <= mem_q[addr_i];
+    // Read out of the array one cycle after the request
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) mem_q[addr_i] <= wdata_i;
+      if (req_i && !we_i) array_rdata <= mem_q[addr_i];
+    end
+  end else begin : gen_macros
+    if (Depth != MacroDepth) begin : gen_shape_check
+      $error("alp_ram_sp maps only %0d-word arrays to macros", MacroDepth);
+    end
+
+    logic [PaddedWidth-1:0] padded_wdata;
+    // The padding bits of the last column are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] padded_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign padded_wdata = PaddedWidth'(wdata_i);
+
+    // One macro per 64-bit column
+    for (genvar column = 0; column < Columns; column++) begin : gen_column
+      fakeram7_128x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (padded_wdata[column*MacroWidth+:MacroWidth]),
+          .rd_out (padded_rdata[column*MacroWidth+:MacroWidth])
+      );
+    end
+
+    assign array_rdata = padded_rdata[Width-1:0];
   end
 
   // Register the read data in the second stage
@@ -37,12 +72,15 @@ module alp_ram_sp #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q) rdata_o <= macro_rdata;
+    if (read_q) rdata_o <= array_rdata;
   end
 
 `ifndef SYNTHESIS
   alp_ram_sp_addr_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown(addr_i));
+
+  alp_ram_sp_write_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown(we_i));
 `endif
 
 endmodule

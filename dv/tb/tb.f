@@ -1,4 +1,5 @@
 -f rtl/alp.f
+-f rtl/macros.f
 +incdir+dv/model
 +incdir+dv/tb
 dv/model/alp_ref_pkg.sv

@@ -1,6 +1,7 @@
 rtl/alp_pkg.sv
 rtl/alp_l2_pkg.sv
 rtl/alp_ram_sp.sv
+rtl/macros/fakeram7_128x64.sv
 rtl/alp_l2_ways.sv
 rtl/alp_l2_super.sv
 rtl/alp_l2_miss.sv

@@ -1,0 +1,3 @@
+rtl/alp_ram_sp.sv
+rtl/macros/fakeram7_128x64.sv
+dv/unit/ram/tb_ram_sp.sv

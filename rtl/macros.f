@@ -1,0 +1,1 @@
+rtl/macros/fakeram7_128x64.sv
