@@ -264,6 +264,12 @@ missed. A way entry is 127 bits. It holds the key without the page bits that
 the set index implies, and the entry's size and leaf size sit in the filter
 flops beside the valid bit.
 
+The set count is ``L2Sets`` in the configuration struct, a power of two from
+2 to 128. With fewer than 128 sets the index is the low log2(``L2Sets``) bits
+of the same XOR, and the RAM word grows by the page bits between the index
+and bit 7, which the way entry no longer implies. The
+``*_4sets`` and ``*_8sets`` slice tests run such small arrays.
+
 Way RAMs
 ~~~~~~~~
 

@@ -88,7 +88,7 @@ package alp_l2_pkg;
     return key;
   endfunction
 
-  // Set of a 4 KiB page
+  // Set of a 4 KiB page at 128 sets, a smaller array using the low bits
   function automatic set_index_t set_of(vpn_t vpn, vmid_t vmid);
     return vpn[L2SetIndexWidth-1:0] ^ vmid[L2SetIndexWidth-1:0];
   endfunction
@@ -218,9 +218,9 @@ package alp_l2_pkg;
     logic by_address;
     logic vmid_match;
     logic guest_match;
-    by_address  = op.addr_valid ? leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]) :
+    by_address = op.addr_valid ? leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]) :
         !op.asid_valid;
-    vmid_match  = !op.vmid_valid || filter.vmid_hash == vmid_hash_of(op.vmid);
+    vmid_match = !op.vmid_valid || filter.vmid_hash == vmid_hash_of(op.vmid);
     guest_match = !op.addr_valid || filter.guest_hash == guest_hash_of(op.vpn);
     case (op.op)
       INV_SFENCE_VMA: return filter.regime == REGIME_SINGLE && by_address;
@@ -276,17 +276,21 @@ package alp_l2_pkg;
     endcase
   endfunction
 
-  // Entry of a way, with the page bits that the set index implies
-  function automatic entry_t way_to_entry(way_entry_t way, way_filter_t filter, set_index_t set);
+  // Entry of a way, with the page bits that the set index implies. Below 128 sets the
+  // low page bits above the index are stored beside the way entry.
+  function automatic entry_t way_to_entry(way_entry_t way, way_filter_t filter, set_index_t set,
+                                          set_index_t stored_low, int unsigned set_bits);
     entry_t entry;
     set_index_t index_vmid;
+    set_index_t mask;
+    mask = set_index_t'((1 << set_bits) - 1);
     index_vmid = regime_virtual(way.regime) ? way.vmid[L2SetIndexWidth-1:0] : '0;
     entry.regime = way.regime;
     entry.global_page = way.global_page;
     entry.asid = way.asid;
     entry.vmid = way.vmid;
     entry.core = way.core;
-    entry.vpn = {way.vpn_high, set ^ index_vmid};
+    entry.vpn = {way.vpn_high, ((set ^ index_vmid) & mask) | (stored_low & ~mask)};
     entry.size = filter.size;
     entry.leaf_size = filter.leaf_size;
     entry.ppn = way.ppn;

@@ -55,6 +55,8 @@ module alp_l2_slice
 );
 
   localparam int unsigned Ways = Cfg.L2Ways;
+  localparam int unsigned SetBits = $clog2(Cfg.L2Sets);
+  localparam set_index_t SetMask = set_index_t'(Cfg.L2Sets - 1);
   localparam int unsigned WayIndexWidth = $clog2(Ways);
   localparam int unsigned SuperEntries = Cfg.SuperEntries;
   localparam int unsigned SlotWidth = $clog2(SuperEntries);
@@ -124,6 +126,7 @@ module alp_l2_slice
   way_index_t ram_way;
   logic way_rvalid[Ways];
   way_entry_t way_rdata[Ways];
+  set_index_t way_rdata_low[Ways];
   logic way_valid[Ways];
   way_filter_t way_filter[Ways];
   way_index_t way_victim;
@@ -296,6 +299,10 @@ module alp_l2_slice
     end
   end
 
+  // Keep the index bits of the configured set count
+  set_index_t s1_row;
+  assign s1_row = s1_set & SetMask;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
     else if (lookup_grant) rr_q <= (32'(pick) + 1 == NumCores) ? '0 : pick + 1'b1;
@@ -309,7 +316,8 @@ module alp_l2_slice
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      way_entry[way] = way_to_entry(way_rdata[way], way_filter[way], s3_set_q);
+      way_entry[way] =
+          way_to_entry(way_rdata[way], way_filter[way], s3_set_q, way_rdata_low[way], SetBits);
       way_live[way] = way_valid[way] &&
           !(s3_forward_valid_q && !s3_forward_super_q && s3_forward_way_q == way_index_t'(way));
     end
@@ -430,7 +438,7 @@ module alp_l2_slice
   // RAM port: reads in S1, the install write in its reserved slot
   assign ram_read = s1_valid;
   assign ram_write = way_fill;
-  assign ram_set = way_fill ? s3_set_q : s1_set;
+  assign ram_set = way_fill ? s3_set_q : s1_row;
   assign ram_way = target_way;
 
   // Report events
@@ -468,7 +476,7 @@ module alp_l2_slice
 
   always_ff @(posedge clk_i) begin
     s2_op_q <= s1_op;
-    s2_set_q <= s1_set;
+    s2_set_q <= s1_row;
     s2_req_q <= s1_req;
     s2_key_q <= s1_key;
     s2_retry_q <= retry_grant;
@@ -534,8 +542,10 @@ module alp_l2_slice
       .ram_set_i       (ram_set),
       .ram_way_i       (ram_way),
       .ram_wdata_i     (install_way),
+      .ram_low_i       (install_entry.vpn[L2SetIndexWidth-1:0]),
       .rvalid_o        (way_rvalid),
       .rdata_o         (way_rdata),
+      .rdata_low_o     (way_rdata_low),
       .s3_set_i        (s3_set_q),
       .s3_valid_o      (way_valid),
       .s3_filter_o     (way_filter),

@@ -18,10 +18,15 @@ module alp_l2_ways
     input set_index_t                     ram_set_i,
     input logic       [WayIndexWidth-1:0] ram_way_i,
     input way_entry_t                     ram_wdata_i,
+    // Read only below 128 sets
+    /* verilator lint_off UNUSEDSIGNAL */
+    input set_index_t                     ram_low_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Read data in S3
-    output logic       rvalid_o[Ways],
-    output way_entry_t rdata_o [Ways],
+    output logic       rvalid_o   [Ways],
+    output way_entry_t rdata_o    [Ways],
+    output set_index_t rdata_low_o[Ways],
 
     // Flops of the S3 set
     input  set_index_t                      s3_set_i,
@@ -46,44 +51,74 @@ module alp_l2_ways
 );
 
   localparam int unsigned Sets = Cfg.L2Sets;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned LowBits = L2SetIndexWidth - SetBits;
   localparam int unsigned EntryWidth = $bits(way_entry_t);
+  localparam int unsigned RamWidth = EntryWidth + LowBits;
 
-  if (Ways != MaxL2Ways || Sets != (1 << L2SetIndexWidth)) begin : gen_shape_check
-    $error("alp_l2_ways supports %0d ways of %0d sets", MaxL2Ways, 1 << L2SetIndexWidth);
+  if (Ways != MaxL2Ways || Sets < 2 || Sets > (1 << L2SetIndexWidth) || Sets != (1 << SetBits))
+  begin : gen_shape_check
+    $error(
+        "alp_l2_ways supports %0d ways of 2 to %0d sets, a power of two",
+        MaxL2Ways,
+        1 << L2SetIndexWidth
+    );
   end
+
+  typedef logic [SetBits-1:0] row_t;
 
   logic [Ways-1:0] valid_q[Sets];
   way_filter_t filter_q[Sets][Ways];
   logic [2:0] plru_q[Sets];
 
+  row_t ram_row;
+  row_t s3_row;
+  assign ram_row = ram_set_i[SetBits-1:0];
+  assign s3_row  = s3_set_i[SetBits-1:0];
+
+  // Keep the page bits that a reduced set index leaves out
+  logic [RamWidth-1:0] ram_wdata;
+
+  if (LowBits == 0) begin : gen_full_index
+    assign ram_wdata = ram_wdata_i;
+  end else begin : gen_reduced_index
+    assign ram_wdata = {ram_low_i[L2SetIndexWidth-1:SetBits], ram_wdata_i};
+  end
+
   // Way RAMs
   for (genvar way = 0; way < Ways; way++) begin : gen_way
-    logic [EntryWidth-1:0] rdata;
+    logic [RamWidth-1:0] rdata;
 
     alp_ram_sp #(
         .Depth(Sets),
-        .Width(EntryWidth)
+        .Width(RamWidth)
     ) u_ram (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .req_i   (ram_read_i || (ram_write_i && int'(ram_way_i) == way)),
         .we_i    (ram_write_i),
-        .addr_i  (ram_set_i),
-        .wdata_i (ram_wdata_i),
+        .addr_i  (ram_row),
+        .wdata_i (ram_wdata),
         .rvalid_o(rvalid_o[way]),
         .rdata_o (rdata)
     );
 
-    assign rdata_o[way] = way_entry_t'(rdata);
+    assign rdata_o[way] = way_entry_t'(rdata[EntryWidth-1:0]);
+
+    if (LowBits == 0) begin : gen_low_implied
+      assign rdata_low_o[way] = '0;
+    end else begin : gen_low_stored
+      assign rdata_low_o[way] = {rdata[RamWidth-1:EntryWidth], SetBits'(0)};
+    end
   end
 
   // Read the flops of the S3 set
   for (genvar way = 0; way < Ways; way++) begin : gen_s3_read
-    assign s3_valid_o[way]  = valid_q[s3_set_i][way];
-    assign s3_filter_o[way] = filter_q[s3_set_i][way];
+    assign s3_valid_o[way]  = valid_q[s3_row][way];
+    assign s3_filter_o[way] = filter_q[s3_row][way];
   end
 
-  assign s3_victim_o = plru4_victim(plru_q[s3_set_i]);
+  assign s3_victim_o = plru4_victim(plru_q[s3_row]);
 
   // Update valid bits, a fill winning over clears decided on older data
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,9 +134,9 @@ module alp_l2_ways
         end
       end
       for (int unsigned way = 0; way < Ways; way++) begin
-        if (s3_clear_i[way]) valid_q[s3_set_i][way] <= 1'b0;
+        if (s3_clear_i[way]) valid_q[s3_row][way] <= 1'b0;
       end
-      if (s3_fill_i) valid_q[s3_set_i][s3_fill_way_i] <= 1'b1;
+      if (s3_fill_i) valid_q[s3_row][s3_fill_way_i] <= 1'b1;
     end
   end
 
@@ -112,7 +147,7 @@ module alp_l2_ways
         for (int unsigned way = 0; way < Ways; way++) filter_q[set][way] <= '0;
       end
     end else if (s3_fill_i) begin
-      filter_q[s3_set_i][s3_fill_way_i] <= s3_fill_filter_i;
+      filter_q[s3_row][s3_fill_way_i] <= s3_fill_filter_i;
     end
   end
 
@@ -121,7 +156,7 @@ module alp_l2_ways
     if (!rst_ni) begin
       for (int unsigned set = 0; set < Sets; set++) plru_q[set] <= '0;
     end else if (s3_touch_i) begin
-      plru_q[s3_set_i] <= plru4_touch(plru_q[s3_set_i], s3_touch_way_i);
+      plru_q[s3_row] <= plru4_touch(plru_q[s3_row], s3_touch_way_i);
     end
   end
 

@@ -818,7 +818,7 @@ initial begin
   models_reset();
   rst_n = 1'b1;
   if (!$value$plusargs("TEST=%s", name)) name = "random";
-  $display("slice test %s with %0d cores", name, Cores);
+  $display("slice test %s with %0d cores and %0d sets", name, Cores, Cfg.L2Sets);
   case (name)
     "smoke": test_smoke();
     "random": test_random();

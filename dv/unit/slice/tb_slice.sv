@@ -9,9 +9,16 @@ module tb;
   localparam int unsigned Cores = 8;
 `endif
 
+`ifdef SLICE_TB_SETS
+  localparam int unsigned Sets = `SLICE_TB_SETS;
+`else
+  localparam int unsigned Sets = AlpDefaultCfg.L2Sets;
+`endif
+
   function automatic alp_cfg_t make_cfg();
     alp_cfg_t cfg = AlpDefaultCfg;
     cfg.NumCores = Cores;
+    cfg.L2Sets   = Sets;
     return cfg;
   endfunction
 
