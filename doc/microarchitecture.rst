@@ -736,6 +736,17 @@ operation covers exactly, then reads the sets that are left to check.
      - every entry
      - none
 
+A 512 GiB leaf is cached as pieces of at most 1 GiB, 1 GiB pieces in the
+superpage CAM and smaller ones in the ways. Its way pieces keep the leaf
+size 512 GiB and a hash of the 512 GiB region, and the CAM compares an
+address at 512 GiB, so an address fence anywhere in the leaf reaches every
+piece. A G-stage-only entry holds the guest-physical page as its page
+number, and an HFENCE.GVMA with an address also clears such entries whose
+leaf region matches. An install of a superpage piece clears the way pieces
+whose filter bits name the same leaf. The slice's receipt check compares a
+walk result from a 512 GiB leaf, and a fault, by 512 GiB region instead of
+1 GiB.
+
 A set read clears, in S3, the valid ways that the operation covers
 exactly. A sweep starts at set 0 in the first cycle and takes every S1 slot
 while nothing else waits, but at most two of any five slots while other work

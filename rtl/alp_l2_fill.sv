@@ -92,6 +92,7 @@ module alp_l2_fill
   assign item.has_leaf = !fault;
   assign item.ppn = rsp_q.fill.entry.ppn;
   assign item.size = rsp_q.fill.entry.size;
+  assign item.leaf_size = rsp_q.fill.entry.leaf_size;
 
   // Check receipt against the history and the operation in progress
   logic drop;

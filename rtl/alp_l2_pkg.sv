@@ -17,6 +17,7 @@ package alp_l2_pkg;
   localparam int unsigned Shift64K = 4;
   localparam int unsigned Shift2M = 9;
   localparam int unsigned Shift1G = 18;
+  localparam int unsigned Shift512G = 27;
   localparam int unsigned RegionLow = Shift1G;
   localparam int unsigned WayVpnLow = L2SetIndexWidth;
 
@@ -53,6 +54,7 @@ package alp_l2_pkg;
     logic has_leaf;
     ppn_t ppn;
     page_size_e size;
+    page_size_e leaf_size;
   } transit_item_t;
 
   // Way attributes kept in flops beside the valid bit
@@ -96,11 +98,12 @@ package alp_l2_pkg;
   // Host page-number bits compared at a page size
   function automatic ppn_t ppn_size_mask(page_size_e size);
     case (size)
-      SIZE_64K: return ~ppn_t'((1 << Shift64K) - 1);
-      SIZE_2M:  return ~ppn_t'((1 << Shift2M) - 1);
-      SIZE_1G:  return ~ppn_t'((1 << Shift1G) - 1);
-      SIZE_4K:  return '1;
-      default:  return '1;
+      SIZE_64K:  return ~ppn_t'((1 << Shift64K) - 1);
+      SIZE_2M:   return ~ppn_t'((1 << Shift2M) - 1);
+      SIZE_1G:   return ~ppn_t'((1 << Shift1G) - 1);
+      SIZE_512G: return ~ppn_t'((1 << Shift512G) - 1);
+      SIZE_4K:   return '1;
+      default:   return '1;
     endcase
   endfunction
 
@@ -117,11 +120,12 @@ package alp_l2_pkg;
   // Hash of the leaf region that holds a page
   function automatic filter_hash_t leaf_hash_of(entry_vpn_t vpn, page_size_e leaf_size);
     case (leaf_size)
-      SIZE_64K: return fold_hash(vpn >> Shift64K);
-      SIZE_2M:  return fold_hash(vpn >> Shift2M);
-      SIZE_1G:  return fold_hash(vpn >> Shift1G);
-      SIZE_4K:  return fold_hash(vpn);
-      default:  return fold_hash(vpn);
+      SIZE_64K:  return fold_hash(vpn >> Shift64K);
+      SIZE_2M:   return fold_hash(vpn >> Shift2M);
+      SIZE_1G:   return fold_hash(vpn >> Shift1G);
+      SIZE_512G: return fold_hash(vpn >> Shift512G);
+      SIZE_4K:   return fold_hash(vpn);
+      default:   return fold_hash(vpn);
     endcase
   endfunction
 
@@ -198,7 +202,8 @@ package alp_l2_pkg;
     addr_match = !op.addr_valid ||
         ((entry.vpn ^ op.vpn[EntryVpnWidth-1:0]) & alp_size_mask(entry.leaf_size)) == '0;
     vmid_match = !op.vmid_valid || entry.vmid == op.vmid;
-    guest_match = !op.addr_valid || guest_hash == guest_hash_of(op.vpn);
+    guest_match = !op.addr_valid || guest_hash == guest_hash_of(op.vpn) ||
+        (entry.regime == REGIME_GONLY && addr_match);
     case (op.op)
       INV_SFENCE_VMA: return entry.regime == REGIME_SINGLE && asid_match && addr_match;
       INV_HFENCE_VVMA: return entry.regime == REGIME_TWO && vmid_match && asid_match && addr_match;
@@ -221,7 +226,8 @@ package alp_l2_pkg;
     by_address = op.addr_valid ? leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]) :
         !op.asid_valid;
     vmid_match = !op.vmid_valid || filter.vmid_hash == vmid_hash_of(op.vmid);
-    guest_match = !op.addr_valid || filter.guest_hash == guest_hash_of(op.vpn);
+    guest_match = !op.addr_valid || filter.guest_hash == guest_hash_of(op.vpn) ||
+        (filter.regime == REGIME_GONLY && leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]));
     case (op.op)
       INV_SFENCE_VMA: return filter.regime == REGIME_SINGLE && by_address;
       INV_HFENCE_VVMA: return filter.regime == REGIME_TWO && vmid_match && by_address;
@@ -256,14 +262,18 @@ package alp_l2_pkg;
     return set_of(op.vpn, op.op == INV_HFENCE_VVMA ? op.vmid : '0);
   endfunction
 
-  // Conservative overlap of an item in transit, before or after its leaf is known
+  // Conservative overlap of an item in transit, before or after its leaf is known. The
+  // address region is 1 GiB, or 512 GiB for a 512 GiB leaf or a leaf not yet known.
   function automatic logic inv_overlaps_item(inv_t op, transit_item_t item);
     logic asid_match;
     logic region_match;
     logic vmid_match;
+    logic wide_region;
     asid_match = !op.asid_valid || item.global_page || item.key.asid == op.asid;
-    region_match = !op.addr_valid ||
-        item.key.vpn[VpnWidth-1:RegionLow] == op.vpn[VpnWidth-1:RegionLow];
+    wide_region = !item.has_leaf || item.leaf_size == SIZE_512G;
+    region_match = !op.addr_valid || (wide_region ?
+        item.key.vpn[VpnWidth-1:Shift512G] == op.vpn[VpnWidth-1:Shift512G] :
+        item.key.vpn[VpnWidth-1:RegionLow] == op.vpn[VpnWidth-1:RegionLow]);
     vmid_match = !op.vmid_valid || item.key.vmid == op.vmid;
     case (op.op)
       INV_SFENCE_VMA: return item.key.regime == REGIME_SINGLE && asid_match && region_match;

@@ -28,10 +28,11 @@ package slice_tb_pkg;
 
   function automatic int pages_of(page_size_e size);
     case (size)
-      SIZE_64K: return 16;
-      SIZE_2M:  return 512;
-      SIZE_1G:  return 1 << 18;
-      default:  return 1;
+      SIZE_64K:  return 16;
+      SIZE_2M:   return 512;
+      SIZE_1G:   return 1 << 18;
+      SIZE_512G: return 1 << 27;
+      default:   return 1;
     endcase
   endfunction
 
@@ -122,15 +123,20 @@ package slice_tb_pkg;
     // Size of the cached piece, smaller than the leaf in some versions
     function page_size_e piece(int ver);
       case (leaf_size)
-        SIZE_64K: return ((ver + id) % 2 == 0) ? SIZE_64K : SIZE_4K;
-        SIZE_2M:  return ((ver + id) % 3 == 0) ? SIZE_4K : SIZE_2M;
-        SIZE_1G:  return ((ver + id) % 2 == 0) ? SIZE_1G : SIZE_2M;
-        default:  return SIZE_4K;
+        SIZE_64K:  return ((ver + id) % 2 == 0) ? SIZE_64K : SIZE_4K;
+        SIZE_2M:   return ((ver + id) % 3 == 0) ? SIZE_4K : SIZE_2M;
+        SIZE_1G:   return ((ver + id) % 2 == 0) ? SIZE_1G : SIZE_2M;
+        SIZE_512G: return ((ver + id) % 2 == 0) ? SIZE_1G : SIZE_4K;
+        default:   return SIZE_4K;
       endcase
     endfunction
 
     function ppn_t ppn_of(vpn_t vpn, int ver);
       if (regime == REGIME_BARE) return vpn[PpnWidth-1:0];
+      if (leaf_size == SIZE_512G) begin
+        return (ppn_t'(1) << 43) | (ppn_t'(id[9:0]) << 32) | (ppn_t'(ver[4:0]) << 27) |
+            ppn_t'(vpn - base);
+      end
       return (ppn_t'(1) << 40) | (ppn_t'(id) << 24) | (ppn_t'(ver[5:0]) << 18) | ppn_t'(vpn - base);
     endfunction
 
@@ -248,6 +254,9 @@ package slice_tb_pkg;
       int span;
       span = leaf.pages() > 40 ? 40 : leaf.pages();
       if (leaf.leaf_size == SIZE_1G && $urandom_range(3) == 0) return leaf.base + 52'h201;
+      if (leaf.leaf_size == SIZE_512G) begin
+        return leaf.base + (vpn_t'($urandom_range(3)) << 18) + vpn_t'($urandom_range(span - 1));
+      end
       return leaf.base + vpn_t'($urandom_range(span - 1));
     endfunction
   endclass
@@ -356,6 +365,7 @@ package slice_tb_pkg;
     vmid_t vmid;
     vpn_t vpn;
     bit has_range;
+    page_size_e leaf_size;
     ppn_t first;
     ppn_t last;
   } transit_t;
@@ -368,18 +378,22 @@ package slice_tb_pkg;
     item.vpn = vpn;
     item.global_page = !has_leaf || entry.global_page;
     item.has_range = has_leaf;
+    item.leaf_size = entry.leaf_size;
     item.first = entry.ppn & ~(ppn_t'(pages_of(entry.size)) - 1'b1);
     item.last = item.first + ppn_t'(pages_of(entry.size)) - 1'b1;
     return item;
   endfunction
 
-  // Conservative overlap of an item in transit
+  // Conservative overlap of an item in transit, by 1 GiB region, or by 512 GiB region
+  // where the leaf is that large or not known
   function automatic bit overlaps(inv_t op, transit_t item);
     bit asid_match;
     bit region_match;
     bit vmid_match;
+    int region_shift;
+    region_shift = (!item.has_range || item.leaf_size == SIZE_512G) ? 27 : 18;
     asid_match   = !op.asid_valid || item.global_page || item.asid == op.asid;
-    region_match = !op.addr_valid || item.vpn[VpnWidth-1:18] == op.vpn[VpnWidth-1:18];
+    region_match = !op.addr_valid || (item.vpn >> region_shift) == (op.vpn >> region_shift);
     vmid_match   = !op.vmid_valid || item.vmid == op.vmid;
     case (op.op)
       INV_SFENCE_VMA: return item.regime == REGIME_SINGLE && asid_match && region_match;

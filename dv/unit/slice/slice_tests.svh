@@ -791,6 +791,166 @@ task automatic test_park_order();
   $display("park_order: %0d answers, %0d walks", answered, walks_seen);
 endtask
 
+// Pieces of 512 GiB leaves: 1 GiB pieces in the superpage array, 4 KiB pieces in the ways
+function automatic tb_leaf add_leaf512(int pool, ref vpn_t slot, input page_size_e piece);
+  tb_leaf leaf;
+  do begin
+    world.add(pool, slot, SIZE_512G, 1'b0);
+    leaf = world.leaves[world.leaves.size()-1];
+    slot += vpn_t'(1) << 27;
+  end while (leaf.piece(
+      0
+  ) != piece);
+  return leaf;
+endfunction
+
+// Offsets of the pages used in each leaf, spread over sets and 1 GiB regions
+function automatic vpn_t leaf512_page(tb_leaf leaf, int nth);
+  case (nth)
+    0: return leaf.base + 52'h1;
+    1: return leaf.base + (52'd5 << 18) + 52'h83;
+    2: return leaf.base + (52'd77 << 18) + 52'h1234;
+    default: return leaf.base + (52'((1 << 9) - 1) << 18) + 52'h3ffff;
+  endcase
+endfunction
+
+// Look up every page of a leaf and count the walks it took. Walks are held until every
+// lookup has passed, so that no install can clear a piece that a fence left behind.
+task automatic leaf512_access(tb_leaf leaf, int kind, int expect_walks, string what);
+  int walks_before;
+  walks_before = walk_requests;
+  hold_walks   = 1'b1;
+  for (int nth = 0; nth < 4; nth++) begin
+    if (!start_miss(nth % Cores, kind, leaf512_page(leaf, nth), ACC_LOAD, 1'b0)) begin
+      fail({what, ": no free miss entry"});
+    end
+  end
+  clocks(40);
+  hold_walks = 1'b0;
+  drain(what);
+  if (walk_requests - walks_before != expect_walks) begin
+    fail($sformatf(
+         "%s: leaf %0d took %0d walks, expected %0d",
+         what,
+         leaf.id,
+         walk_requests - walks_before,
+         expect_walks
+         ));
+  end
+endtask
+
+// Apply an operation that covers a changed leaf and wait for its acknowledgment
+task automatic leaf512_fence(tb_leaf leaf, inv_t op, string what);
+  op_item_t item;
+  item.op = op;
+  item.leaf_id = leaf.id;
+  item.version = leaf.version;
+  leaf.version++;
+  op_queue.push_back(item);
+  drain(what);
+  $display("leaf512: %s acknowledged after %0d cycles", what, ack_latency);
+endtask
+
+task automatic test_leaf512();
+  vpn_t   slot;
+  tb_leaf whole;
+  tb_leaf split;
+  tb_leaf kept_whole;
+  tb_leaf kept_split;
+  tb_leaf guest;
+  inv_t   op;
+  pop_rate = 1000;
+  walk_ready_rate = 1000;
+  walk_min = 2;
+  walk_max = 6;
+  refresh_mode = 0;
+  slot = vpn_t'(2) << 27;
+  whole = add_leaf512(PoolAsid1, slot, SIZE_1G);
+  split = add_leaf512(PoolAsid1, slot, SIZE_4K);
+  kept_whole = add_leaf512(PoolAsid1, slot, SIZE_1G);
+  kept_split = add_leaf512(PoolAsid1, slot, SIZE_4K);
+  guest = add_leaf512(PoolGuest, slot, SIZE_4K);
+
+  $display("leaf512: install four pages of each leaf, then hit them all");
+  leaf512_access(whole, CtxSingleA, 4, "install 1 GiB pieces");
+  leaf512_access(split, CtxSingleA, 4, "install 4 KiB pieces");
+  leaf512_access(kept_whole, CtxSingleA, 4, "install other 1 GiB pieces");
+  leaf512_access(kept_split, CtxSingleA, 4, "install other 4 KiB pieces");
+  leaf512_access(guest, CtxGOnly, 4, "install G-stage pieces");
+  leaf512_access(whole, CtxSingleA, 0, "hit 1 GiB pieces");
+  leaf512_access(split, CtxSingleA, 0, "hit 4 KiB pieces");
+  leaf512_access(guest, CtxGOnly, 0, "hit G-stage pieces");
+
+  $display("leaf512: SFENCE.VMA at the base of the leaf held as 1 GiB pieces");
+  op = '0;
+  op.op = INV_SFENCE_VMA;
+  op.addr_valid = 1'b1;
+  op.vpn = whole.base;
+  op.asid_valid = 1'b1;
+  op.asid = whole.asid;
+  leaf512_fence(whole, op, "fence of 1 GiB pieces");
+  leaf512_access(whole, CtxSingleA, 4, "1 GiB pieces after the fence");
+  leaf512_access(split, CtxSingleA, 0, "4 KiB pieces of another leaf kept");
+  leaf512_access(kept_whole, CtxSingleA, 0, "other 1 GiB pieces kept");
+
+  $display("leaf512: SFENCE.VMA at the base of the leaf held as 4 KiB pieces");
+  op.vpn = split.base;
+  op.asid_valid = 1'b0;
+  leaf512_fence(split, op, "fence of 4 KiB pieces");
+  leaf512_access(split, CtxSingleA, 4, "4 KiB pieces after the fence");
+  leaf512_access(kept_split, CtxSingleA, 0, "other 4 KiB pieces kept");
+  leaf512_access(kept_whole, CtxSingleA, 0, "1 GiB pieces of another leaf kept");
+
+  $display("leaf512: HFENCE.GVMA at the base of a G-stage leaf");
+  op = '0;
+  op.op = INV_HFENCE_GVMA;
+  op.addr_valid = 1'b1;
+  op.vpn = guest.gpa_base;
+  op.vmid_valid = 1'b1;
+  op.vmid = guest.vmid;
+  leaf512_fence(guest, op, "G-stage fence");
+  leaf512_access(guest, CtxGOnly, 4, "G-stage pieces after the fence");
+  leaf512_access(kept_split, CtxSingleA, 0, "single-stage pieces kept");
+
+  $display("leaf512: tag-policy range over the host range of one whole leaf");
+  op = tag_op(whole.ppn_of(whole.base, whole.version), ppn_t'(whole.pages()));
+  leaf512_fence(whole, op, "tag-policy range");
+  leaf512_access(whole, CtxSingleA, 4, "pieces after the tag-policy range");
+  leaf512_access(kept_whole, CtxSingleA, 0, "pieces outside the range kept");
+
+  $display("leaf512: a held walk result in another 1 GiB region across a fence at the base");
+  begin
+    op_item_t item;
+    longint   start;
+    hold_walks = 1'b1;
+    void'(start_miss(0, CtxSingleA, leaf512_page(kept_split, 1), ACC_FETCH, 1'b1));
+    start = cycle;
+    while (walks.size() == 0 && cycle - start < 200) clocks(1);
+    if (walks.size() == 0) fail("held walk not sent");
+    else while (!(walks[0].has_read && walks[0].done_at <= cycle)) clocks(1);
+    op = '0;
+    op.op = INV_SFENCE_VMA;
+    op.addr_valid = 1'b1;
+    op.vpn = kept_split.base;
+    item.op = op;
+    item.leaf_id = kept_split.id;
+    item.version = kept_split.version;
+    kept_split.version++;
+    op_queue.push_back(item);
+    while (op_queue.size() != 0 || op_active) clocks(1);
+    hold_walks = 1'b0;
+    drain("held walk result");
+  end
+  leaf512_access(kept_split, CtxSingleA, 3, "pieces after the held result");
+
+  $display("leaf512: random traffic and operations over the 512 GiB leaves");
+  world.hot = '{whole.id, split.id, kept_whole.id, kept_split.id, guest.id};
+  hot_leaves = 70;
+  op_rate = 120;
+  refresh_mode = -1;
+  run_phase("leaf512 random", 6000);
+endtask
+
 // Test selection and result
 initial begin
   string name;
@@ -831,6 +991,7 @@ initial begin
     "link_space": test_link_space();
     "plru": test_plru();
     "park_order": test_park_order();
+    "leaf512": test_leaf512();
     default: begin
       $display("FAIL: unknown test %s", name);
       $fatal(1, "test");
