@@ -8,3 +8,7 @@ ELAB_CMD = gatesyn lint --top alp_top --rules chip --no-latches \
   $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(RAM_MACROS)) -f $(RTL_LIST)
 
 TOOLS_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Synthesis of the top and of each unit, and the summary of their reports
+SYNTH := $(TOP_DIR)/tools/synth_run.sh
+SYNTH_SUMMARY := python3 $(TOP_DIR)/tools/synth_summary.py

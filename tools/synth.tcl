@@ -1,0 +1,61 @@
+# Unit and top synthesis
+#
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MODE [DEFINE ...]
+# MODE is synth, or elab to read and link the design without building it.
+# SYNTH_LIBS and SYNTH_MACRO_LIBS in the environment list the Liberty files.
+
+lassign $argv top out_dir sdc file_list threads mode
+set defines [lrange $argv 6 end]
+file mkdir $out_dir
+
+# Read the cell and macro libraries, macros last
+set libs [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)]
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
+
+# Set the rules
+set_thread_count $threads
+set_design_rules -same_polarity -keep_macros
+set_reset_inputs rst_ni
+
+# Read the sources named by the file list
+set root [file dirname [file dirname [file normalize $file_list]]]
+set sources {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  lappend sources [file join $root $line]
+}
+close $handle
+
+set read_options [list -top $top -include [file join $root rtl]]
+foreach define $defines {
+  lappend read_options -define $define
+}
+read_rtl {*}$read_options {*}$sources
+link_design $top
+puts "synth: $top linked from [llength $sources] files"
+
+if {$mode eq "elab"} {
+  report_memories > $out_dir/memories.txt
+  puts "synth: $top elaborated, not built"
+  exit 0
+}
+
+# Build against the constraints
+read_sdc $sdc
+synthesize
+puts "synth: $top built"
+
+# Write the netlist and reports
+write_verilog $out_dir/$top.v
+report_results > $out_dir/results.txt
+report_worst_slack -max > $out_dir/worst_slack.txt
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 3 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+puts "synth: $top reports in $out_dir"

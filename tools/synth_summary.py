@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Synthesis summary table."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+NOTE_RESULT = re.compile(
+    r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+    r"the clock of (\d+) ps is (met with|missed by) (-?[\d.]+) ps"
+)
+MACRO_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fakeram\S+)")
+ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)")
+
+
+class ParseError(Exception):
+    pass
+
+
+def field(pattern, text, what, unit):
+    match = re.search(pattern, text, re.MULTILINE)
+    if not match:
+        raise ParseError(f"{unit}: no {what}")
+    return match.group(1)
+
+
+def read_unit(unit_dir):
+    unit = unit_dir.name
+    log = (unit_dir / "synth.log").read_text()
+    results = (unit_dir / "results.txt").read_text()
+    cells = (unit_dir / "cells.txt").read_text()
+    endpoints = (unit_dir / "endpoints.txt").read_text()
+
+    # Take the layout estimate from the closing note
+    note = NOTE_RESULT.search(log)
+    if not note:
+        raise ParseError(f"{unit}: no result note in synth.log")
+    estimate = float(note.group(6))
+    if note.group(5) == "missed by":
+        estimate = -abs(estimate)
+
+    # Take the timing and size from the ideal-clock report
+    row = {
+        "unit": unit,
+        "slack": float(field(r"^worst slack (-?[\d.]+)", results, "worst slack", unit)),
+        "tns": float(field(r"^total negative slack (-?[\d.]+)", results, "total negative slack", unit)),
+        "estimate": estimate,
+        "cells": int(field(r"^cells (\d+)", results, "cell count", unit)),
+        "flops": int(field(r"^registers (\d+)", results, "register count", unit)),
+        "area": float(field(r"^area ([\d.]+)", results, "area", unit)),
+        "cpu": float(field(r"^cpu ([\d.]+) s", results, "CPU time", unit)),
+    }
+
+    # Count the macros by cell
+    macros = {}
+    for line in cells.splitlines():
+        match = MACRO_CELL.match(line)
+        if match:
+            macros[match.group(2)] = macros.get(match.group(2), 0) + int(match.group(1))
+    row["macros"] = ", ".join(f"{count} x {name}" for name, count in sorted(macros.items())) or "none"
+
+    # Keep the worst endpoints
+    row["paths"] = [ENDPOINT.match(line).groups() for line in endpoints.splitlines() if ENDPOINT.match(line)]
+    if not row["paths"]:
+        raise ParseError(f"{unit}: no endpoint in endpoints.txt")
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--paths", type=int, default=5)
+    parser.add_argument("unit_dirs", nargs="+", type=Path)
+    args = parser.parse_args()
+
+    rows = []
+    failed = []
+    for unit_dir in args.unit_dirs:
+        try:
+            rows.append(read_unit(unit_dir))
+            print(f"synth summary: read {unit_dir.name}")
+        except (OSError, ParseError) as error:
+            failed.append(f"{unit_dir.name}: {error}")
+            print(f"synth summary: FAILED {unit_dir.name}: {error}")
+
+    header = ["unit", "slack ps", "TNS ps", "estimate ps", "cells", "flops", "area um2", "macros", "CPU s"]
+    lines = ["Synthesis at the slow corner, 2604 ps clock", ""]
+    table = [header]
+    for row in rows:
+        table.append([
+            row["unit"],
+            f"{row['slack']:.0f}",
+            f"{row['tns']:.0f}",
+            f"{row['estimate']:.0f}",
+            str(row["cells"]),
+            str(row["flops"]),
+            f"{row['area']:.1f}",
+            row["macros"],
+            f"{row['cpu']:.0f}",
+        ])
+    widths = [max(len(line[column]) for line in table) for column in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    lines.append(rule)
+    for index, line in enumerate(table):
+        lines.append("  ".join(text.ljust(width) for text, width in zip(line, widths)).rstrip())
+        if index == 0:
+            lines.append(rule)
+    lines.append(rule)
+
+    # List the worst endpoints of each unit
+    for row in rows:
+        lines += ["", f"{row['unit']} worst endpoints", ""]
+        for end, slack, start in row["paths"][: args.paths]:
+            lines.append(f"  {float(slack):9.0f}  {start} -> {end}")
+
+    if failed:
+        lines += ["", "Units without figures", ""] + [f"  {text}" for text in failed]
+    args.out.write_text("\n".join(lines) + "\n")
+    print(f"synth summary: {len(rows)} units in {args.out}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
