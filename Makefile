@@ -14,7 +14,7 @@ include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
 include $(TOP_DIR)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test mutants model formal clean
+.PHONY: all ci lint lint-verilator lint-slang elab test mutants model formal synth synth-unit clean
 
 all: lint elab test
 
@@ -44,6 +44,45 @@ mutants:
 	@echo "mutants: deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy"
 	cd $(TOP_DIR) && SIM=$(SIM) python3 dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --lists $(TEST_LISTS)
+
+# Synthesis at the slow corner
+SYNTH_DIR = $(BUILD_DIR)/synth
+SYNTH_UNITS ?= alp_core_front alp_xbar alp_l2_slice alp_walk_sched alp_mem_port alp_tag_engine \
+  alp_shootdown alp_ctrl alp_inv_net
+SYNTH_TOP_MODE ?= elab
+SYNTH_DEFINES ?=
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(SYNTH_LIB_DIR)/fakeram7_128x64.lib
+SYNTH_ENV = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYNTH_THREADS=$(SYNTH_THREADS)
+SYNTH_THREADS ?= 4
+SYNTH_TOP_FIGURES = $(if $(filter synth,$(SYNTH_TOP_MODE)),$(SYNTH_DIR)/alp_top)
+
+synth:
+	@echo "synth: alp_top ($(SYNTH_TOP_MODE)) and $(words $(SYNTH_UNITS)) units at full size"
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_DIR)
+	cd $(TOP_DIR) && status=0; \
+	  $(SYNTH_ENV) $(SYNTH) alp_top $(SYNTH_DIR)/alp_top syn/alp_top.sdc $(RTL_LIST) $(SYNTH_TOP_MODE) \
+	    $(SYNTH_DEFINES) || status=1; \
+	  for unit in $(SYNTH_UNITS); do \
+	    $(SYNTH_ENV) $(SYNTH) $$unit $(SYNTH_DIR)/$$unit syn/alp_unit.sdc $(RTL_LIST) synth \
+	      $(SYNTH_DEFINES) || status=1; \
+	  done; \
+	  $(SYNTH_SUMMARY) --out $(SYNTH_DIR)/summary.txt $(SYNTH_TOP_FIGURES) \
+	    $(addprefix $(SYNTH_DIR)/,$(SYNTH_UNITS)) || status=1; \
+	  cat $(SYNTH_DIR)/summary.txt; \
+	  exit $$status
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: name the module with UNIT="; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME is not set"; exit 1; }
+	cd $(TOP_DIR) && \
+	  $(SYNTH_ENV) $(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/alp_unit.sdc $(RTL_LIST) synth $(SYNTH_DEFINES) && \
+	  $(SYNTH_SUMMARY) --out $(SYNTH_DIR)/$(UNIT)/summary.txt --paths 10 $(SYNTH_DIR)/$(UNIT) && \
+	  cat $(SYNTH_DIR)/$(UNIT)/summary.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,25 @@
+# Alappuzha-TLB unit constraints
+
+# Clock
+set clock_period 2604
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# Boundary budgets
+# A unit synthesized alone sees its neighbours through these budgets. Every
+# unit port is taken to spend 30% of the period outside the unit, which
+# covers a neighbour's clock-to-output and the wire between the two units.
+set port_budget_max [expr {0.3 * $clock_period}]
+set input_budget_min 40
+set output_budget_min -20
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+
+set_input_delay -max $port_budget_max -clock clk $data_inputs
+set_input_delay -min $input_budget_min -clock clk $data_inputs
+set_output_delay -max $port_budget_max -clock clk [all_outputs]
+set_output_delay -min $output_budget_min -clock clk [all_outputs]
+
+# Reset
+# Time data pins only before placement. rst_ni is not buffered until the
+# layout builds its tree, so its recovery and removal paths are timed there.
+set_false_path -from [get_ports rst_ni]
