@@ -1,8 +1,4 @@
 # Unit and top synthesis
-#
-# gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS MODE [DEFINE ...]
-# MODE is synth, or elab to read and link the design without building it.
-# SYNTH_LIBS and SYNTH_MACRO_LIBS in the environment list the Liberty files.
 
 lassign $argv top out_dir sdc file_list threads mode
 set defines [lrange $argv 6 end]

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # Synthesis of one design unit
-# synth_run.sh TOP OUT_DIR SDC FILE_LIST MODE [DEFINE ...]
-# SYNTH_THREADS, SYNTH_TIMEOUT (seconds), SYNTH_LIBS and SYNTH_MACRO_LIBS come from make.
 set -u
 top=$1
 out_dir=$2
