@@ -12,6 +12,8 @@ NOTE_RESULT = re.compile(
 )
 MACRO_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fakeram\S+)")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)")
+ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)")
+BIT_INDEX = re.compile(r"\[\d+\](?=(\$|/|$))")
 
 
 class ParseError(Exception):
@@ -31,6 +33,7 @@ def read_unit(unit_dir):
     results = (unit_dir / "results.txt").read_text()
     cells = (unit_dir / "cells.txt").read_text()
     endpoints = (unit_dir / "endpoints.txt").read_text()
+    estimate_paths = (unit_dir / "estimate.txt").read_text()
 
     # Take the layout estimate from the closing note
     note = NOTE_RESULT.search(log)
@@ -60,10 +63,23 @@ def read_unit(unit_dir):
             macros[match.group(2)] = macros.get(match.group(2), 0) + int(match.group(1))
     row["macros"] = ", ".join(f"{count} x {name}" for name, count in sorted(macros.items())) or "none"
 
-    # Keep the worst endpoints
-    row["paths"] = [ENDPOINT.match(line).groups() for line in endpoints.splitlines() if ENDPOINT.match(line)]
-    if not row["paths"]:
+    # Keep the worst paths of the layout estimate, one per pair of registers
+    if not any(ENDPOINT.match(line) for line in endpoints.splitlines()):
         raise ParseError(f"{unit}: no endpoint in endpoints.txt")
+    paths = []
+    for line in estimate_paths.splitlines():
+        match = ESTIMATE_PATH.match(line)
+        if match:
+            paths.append((float(match.group(3)), match.group(1), match.group(2)))
+    if not paths:
+        raise ParseError(f"{unit}: no path in estimate.txt")
+    seen = set()
+    row["paths"] = []
+    for slack, start, end in sorted(paths):
+        key = (BIT_INDEX.sub("[*]", start), BIT_INDEX.sub("[*]", end))
+        if key not in seen:
+            seen.add(key)
+            row["paths"].append((slack, start, end))
     return row
 
 
@@ -84,15 +100,19 @@ def main():
             failed.append(f"{unit_dir.name}: {error}")
             print(f"synth summary: FAILED {unit_dir.name}: {error}")
 
-    header = ["unit", "slack ps", "TNS ps", "estimate ps", "cells", "flops", "area um2", "macros", "CPU s"]
-    lines = ["Synthesis at the slow corner, 2604 ps clock", ""]
+    header = ["unit", "slack ps", "ideal slack ps", "ideal TNS ps", "cells", "flops", "area um2", "macros", "CPU s"]
+    lines = [
+        "Synthesis at the slow corner, 2604 ps clock",
+        "slack: layout estimate (wires, clock tree, port buffers); ideal: ideal clock, wires by fan-out",
+        "",
+    ]
     table = [header]
     for row in rows:
         table.append([
             row["unit"],
+            f"{row['estimate']:.0f}",
             f"{row['slack']:.0f}",
             f"{row['tns']:.0f}",
-            f"{row['estimate']:.0f}",
             str(row["cells"]),
             str(row["flops"]),
             f"{row['area']:.1f}",
@@ -110,9 +130,9 @@ def main():
 
     # List the worst endpoints of each unit
     for row in rows:
-        lines += ["", f"{row['unit']} worst endpoints", ""]
-        for end, slack, start in row["paths"][: args.paths]:
-            lines.append(f"  {float(slack):9.0f}  {start} -> {end}")
+        lines += ["", f"{row['unit']} worst paths by the layout estimate (slack ps)", ""]
+        for slack, start, end in row["paths"][: args.paths]:
+            lines.append(f"  {slack:7.0f}  {start} -> {end}")
 
     if failed:
         lines += ["", "Units without figures", ""] + [f"  {text}" for text in failed]
