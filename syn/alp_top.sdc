@@ -4,6 +4,10 @@
 set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# Keep the clock ideal before placement. Port budgets count from the ideal
+# edge at both ends, so no clock tree delay may be credited to port paths.
+set_clock_latency 0 [get_clocks clk]
+
 # Port budgets
 # The cores, the AXI subordinate, the check port and the APB manager launch
 # and capture on clk_i. They are given 30% of the period on each side.

@@ -4,6 +4,10 @@
 set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# Keep the clock ideal before placement. Port budgets count from the ideal
+# edge at both ends, so no clock tree delay may be credited to port paths.
+set_clock_latency 0 [get_clocks clk]
+
 # Boundary budgets
 # A unit synthesized alone sees its neighbours through these budgets. Every
 # unit port is taken to spend 30% of the period outside the unit, which
