@@ -35,7 +35,6 @@ link_design $top
 puts "synth: $top linked from [llength $sources] files"
 
 if {$mode eq "elab"} {
-  report_memories > $out_dir/memories.txt
   puts "synth: $top elaborated, not built"
   exit 0
 }
