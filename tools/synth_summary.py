@@ -12,6 +12,7 @@ NOTE_RESULT = re.compile(
 )
 MACRO_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fakeram\S+)")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)")
+NOTE_LOOSE = re.compile(r"\[FLOW-041\] .*a build for speed would have some (\d+) ps to spare")
 ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)")
 BIT_INDEX = re.compile(r"\[\d+\](?=(\$|/|$))")
 
@@ -43,12 +44,21 @@ def read_unit(unit_dir):
     if note.group(5) == "missed by":
         estimate = -abs(estimate)
 
+    # Take the spare time of a build for speed, which is noted only where the clock is loose
+    headroom = "tight"
+    if "[FLOW-041]" in log:
+        loose = NOTE_LOOSE.search(log)
+        if not loose:
+            raise ParseError(f"{unit}: loose-clock note not understood")
+        headroom = loose.group(1)
+
     # Take the timing and size from the ideal-clock report
     row = {
         "unit": unit,
         "slack": float(field(r"^worst slack (-?[\d.]+)", results, "worst slack", unit)),
         "tns": float(field(r"^total negative slack (-?[\d.]+)", results, "total negative slack", unit)),
         "estimate": estimate,
+        "headroom": headroom,
         "cells": int(field(r"^cells (\d+)", results, "cell count", unit)),
         "flops": int(field(r"^registers (\d+)", results, "register count", unit)),
         "area": float(field(r"^area ([\d.]+)", results, "area", unit)),
@@ -100,10 +110,12 @@ def main():
             failed.append(f"{unit_dir.name}: {error}")
             print(f"synth summary: FAILED {unit_dir.name}: {error}")
 
-    header = ["unit", "slack ps", "ideal slack ps", "ideal TNS ps", "cells", "flops", "area um2", "macros", "CPU s"]
+    header = ["unit", "slack ps", "speed headroom ps", "ideal slack ps", "ideal TNS ps", "cells", "flops", "area um2", "macros", "CPU s"]
     lines = [
         "Synthesis at the slow corner, 2604 ps clock",
-        "slack: layout estimate (wires, clock tree, port buffers); ideal: ideal clock, wires by fan-out",
+        "slack: layout estimate (wires, port buffers), after area recovery, so a met unit sits near 0",
+        "speed headroom: spare time of a build for speed (tight: none is noted)",
+        "ideal: ideal clock, wires by fan-out",
         "",
     ]
     table = [header]
@@ -111,6 +123,7 @@ def main():
         table.append([
             row["unit"],
             f"{row['estimate']:.0f}",
+            row["headroom"],
             f"{row['slack']:.0f}",
             f"{row['tns']:.0f}",
             str(row["cells"]),
