@@ -64,7 +64,7 @@ synth:
 	@echo "synth: alp_top ($(SYNTH_TOP_MODE)) and $(words $(SYNTH_UNITS)) units at full size"
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYNTH_DIR)
-	cd $(TOP_DIR) && status=0; \
+	@cd $(TOP_DIR) && status=0; \
 	  $(SYNTH_ENV) $(SYNTH) alp_top $(SYNTH_DIR)/alp_top syn/alp_top.sdc $(RTL_LIST) $(SYNTH_TOP_MODE) \
 	    $(SYNTH_DEFINES) || status=1; \
 	  for unit in $(SYNTH_UNITS); do \
