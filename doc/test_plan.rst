@@ -118,7 +118,8 @@ Model and testbench models
      - Checks
    * - ``ref_selftest``
      - the model against hand-computed cases: every PTE rule, permissions
-       with SUM, MXR and HLVX, Svadu and Svade, Bare, Sv48 and 512 GiB leaves,
+       with SUM, MXR and HLVX, Svadu and Svade, Bare, Sv48 and 512 GiB leaves
+       in both stages,
        two-stage and G-stage-only faults with ``htval``, tag attributes, walk
        results and fault stages, the invalidation tracker and the table
        builders

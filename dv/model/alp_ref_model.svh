@@ -509,7 +509,7 @@ class alp_ref_model;
     tag_desc_t desc;
     paddr_t addr;
     attr = '0;
-    max_size = SIZE_1G;
+    max_size = MaxEntrySize;
     if (!ctrl.tag_enable) return fault;
     max_size = SIZE_2M;
     if (region >= longint'(ctrl.tag_regions)) return fault;
@@ -743,12 +743,13 @@ class alp_ref_model;
     return 1'b0;
   endfunction
 
-  // Size of a leaf at a level up to 1 GiB
+  // Size of a leaf at a level
   protected function page_size_e leaf_size_of(pte_t leaf, int level);
     case (level)
       0: return leaf.n ? SIZE_64K : SIZE_4K;
       1: return SIZE_2M;
-      default: return SIZE_1G;
+      2: return SIZE_1G;
+      default: return SIZE_512G;
     endcase
   endfunction
 
@@ -838,10 +839,9 @@ class alp_ref_model;
       table_gpa = vaddr_t'(pte.ppn) << PageOffsetWidth;
     end
 
-    // Leaf checks, a 512 GiB leaf being unsupported
+    // Leaf checks
     allowed = stage1_allows(pte, acc, hlvx, ctx);
     if (!walk_mode && !allowed) return fail(FAULT_PAGE);
-    if (level > int'(MaxLeafLevel)) return fail(FAULT_PAGE);
     if (level > 0 && (pte.ppn & ppn_t'((64'd1 << (LevelIndexWidth * level)) - 1)) != '0) begin
       return fail(FAULT_PAGE);
     end
@@ -1048,8 +1048,7 @@ class alp_ref_model;
     // Leaf checks, every G-stage access being a user access
     if (!pte.u || (check_perm && !gstage_allows(
             pte, need, implicit ? without_mxr(ctx) : ctx
-        )) || level > int'(MaxLeafLevel) ||
-            (level > 0 && (pte.ppn & ppn_t'((64'd1 << (LevelIndexWidth * level)) - 1)) != '0)) begin
+        )) || (level > 0 && (pte.ppn & ppn_t'((64'd1 << (LevelIndexWidth * level)) - 1)) != '0)) begin
       fault = make_fault(FAULT_GUEST, implicit, implicit_write, gpa);
       return 1'b0;
     end
@@ -1139,10 +1138,13 @@ class alp_ref_model;
         entry.leaf_size = r_g_size;
       end
       default: begin
-        entry.size = SIZE_1G;
-        entry.leaf_size = SIZE_1G;
+        entry.size = MaxEntrySize;
+        entry.leaf_size = MaxEntrySize;
       end
     endcase
+
+    // Keep the 1 GiB piece of a 512 GiB leaf, whose leaf size still names the whole page
+    entry.size = alp_size_min(entry.size, MaxEntrySize);
     return entry;
   endfunction
 

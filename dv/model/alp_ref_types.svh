@@ -10,7 +10,6 @@ localparam int unsigned NapotPpnBits = 4;
 localparam logic [NapotPpnBits-1:0] NapotPpnCode = 4'b1000;
 localparam int unsigned Sv39Levels = 3;
 localparam int unsigned Sv48Levels = 4;
-localparam int unsigned MaxLeafLevel = 2;
 localparam int unsigned Sv39VaBits = 39;
 localparam int unsigned Sv48VaBits = 48;
 localparam int unsigned Sv39x4GpaBits = 41;
@@ -65,6 +64,7 @@ function automatic int unsigned alp_size_level(page_size_e size);
   case (size)
     SIZE_2M: return 1;
     SIZE_1G: return 2;
+    SIZE_512G: return 3;
     default: return 0;
   endcase
 endfunction
@@ -75,9 +75,13 @@ function automatic longint unsigned alp_size_pages(page_size_e size);
     SIZE_64K: return 64'd16;
     SIZE_2M:  return 64'd512;
     SIZE_1G:  return 64'd262144;
+    SIZE_512G: return 64'd134217728;
     default:  return 64'd1;
   endcase
 endfunction
+
+// Largest piece of a leaf that one entry holds
+localparam page_size_e MaxEntrySize = SIZE_1G;
 
 // Smaller of two page sizes
 function automatic page_size_e alp_size_min(page_size_e a, page_size_e b);

@@ -300,11 +300,31 @@ module alp_ref_selftest;
     expect_fault("sv48 non-canonical VA", request(64'h0000_8000_0000_0000, ACC_LOAD, s),
                  CAUSE_LOAD_PAGE);
     mem.write64(56'h8001_0010, pte(44'h800_0000, Leaf));
-    expect_fault("sv48 512 GiB leaf, load", request(64'h0000_0100_1234_5678, ACC_LOAD, s),
-                 CAUSE_LOAD_PAGE);
-    mem.write64(56'h8001_0010, pte(44'h800_0000, Leaf | FlagX));
+    expect_pa("sv48 512 GiB leaf, load", request(64'h0000_0100_1234_5678, ACC_LOAD, s),
+              56'h80_1234_5678);
+    expect_true("sv48 512 GiB entry holds 1 GiB of a 512 GiB leaf",
+                model.last_entry.size == SIZE_1G && model.last_entry.leaf_size == SIZE_512G &&
+                model.last_entry.ppn == 44'h801_2345);
     expect_fault("sv48 512 GiB leaf, fetch", request(64'h0000_0100_1234_5678, ACC_FETCH, s),
                  CAUSE_FETCH_PAGE);
+    mem.write64(56'h8001_0010, pte(44'h800_0000, Leaf | FlagX));
+    expect_pa("sv48 512 GiB leaf, fetch from X", request(64'h0000_017f_ffff_fffc, ACC_FETCH, s),
+              56'hff_ffff_fffc);
+    mem.write64(56'h8001_0010, pte(44'h804_0000, Leaf));
+    expect_fault("sv48 misaligned 512 GiB leaf", request(64'h0000_0100_1234_5678, ACC_LOAD, s),
+                 CAUSE_LOAD_PAGE);
+    s.adue = 1'b0;
+    mem.write64(56'h8001_0010, pte(44'h800_0000, FlagV | FlagR | FlagW | FlagA));
+    expect_fault("sv48 512 GiB leaf, Svade store with D = 0",
+                 request(64'h0000_0100_1234_5678, ACC_STORE, s), CAUSE_STORE_PAGE);
+    s.adue = 1'b1;
+    model.apply_updates = 1'b1;
+    expect_pa("sv48 512 GiB leaf, Svadu store", request(64'h0000_0100_1234_5678, ACC_STORE, s),
+              56'h80_1234_5678);
+    model.apply_updates = 1'b0;
+    expect_true("sv48 512 GiB leaf D set at level 3", model.updates.size() == 1 &&
+                model.updates[0].level == 3 &&
+                mem.read64(56'h8001_0010) == pte(44'h800_0000, Leaf));
   endtask
 
   // Sv48x4 G-stage with a 512 GiB leaf at root index 1 (GPA 0x80_0000_0000 up)
@@ -318,6 +338,9 @@ module alp_ref_selftest;
     walk_req_t walk_req = '0;
     lookup_rsp_t rsp;
     bit all_page;
+    inv_t op = '0;
+    ctrl_t ctrl = '0;
+    fill_t joined;
     $display("Sv48 and Sv48x4 512 GiB leaves");
     gonly.vsatp_mode = AtpBare;
     gonly.hgatp_mode = AtpSv48;
@@ -332,18 +355,62 @@ module alp_ref_selftest;
     mem.write64(56'hA000_2018, pte(44'h10050, Leaf));
     expect_pa("sv48x4 2 MiB G leaf under Sv39", request(64'h4020_3abc, ACC_LOAD, vs),
               56'hA005_0abc);
-    mem.write64(56'h9100_0008, pte(44'h800_0000, Leaf | FlagU | FlagX));
-    expect_fault("sv48x4 512 GiB G leaf, G-stage only load",
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, Leaf | FlagU | FlagX));
+    expect_pa("sv48x4 512 GiB G leaf, G-stage only load",
+              request(64'h80_1234_5678, ACC_LOAD, gonly), 56'h100_1234_5678);
+    expect_true("sv48x4 512 GiB G leaf entry", model.last_entry.size == SIZE_1G &&
+                model.last_entry.leaf_size == SIZE_512G && model.last_g_size == SIZE_512G);
+    expect_pa("sv48x4 512 GiB G leaf, G-stage only fetch",
+              request(64'h80_1234_5678, ACC_FETCH, gonly), 56'h100_1234_5678);
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, Leaf | FlagX));
+    expect_fault("sv48x4 512 GiB G leaf without U",
                  request(64'h80_1234_5678, ACC_LOAD, gonly), CAUSE_LOAD_GUEST, 64'h80_1234_5678);
-    expect_fault("sv48x4 512 GiB G leaf, G-stage only fetch",
-                 request(64'h80_1234_5678, ACC_FETCH, gonly), CAUSE_FETCH_GUEST,
-                 64'h80_1234_5678);
+    mem.write64(56'h9100_0008, pte(44'h1000_1000, Leaf | FlagU | FlagX));
+    expect_fault("sv48x4 misaligned 512 GiB G leaf",
+                 request(64'h80_1234_5678, ACC_LOAD, gonly), CAUSE_LOAD_GUEST, 64'h80_1234_5678);
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, FlagV | FlagR | FlagW | FlagU));
+    gonly.adue = 1'b0;
+    expect_fault("sv48x4 512 GiB G leaf, Svade with A = 0",
+                 request(64'h80_1234_5678, ACC_LOAD, gonly), CAUSE_LOAD_GUEST, 64'h80_1234_5678);
+    gonly.adue = 1'b1;
+    model.apply_updates = 1'b1;
+    expect_pa("sv48x4 512 GiB G leaf, Svadu store",
+              request(64'h80_1234_5678, ACC_STORE, gonly), 56'h100_1234_5678);
+    model.apply_updates = 1'b0;
+    expect_true("sv48x4 512 GiB G leaf A and D set", mem.read64(56'h9100_0008) ==
+                pte(44'h1000_0000, Leaf | FlagU));
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, Leaf | FlagU | FlagX));
     mem.write64(56'hA000_2018, pte(44'h800_0050, Leaf));
-    expect_fault("sv48x4 512 GiB G leaf under the final GPA",
+    expect_pa("sv48x4 512 GiB G leaf under the final GPA", request(64'h4020_3abc, ACC_STORE, vs),
+              56'h100_0005_0abc);
+    expect_true("two-stage entry is the 4 KiB VS page", model.last_entry.size == SIZE_4K &&
+                model.last_entry.leaf_size == SIZE_4K);
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, Leaf | FlagX));
+    expect_fault("sv48x4 512 GiB G leaf without U under the final GPA",
                  request(64'h4020_3abc, ACC_STORE, vs), CAUSE_STORE_GUEST, 64'h80_0005_0abc);
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, Leaf | FlagU | FlagX));
+    mem.write64(56'h100_0000_0008, pte(44'h10002, FlagV));
     mem.write64(56'hA000_0008, pte(44'h800_0000, FlagV));
-    expect_fault("sv48x4 512 GiB G leaf under a VS table",
+    expect_pa("sv48x4 512 GiB G leaf under a VS table", request(64'h4020_3abc, ACC_LOAD, vs),
+              56'h100_0005_0abc);
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, FlagV | FlagX | FlagU | FlagA | FlagD));
+    expect_fault("sv48x4 512 GiB G leaf, VS table read without R",
                  request(64'h4020_3abc, ACC_LOAD, vs), CAUSE_LOAD_GUEST, 64'h80_0000_0008, 1'b1);
+    mem.write64(56'h9100_0008, pte(44'h1000_0000, Leaf | FlagU | FlagX));
+
+    // VS-stage 512 GiB leaf over Sv48x4
+    vs.vsatp_mode = AtpSv48;
+    vs.vsatp_ppn = 44'h10000;
+    mem.write64(56'hA000_0010, pte(44'h800_0000, Leaf));
+    expect_pa("sv48 VS 512 GiB leaf over a 512 GiB G leaf",
+              request(64'h0000_0100_4020_3abc, ACC_LOAD, vs), 56'h100_4020_3abc);
+    expect_true("two-stage entry of two 512 GiB leaves", model.last_entry.size == SIZE_1G &&
+                model.last_entry.leaf_size == SIZE_512G);
+    mem.write64(56'hA000_0010, pte(44'h800_0000, FlagV | FlagR | FlagW));
+    vs.vs_adue = 1'b0;
+    expect_fault("sv48 VS 512 GiB leaf, Svade with A = 0",
+                 request(64'h0000_0100_4020_3abc, ACC_LOAD, vs), CAUSE_LOAD_PAGE);
+    vs.vs_adue = 1'b1;
 
     // Single-stage Sv48 512 GiB leaf at walk level
     walk_req.vpn = 52'h10012345;
@@ -353,15 +420,36 @@ module alp_ref_selftest;
     walk_req.ctx.satp_ppn = 44'h91004;
     mem.write64(56'h9100_4010, pte(44'h800_0000, Leaf | FlagX));
     result = model.walk(walk_req);
-    all_page = result.fill.fault.kind == FAULT_PAGE;
+    expect_true("sv48 512 GiB walk fills the 1 GiB piece",
+                result.fill.fault.kind == FAULT_NONE && result.fill.entry.size == SIZE_1G &&
+                result.fill.entry.leaf_size == SIZE_512G &&
+                result.fill.entry.ppn == 44'h801_2345);
+    all_page = 1'b1;
     for (int access = 0; access < 4; access++) begin
       access_e kind = access_e'(access);
-      cause_e cause = (kind == ACC_FETCH) ? CAUSE_FETCH_PAGE :
-          (kind == ACC_LOAD) ? CAUSE_LOAD_PAGE : CAUSE_STORE_PAGE;
       rsp = model.answer(request(64'h100_1234_5008, kind, walk_req.ctx), result.fill);
-      all_page &= rsp.fault && rsp.cause == cause;
+      all_page &= !rsp.fault && rsp.paddr == 56'h80_1234_5008;
     end
-    expect_true("sv48 512 GiB walk faults every waiter", all_page);
+    expect_true("sv48 512 GiB walk answers every waiter", all_page);
+    rsp = model.answer(request(64'h100_3fff_f008, ACC_LOAD, walk_req.ctx), result.fill);
+    expect_true("answer stays inside the 1 GiB piece", rsp.paddr == 56'h80_3fff_f008);
+
+    // Fences at 512 GiB leaf size
+    op.op = INV_SFENCE_VMA;
+    op.addr_valid = 1'b1;
+    op.vpn = 52'h17ff_ffff;
+    expect_true("address fence elsewhere in the 512 GiB leaf covers the piece",
+                model.inv_covers(op, result.fill.entry, 1'b0, '0));
+    op.vpn = 52'h1800_0000;
+    expect_true("address fence past the 512 GiB leaf misses the piece",
+                !model.inv_covers(op, result.fill.entry, 1'b0, '0));
+
+    // Tagging keeps 2 MiB pieces
+    ctrl.tag_enable = 1'b1;
+    ctrl.tag_regions = '0;
+    joined = model.tag_join(result.fill, ctrl);
+    expect_true("tagging fills a 2 MiB piece of a 512 GiB leaf",
+                joined.entry.size == SIZE_2M && joined.entry.leaf_size == SIZE_512G);
   endtask
 
   // Faults staged after a leaf, each waiter checked first
