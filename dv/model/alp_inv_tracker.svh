@@ -255,6 +255,7 @@ class alp_inv_tracker;
     alp_read_kind_e kind = READ_NONLEAF;
     bit found = 0;
     bit translated;
+    bit old_global;
     entry_t entry;
     vpn_t gpa_vpn;
     page_size_e g_size;
@@ -265,6 +266,7 @@ class alp_inv_tracker;
     void'(model.predict(req, ctrl, core));
     model.overlay.delete();
     translated = model.last_valid;
+    old_global = model.last_global;
     entry = model.last_entry;
     gpa_vpn = model.last_gpa_vpn;
     g_size = model.last_g_size;
@@ -287,7 +289,9 @@ class alp_inv_tracker;
     // Find a settling operation
     foreach (ops[i]) begin
       if (!in_window(ops[i], change.cycle, accept_cycle)) continue;
-      if (settles(ops[i].op, kind, translated, entry, gpa_vpn, g_size, core, req)) return 1'b1;
+      if (settles(ops[i].op, kind, translated, old_global, entry, gpa_vpn, g_size, core, req)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -297,14 +301,18 @@ class alp_inv_tracker;
                                       longint unsigned accept_cycle);
     alp_ctrl_change_t change = ctrl_changes[k];
     bit translated;
+    bit old_global;
     entry_t entry;
     model.overlay.delete();
     void'(model.predict(req, change.old_ctrl, core));
     translated = model.last_valid;
+    old_global = model.last_global;
     entry = model.last_entry;
     foreach (ops[i]) begin
       if (!in_window(ops[i], change.cycle, accept_cycle)) continue;
-      if (settles(ops[i].op, READ_TAG, translated, entry, '0, SIZE_4K, core, req)) return 1'b1;
+      if (settles(ops[i].op, READ_TAG, translated, old_global, entry, '0, SIZE_4K, core, req)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -343,14 +351,17 @@ class alp_inv_tracker;
   endfunction
 
   // Tell whether an operation removes what a change could leave behind
-  protected function bit settles(inv_t op, alp_read_kind_e kind, bit translated, entry_t entry,
-                                 vpn_t gpa_vpn, page_size_e g_size, core_id_t core,
-                                 lookup_req_t req);
+  // An old state that faults keeps the G bit its walk met, because the entry
+  // it came from may be global and an SFENCE.VMA with an ASID leaves that.
+  protected function bit settles(inv_t op, alp_read_kind_e kind, bit translated, bit old_global,
+                                 entry_t entry, vpn_t gpa_vpn, page_size_e g_size,
+                                 core_id_t core, lookup_req_t req);
     regime_e regime = alp_regime(req.ctx);
     if (!op.global_op && op.op != INV_TAG_POLICY && op.core != core) return 1'b0;
     if (!translated) begin
       entry = '0;
       entry.regime = regime;
+      entry.global_page = old_global;
       entry.asid = alp_asid(req.ctx);
       entry.vmid = req.ctx.hgatp_vmid;
       entry.vpn = req.vaddr[PageOffsetWidth+:EntryVpnWidth];

@@ -40,7 +40,9 @@ class alp_ref_model;
   alp_deny_rule_t deny_rules[$];
 
   // Translation of the last predict or walk
+  // last_global is set when the walk met a G bit, even if it then faulted.
   bit last_valid;
+  bit last_global;
   entry_t last_entry;
   vpn_t last_gpa_vpn;
   page_size_e last_g_size;
@@ -121,6 +123,7 @@ class alp_ref_model;
     end else begin
       rsp = fault_rsp(req, r_fault, 1'b0);
     end
+    last_global = r_global;
     last_gpa_vpn = r_gpa_vpn;
     last_g_size = r_g_size;
     last_rsp = rsp;
@@ -157,6 +160,7 @@ class alp_ref_model;
 
 
     last_valid = ok;
+    last_global = r_global;
     last_entry = result.fill.entry;
     last_gpa_vpn = r_gpa_vpn;
     last_g_size = r_g_size;

@@ -964,6 +964,51 @@ module alp_ref_selftest;
     if (why != "") $display("        %s", why);
   endtask
 
+  // A global page whose old state faults is settled only by a fence without an ASID
+  task automatic test_tracker_global();
+    xlate_ctx_t s = sv39(PRIV_S);
+    alp_inv_tracker tracker = new(model);
+    lookup_req_t req = request(64'h4020_3abc, ACC_STORE, s);
+    lookup_rsp_t old_rsp = '0;
+    lookup_rsp_t new_rsp = '0;
+    inv_t op = '0;
+    string why;
+    $display("In-flight invalidations of a global page");
+    build_sv39();
+    mem.write64(56'h8000_2018, pte(44'h12345, FlagV | FlagR | FlagG | FlagA | FlagD));
+    tracker.attach(mem);
+    old_rsp.tag = req.tag;
+    old_rsp.fault = 1'b1;
+    old_rsp.cause = CAUSE_STORE_PAGE;
+    old_rsp.tval = req.vaddr;
+    new_rsp.tag = req.tag;
+    new_rsp.paddr = 56'h1234_5abc;
+    tracker.now = 10;
+    mem.write64(56'h8000_2018, pte(44'h12345, Leaf | FlagG));
+    tracker.now = 20;
+    op.op = INV_SFENCE_VMA;
+    op.global_op = 1'b1;
+    op.addr_valid = 1'b1;
+    op.vpn = 52'h40203;
+    op.asid_valid = 1'b1;
+    op.asid = s.satp_asid;
+    tracker.op_start(op);
+    tracker.now = 30;
+    tracker.op_done();
+    expect_true("ASID fence leaves the old fault of a global page", tracker.check(
+                3'd0, req, '0, 40, old_rsp, why));
+    tracker.now = 50;
+    op.asid_valid = 1'b0;
+    tracker.op_start(op);
+    tracker.now = 60;
+    tracker.op_done();
+    expect_true("fence without an ASID settles the global page", !tracker.check(
+                3'd0, req, '0, 70, old_rsp, why));
+    expect_true("new translation after the fence without an ASID", tracker.check(
+                3'd0, req, '0, 70, new_rsp, why));
+    mem.write64(56'h8000_2018, pte(44'h12345, Leaf));
+  endtask
+
   // Builders against hand-written tables
   task automatic test_builders();
     alp_mem_image image = new();
@@ -1024,6 +1069,9 @@ module alp_ref_selftest;
     test_tags();
     test_walks();
     test_tracker();
+    mem   = new();
+    model = new(mem);
+    test_tracker_global();
     mem   = new();
     model = new(mem);
     test_two_stage_walk();
