@@ -1,0 +1,2 @@
+-f dv/model/alp_ref.f
+dv/isa/isa_gen.sv
