@@ -9,6 +9,7 @@ MACRO_MODELS := $(addprefix $(TOP_DIR)/,$(shell cat $(MACRO_LIST)))
 RAM_MACROS := $(basename $(notdir $(MACRO_MODELS)))
 TEST_LISTS ?= $(wildcard $(TOP_DIR)/dv/model/tests.list $(TOP_DIR)/dv/unit/*/tests.list $(TOP_DIR)/dv/tb/tests.list $(TOP_DIR)/dv/sys/tests.list $(TOP_DIR)/formal/sim/tests.list)
 JOBS ?= $(shell nproc)
+ISA_LIST ?= $(TOP_DIR)/dv/isa/images.list
 
 include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
@@ -38,7 +39,13 @@ test:
 	@echo "test: unit and top-level tests"
 	mkdir -p $(BUILD_DIR)/test
 	cat $(TEST_LISTS) > $(BUILD_DIR)/test/all.list
-	cd $(TOP_DIR) && SIM=$(SIM) dv/run_tests.sh $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS)
+	cd $(TOP_DIR) && status=0; \
+	  SIM=$(SIM) dv/run_tests.sh $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS) || status=1; \
+	  if [ -n "$(ISA_LIST)" ]; then \
+	    echo "test: ISA agreement images"; \
+	    SIM=$(SIM) dv/isa/run_images.sh $(ISA_LIST) $(BUILD_DIR)/isa $(JOBS) || status=1; \
+	  fi; \
+	  exit $$status
 
 mutants:
 	@echo "mutants: deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy"
