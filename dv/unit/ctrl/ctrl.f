@@ -1,3 +1,4 @@
 rtl/alp_pkg.sv
 rtl/alp_ctrl.sv
 dv/unit/ctrl/tb_ctrl.sv
+dv/unit/ctrl/ctrl_header.c

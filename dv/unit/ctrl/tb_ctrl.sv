@@ -34,10 +34,24 @@ module tb;
 
   localparam alp_cfg_t Cfg = make_cfg();
 
-  // Register map
+  // Register map, checked against the software header at the start of every test
   localparam int unsigned RegCount = 13;
-  localparam int unsigned WordCount = 1024;
+  localparam int unsigned RegWindowBytes = 'h1000;
+  localparam int unsigned WordCount = RegWindowBytes / 4;
   localparam logic [31:0] IdReset = 32'h414C_0100;
+  localparam logic [11:0] IdOffset = 12'h000;
+  localparam logic [11:0] ConfigOffset = 12'h004;
+  localparam logic [11:0] CtrlOffset = 12'h008;
+  localparam logic [11:0] TagBaseLoOffset = 12'h010;
+  localparam logic [11:0] TagBaseHiOffset = 12'h014;
+  localparam logic [11:0] TagRegionsLoOffset = 12'h018;
+  localparam logic [11:0] TagRegionsHiOffset = 12'h01C;
+  localparam logic [11:0] CmdBaseLoOffset = 12'h020;
+  localparam logic [11:0] CmdBaseHiOffset = 12'h024;
+  localparam logic [11:0] CmdPagesLoOffset = 12'h028;
+  localparam logic [11:0] CmdPagesHiOffset = 12'h02C;
+  localparam logic [11:0] CmdPushOffset = 12'h030;
+  localparam logic [11:0] CmdStatusOffset = 12'h034;
   localparam int unsigned IdIndex = 0;
   localparam int unsigned ConfigIndex = 1;
   localparam int unsigned CtrlIndex = 2;
@@ -51,6 +65,35 @@ module tb;
   localparam int unsigned CmdPagesHiIndex = 10;
   localparam int unsigned CmdPushIndex = 11;
   localparam int unsigned CmdStatusIndex = 12;
+
+  // Field positions
+  localparam int unsigned ConfigCoresShift = 0;
+  localparam int unsigned ConfigCoresWidth = 4;
+  localparam int unsigned ConfigSlicesShift = 4;
+  localparam int unsigned ConfigSlicesWidth = 4;
+  localparam int unsigned ConfigWalkersShift = 8;
+  localparam int unsigned ConfigWalkersWidth = 5;
+  localparam int unsigned ConfigDtlbShift = 16;
+  localparam int unsigned ConfigDtlbWidth = 7;
+  localparam int unsigned CtrlTagEnableShift = 0;
+  localparam int unsigned CtrlSharedIdsShift = 1;
+  localparam int unsigned FlagWidth = 1;
+  localparam int unsigned TagBaseLoShift = 3;
+  localparam int unsigned TagBaseLoWidth = 29;
+  localparam int unsigned TagBaseHiWidth = 24;
+  localparam int unsigned TagRegionsLoWidth = 32;
+  localparam int unsigned TagRegionsHiWidth = 3;
+  localparam int unsigned CmdBaseLoShift = 12;
+  localparam int unsigned CmdBaseLoWidth = 20;
+  localparam int unsigned CmdBaseHiWidth = 24;
+  localparam int unsigned CmdPagesLoWidth = 32;
+  localparam int unsigned CmdPagesHiWidth = 12;
+  localparam int unsigned CmdPushGoShift = 0;
+  localparam int unsigned StatusLevelShift = 0;
+  localparam int unsigned StatusLevelWidth = 3;
+  localparam int unsigned StatusBusyShift = 8;
+  localparam int unsigned StatusCompletedShift = 16;
+  localparam int unsigned StatusCompletedWidth = 16;
 
   // Command queue and page space
   localparam int unsigned QueueDepth = 4;
@@ -85,6 +128,11 @@ module tb;
     longint unsigned last;
     int unsigned     due;
   } command_t;
+
+  // Software header values, compiled in from dv/unit/ctrl/ctrl_header.c
+  import "DPI-C" function int alp_header_count();
+  import "DPI-C" function string alp_header_name(input int index);
+  import "DPI-C" function longint alp_header_value(input int index);
 
   logic        clk;
   logic        rst_n;
@@ -169,6 +217,95 @@ module tb;
   word_t       last_rdata;
   logic        last_slverr;
 
+  // Mask of a field and the value in it
+  function automatic word_t field_mask(int unsigned shift, int unsigned width);
+    return word_t'(((64'd1 << width) - 1) << shift);
+  endfunction
+
+  function automatic word_t field_get(word_t word, int unsigned shift, int unsigned width);
+    return (word & field_mask(shift, width)) >> shift;
+  endfunction
+
+  // Header values by name: the testbench's own constants
+  function automatic void own_header_values(ref longint unsigned values[string]);
+    values["ALP_REG_WINDOW_BYTES"] = RegWindowBytes;
+    values["ALP_ID_VALUE"] = IdReset;
+    values["ALP_CMD_QUEUE_DEPTH"] = QueueDepth;
+    values["ALP_REG_ID"] = IdOffset;
+    values["ALP_REG_CONFIG"] = ConfigOffset;
+    values["ALP_REG_CTRL"] = CtrlOffset;
+    values["ALP_REG_TAG_BASE_LO"] = TagBaseLoOffset;
+    values["ALP_REG_TAG_BASE_HI"] = TagBaseHiOffset;
+    values["ALP_REG_TAG_REGIONS_LO"] = TagRegionsLoOffset;
+    values["ALP_REG_TAG_REGIONS_HI"] = TagRegionsHiOffset;
+    values["ALP_REG_CMD_BASE_LO"] = CmdBaseLoOffset;
+    values["ALP_REG_CMD_BASE_HI"] = CmdBaseHiOffset;
+    values["ALP_REG_CMD_PAGES_LO"] = CmdPagesLoOffset;
+    values["ALP_REG_CMD_PAGES_HI"] = CmdPagesHiOffset;
+    values["ALP_REG_CMD_PUSH"] = CmdPushOffset;
+    values["ALP_REG_CMD_STATUS"] = CmdStatusOffset;
+    values["ALP_CONFIG_CORES_SHIFT"] = ConfigCoresShift;
+    values["ALP_CONFIG_CORES_WIDTH"] = ConfigCoresWidth;
+    values["ALP_CONFIG_SLICES_SHIFT"] = ConfigSlicesShift;
+    values["ALP_CONFIG_SLICES_WIDTH"] = ConfigSlicesWidth;
+    values["ALP_CONFIG_WALKERS_SHIFT"] = ConfigWalkersShift;
+    values["ALP_CONFIG_WALKERS_WIDTH"] = ConfigWalkersWidth;
+    values["ALP_CONFIG_DTLB_SHIFT"] = ConfigDtlbShift;
+    values["ALP_CONFIG_DTLB_WIDTH"] = ConfigDtlbWidth;
+    values["ALP_CTRL_TAG_ENABLE_SHIFT"] = CtrlTagEnableShift;
+    values["ALP_CTRL_TAG_ENABLE_WIDTH"] = FlagWidth;
+    values["ALP_CTRL_SHARED_IDS_SHIFT"] = CtrlSharedIdsShift;
+    values["ALP_CTRL_SHARED_IDS_WIDTH"] = FlagWidth;
+    values["ALP_TAG_BASE_LO_ADDR_SHIFT"] = TagBaseLoShift;
+    values["ALP_TAG_BASE_LO_ADDR_WIDTH"] = TagBaseLoWidth;
+    values["ALP_TAG_BASE_HI_ADDR_SHIFT"] = 0;
+    values["ALP_TAG_BASE_HI_ADDR_WIDTH"] = TagBaseHiWidth;
+    values["ALP_TAG_REGIONS_LO_COUNT_SHIFT"] = 0;
+    values["ALP_TAG_REGIONS_LO_COUNT_WIDTH"] = TagRegionsLoWidth;
+    values["ALP_TAG_REGIONS_HI_COUNT_SHIFT"] = 0;
+    values["ALP_TAG_REGIONS_HI_COUNT_WIDTH"] = TagRegionsHiWidth;
+    values["ALP_CMD_BASE_LO_ADDR_SHIFT"] = CmdBaseLoShift;
+    values["ALP_CMD_BASE_LO_ADDR_WIDTH"] = CmdBaseLoWidth;
+    values["ALP_CMD_BASE_HI_ADDR_SHIFT"] = 0;
+    values["ALP_CMD_BASE_HI_ADDR_WIDTH"] = CmdBaseHiWidth;
+    values["ALP_CMD_PAGES_LO_COUNT_SHIFT"] = 0;
+    values["ALP_CMD_PAGES_LO_COUNT_WIDTH"] = CmdPagesLoWidth;
+    values["ALP_CMD_PAGES_HI_COUNT_SHIFT"] = 0;
+    values["ALP_CMD_PAGES_HI_COUNT_WIDTH"] = CmdPagesHiWidth;
+    values["ALP_CMD_PUSH_GO_SHIFT"] = CmdPushGoShift;
+    values["ALP_CMD_PUSH_GO_WIDTH"] = FlagWidth;
+    values["ALP_CMD_STATUS_LEVEL_SHIFT"] = StatusLevelShift;
+    values["ALP_CMD_STATUS_LEVEL_WIDTH"] = StatusLevelWidth;
+    values["ALP_CMD_STATUS_BUSY_SHIFT"] = StatusBusyShift;
+    values["ALP_CMD_STATUS_BUSY_WIDTH"] = FlagWidth;
+    values["ALP_CMD_STATUS_COMPLETED_SHIFT"] = StatusCompletedShift;
+    values["ALP_CMD_STATUS_COMPLETED_WIDTH"] = StatusCompletedWidth;
+  endfunction
+
+  // Compare the software header, compiled in through DPI-C, with the constants above
+  // A value on either side that the other lacks fails as well as a different one.
+  task automatic check_header();
+    longint unsigned own[string];
+    int unsigned compared = 0;
+    own_header_values(own);
+    for (int index = 0; index < alp_header_count(); index++) begin
+      string name = alp_header_name(index);
+      longint header_value = alp_header_value(index);
+      if (!own.exists(name)) begin
+        fail($sformatf("header value %s has no testbench constant", name));
+      end else begin
+        if (longint'(own[name]) != header_value) begin
+          fail($sformatf("%s is %0h in the header, %0h in the testbench", name, header_value,
+                         own[name]));
+        end
+        own.delete(name);
+        compared++;
+      end
+    end
+    foreach (own[name]) fail($sformatf("testbench constant %s is missing from the header", name));
+    $display("  register header: %0d values agree with the testbench", compared);
+  endtask
+
   function automatic reg_info_t make_reg(addr_t offset, string name, access_t access, word_t mask);
     reg_info_t info;
     info.offset = offset;
@@ -179,21 +316,46 @@ module tb;
   endfunction
 
   function automatic void init_map();
-    reg_info[IdIndex] = make_reg(12'h000, "ID", ACCESS_RO, '0);
-    reg_info[ConfigIndex] = make_reg(12'h004, "CONFIG", ACCESS_RO, '0);
-    reg_info[CtrlIndex] = make_reg(12'h008, "CTRL", ACCESS_RW, 32'h0000_0003);
-    reg_info[TagBaseLoIndex] = make_reg(12'h010, "TAG_BASE_LO", ACCESS_RW, 32'hFFFF_FFF8);
-    reg_info[TagBaseHiIndex] = make_reg(12'h014, "TAG_BASE_HI", ACCESS_RW, 32'h00FF_FFFF);
-    reg_info[TagRegionsLoIndex] = make_reg(12'h018, "TAG_REGIONS_LO", ACCESS_RW, 32'hFFFF_FFFF);
-    reg_info[TagRegionsHiIndex] = make_reg(12'h01C, "TAG_REGIONS_HI", ACCESS_RW, 32'h0000_0007);
-    reg_info[CmdBaseLoIndex] = make_reg(12'h020, "CMD_BASE_LO", ACCESS_RW, 32'hFFFF_F000);
-    reg_info[CmdBaseHiIndex] = make_reg(12'h024, "CMD_BASE_HI", ACCESS_RW, 32'h00FF_FFFF);
-    reg_info[CmdPagesLoIndex] = make_reg(12'h028, "CMD_PAGES_LO", ACCESS_RW, 32'hFFFF_FFFF);
-    reg_info[CmdPagesHiIndex] = make_reg(12'h02C, "CMD_PAGES_HI", ACCESS_RW, 32'h0000_0FFF);
-    reg_info[CmdPushIndex] = make_reg(12'h030, "CMD_PUSH", ACCESS_WO, 32'h0000_0001);
-    reg_info[CmdStatusIndex] = make_reg(12'h034, "CMD_STATUS", ACCESS_RO, '0);
-    config_value = word_t'(Cores % 16) | (word_t'(Slices % 16) << 4) |
-        (word_t'(Walkers % 32) << 8) | (word_t'(DtlbEntries % 128) << 16);
+    reg_info[IdIndex] = make_reg(IdOffset, "ID", ACCESS_RO, '0);
+    reg_info[ConfigIndex] = make_reg(ConfigOffset, "CONFIG", ACCESS_RO, '0);
+    reg_info[CtrlIndex] = make_reg(CtrlOffset, "CTRL", ACCESS_RW, ctrl_mask());
+    reg_info[TagBaseLoIndex] = make_reg(TagBaseLoOffset, "TAG_BASE_LO", ACCESS_RW,
+                                        field_mask(TagBaseLoShift, TagBaseLoWidth));
+    reg_info[TagBaseHiIndex] = make_reg(TagBaseHiOffset, "TAG_BASE_HI", ACCESS_RW,
+                                        field_mask(0, TagBaseHiWidth));
+    reg_info[TagRegionsLoIndex] = make_reg(TagRegionsLoOffset, "TAG_REGIONS_LO", ACCESS_RW,
+                                           field_mask(0, TagRegionsLoWidth));
+    reg_info[TagRegionsHiIndex] = make_reg(TagRegionsHiOffset, "TAG_REGIONS_HI", ACCESS_RW,
+                                           field_mask(0, TagRegionsHiWidth));
+    reg_info[CmdBaseLoIndex] = make_reg(CmdBaseLoOffset, "CMD_BASE_LO", ACCESS_RW,
+                                        field_mask(CmdBaseLoShift, CmdBaseLoWidth));
+    reg_info[CmdBaseHiIndex] = make_reg(CmdBaseHiOffset, "CMD_BASE_HI", ACCESS_RW,
+                                        field_mask(0, CmdBaseHiWidth));
+    reg_info[CmdPagesLoIndex] = make_reg(CmdPagesLoOffset, "CMD_PAGES_LO", ACCESS_RW,
+                                         field_mask(0, CmdPagesLoWidth));
+    reg_info[CmdPagesHiIndex] = make_reg(CmdPagesHiOffset, "CMD_PAGES_HI", ACCESS_RW,
+                                         field_mask(0, CmdPagesHiWidth));
+    reg_info[CmdPushIndex] = make_reg(CmdPushOffset, "CMD_PUSH", ACCESS_WO,
+                                      field_mask(CmdPushGoShift, FlagWidth));
+    reg_info[CmdStatusIndex] = make_reg(CmdStatusOffset, "CMD_STATUS", ACCESS_RO, '0);
+    config_value = field_mask(ConfigCoresShift, ConfigCoresWidth) & (word_t'(Cores) << ConfigCoresShift) |
+        field_mask(ConfigSlicesShift, ConfigSlicesWidth) & (word_t'(Slices) << ConfigSlicesShift) |
+        field_mask(ConfigWalkersShift, ConfigWalkersWidth) & (word_t'(Walkers) << ConfigWalkersShift) |
+        field_mask(ConfigDtlbShift, ConfigDtlbWidth) & (word_t'(DtlbEntries) << ConfigDtlbShift);
+  endfunction
+
+  // Both CTRL flags
+  function automatic word_t ctrl_mask();
+    return field_mask(CtrlTagEnableShift, FlagWidth) | field_mask(CtrlSharedIdsShift, FlagWidth);
+  endfunction
+
+  // Data and strobe of a CMD_PUSH write that queues a command
+  function automatic word_t push_word();
+    return word_t'(1) << CmdPushGoShift;
+  endfunction
+
+  function automatic bit push_requested(word_t data, strobe_t strobe);
+    return data[CmdPushGoShift] && strobe[CmdPushGoShift/8];
   endfunction
 
   // Find the register of an address, -1 when unmapped
@@ -220,17 +382,21 @@ module tb;
   endfunction
 
   function automatic longint unsigned model_cmd_base();
-    return 64'({model_reg[CmdBaseHiIndex][23:0], model_reg[CmdBaseLoIndex][31:12]});
+    return (64'(field_get(model_reg[CmdBaseHiIndex], 0, CmdBaseHiWidth)) << CmdBaseLoWidth) |
+        64'(field_get(model_reg[CmdBaseLoIndex], CmdBaseLoShift, CmdBaseLoWidth));
   endfunction
 
   function automatic longint unsigned model_cmd_pages();
-    return 64'({model_reg[CmdPagesHiIndex][11:0], model_reg[CmdPagesLoIndex]});
+    return (64'(field_get(model_reg[CmdPagesHiIndex], 0, CmdPagesHiWidth)) << CmdPagesLoWidth) |
+        64'(model_reg[CmdPagesLoIndex]);
   endfunction
 
   function automatic word_t model_status();
     logic busy;
     busy = model_queue.size() != 0 || model_flight.size() != 0;
-    return word_t'(model_queue.size()) | (word_t'(busy) << 8) | (word_t'(model_done % 65536) << 16);
+    return (word_t'(model_queue.size()) << StatusLevelShift) | (word_t'(busy) << StatusBusyShift) |
+        field_mask(StatusCompletedShift, StatusCompletedWidth) &
+        (word_t'(model_done) << StatusCompletedShift);
   endfunction
 
   function automatic word_t model_read(int index);
@@ -260,7 +426,7 @@ module tb;
     longint unsigned last;
     index = find_reg(addr);
     if (index == CmdPushIndex) begin
-      if (data[0] && strobe[0]) begin
+      if (push_requested(data, strobe)) begin
         command.first = model_cmd_base();
         last = command.first + model_cmd_pages() - 1;
         command.last = (last > MaxPage) ? MaxPage : last;
@@ -278,10 +444,13 @@ module tb;
   // Expected settings from the register model
   function automatic ctrl_t model_ctrl();
     ctrl_t expected;
-    expected.tag_enable = model_reg[CtrlIndex][0];
-    expected.shared_ids = model_reg[CtrlIndex][1];
-    expected.tag_base = {model_reg[TagBaseHiIndex][23:0], model_reg[TagBaseLoIndex][31:3], 3'b000};
-    expected.tag_regions = {model_reg[TagRegionsHiIndex][2:0], model_reg[TagRegionsLoIndex]};
+    expected.tag_enable = model_reg[CtrlIndex][CtrlTagEnableShift];
+    expected.shared_ids = model_reg[CtrlIndex][CtrlSharedIdsShift];
+    expected.tag_base = paddr_t'((64'(field_get(model_reg[TagBaseHiIndex], 0, TagBaseHiWidth)) << 32) |
+                                 64'(model_reg[TagBaseLoIndex] & field_mask(TagBaseLoShift, TagBaseLoWidth)));
+    expected.tag_regions = $bits(expected.tag_regions)'(
+        (64'(field_get(model_reg[TagRegionsHiIndex], 0, TagRegionsHiWidth)) << TagRegionsLoWidth) |
+        64'(model_reg[TagRegionsLoIndex]));
     return expected;
   endfunction
 
@@ -328,7 +497,7 @@ module tb;
     if (apb_req.psel && apb_req.penable) begin
       index = find_reg(apb_req.paddr);
       expected_error =
-          model_error(apb_req.pwrite, apb_req.paddr, apb_req.pwdata[0] && apb_req.pstrb[0]);
+          model_error(apb_req.pwrite, apb_req.paddr, push_requested(apb_req.pwdata, apb_req.pstrb));
       if (apb_rsp.pready !== 1'b1) begin
         fail($sformatf("wait state at %h", apb_req.paddr));
       end else if (apb_rsp.pslverr !== expected_error) begin
@@ -446,14 +615,14 @@ module tb;
 
   // Write a command range from page number and page count
   task automatic set_range(input longint unsigned first, input longint unsigned pages);
-    apb_write(reg_info[CmdBaseLoIndex].offset, word_t'(first << 12));
-    apb_write(reg_info[CmdBaseHiIndex].offset, word_t'(first >> 20));
+    apb_write(reg_info[CmdBaseLoIndex].offset, word_t'(first << CmdBaseLoShift));
+    apb_write(reg_info[CmdBaseHiIndex].offset, word_t'(first >> CmdBaseLoWidth));
     apb_write(reg_info[CmdPagesLoIndex].offset, word_t'(pages));
-    apb_write(reg_info[CmdPagesHiIndex].offset, word_t'(pages >> 32));
+    apb_write(reg_info[CmdPagesHiIndex].offset, word_t'(pages >> CmdPagesLoWidth));
   endtask
 
   task automatic push();
-    apb_write(reg_info[CmdPushIndex].offset, 32'h1);
+    apb_write(reg_info[CmdPushIndex].offset, push_word());
   endtask
 
   // Poll CMD_STATUS until nothing is queued or running
@@ -467,7 +636,7 @@ module tb;
         fail("CMD_STATUS stays busy");
         return;
       end
-    end while (last_rdata[8]);
+    end while (last_rdata[StatusBusyShift]);
   endtask
 
   task automatic reset_block(input int unsigned cycles);
@@ -579,14 +748,16 @@ module tb;
     push();
     expect_response("push into a full queue", 1'b1);
     apb_read(reg_info[CmdStatusIndex].offset);
-    if (int'(last_rdata[2:0]) != QueueDepth || !last_rdata[8]) begin
+    if (field_get(last_rdata, StatusLevelShift, StatusLevelWidth) != QueueDepth ||
+        !last_rdata[StatusBusyShift]) begin
       fail($sformatf("full status %h", last_rdata));
     end
 
     // Pushes that write no 1 to bit 0 do nothing and are not refused
-    apb_write(reg_info[CmdPushIndex].offset, 32'hFFFF_FFFE);
+    apb_write(reg_info[CmdPushIndex].offset, ~push_word());
     expect_response("push register written with bit 0 clear", 1'b0);
-    apb_access(1'b1, reg_info[CmdPushIndex].offset, 32'h1, 4'b1110);
+    apb_access(1'b1, reg_info[CmdPushIndex].offset, push_word(),
+               ~(strobe_t'(1) << (CmdPushGoShift / 8)));
     expect_response("push register without byte 0", 1'b0);
     apb_write(reg_info[CmdPagesLoIndex].offset, '0);
     apb_write(reg_info[CmdPagesHiIndex].offset, '0);
@@ -598,8 +769,11 @@ module tb;
     set_controller(100, 1, 6, 1);
     wait_idle();
     apb_read(reg_info[CmdStatusIndex].offset);
-    if (last_rdata !== {16'(QueueDepth), 16'h0}) fail($sformatf("drained status %h", last_rdata));
-    $display("  drained, %0d commands completed", last_rdata[31:16]);
+    if (last_rdata !== word_t'(QueueDepth) << StatusCompletedShift) begin
+      fail($sformatf("drained status %h", last_rdata));
+    end
+    $display("  drained, %0d commands completed",
+             field_get(last_rdata, StatusCompletedShift, StatusCompletedWidth));
   endtask
 
   task automatic test_range_edges();
@@ -699,7 +873,7 @@ module tb;
     apb_req.penable = 1'b0;
     apb_req.pwrite  = 1'b1;
     apb_req.paddr   = reg_info[CtrlIndex].offset;
-    apb_req.pwdata  = 32'h3;
+    apb_req.pwdata  = ctrl_mask();
     apb_req.pstrb   = 4'hf;
     @(negedge clk);
     apb_req.penable = 1'b1;
@@ -722,7 +896,7 @@ module tb;
     apb_req.psel   = 1'b1;
     apb_req.paddr  = reg_info[CmdPushIndex].offset;
     apb_req.pwrite = 1'b1;
-    apb_req.pwdata = 32'h1;
+    apb_req.pwdata = push_word();
     apb_req.pstrb  = 4'hf;
     #3;
     rst_n = 1'b0;
@@ -742,10 +916,10 @@ module tb;
     apb_idle_bus();
     idle(2);
     rst_n = 1'b1;
-    apb_write(reg_info[CtrlIndex].offset, 32'h3);
+    apb_write(reg_info[CtrlIndex].offset, ctrl_mask());
     expect_response("first write after reset", 1'b0);
     apb_read(reg_info[CtrlIndex].offset);
-    if (last_rdata !== 32'h3) fail($sformatf("CTRL after first write %h", last_rdata));
+    if (last_rdata !== ctrl_mask()) fail($sformatf("CTRL after first write %h", last_rdata));
 
     // Release just before a rising edge, then read at once
     rst_n = 1'b0;
@@ -793,6 +967,7 @@ module tb;
     test_name = {"ctrl_", selected};
     $display("tb_ctrl: %0d cores, %0d slices, %0d walkers, %0d DTLB entries, test %s", Cores,
              Slices, Walkers, DtlbEntries, selected);
+    check_header();
     idle(2);
 
     if (selected == "count_wrap") begin
