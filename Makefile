@@ -41,6 +41,14 @@ test:
 	cat $(TEST_LISTS) > $(BUILD_DIR)/test/all.list
 	cd $(TOP_DIR) && status=0; \
 	  SIM=$(SIM) dv/run_tests.sh $(BUILD_DIR)/test/all.list $(BUILD_DIR)/test $(JOBS) || status=1; \
+	  echo "test: register header under the RISC-V compiler"; \
+	  if riscv64-unknown-elf-gcc -std=c11 -march=rv64imac_zicsr -mabi=lp64 -O2 -Wall -Wextra \
+	    -Wpedantic -Werror -ffreestanding -c dv/unit/ctrl/alp_regs_use.c \
+	    -o $(BUILD_DIR)/test/alp_regs_use.o; then \
+	    echo "PASS header_compile"; \
+	  else \
+	    echo "FAIL header_compile"; status=1; \
+	  fi; \
 	  if [ -n "$(ISA_LIST)" ]; then \
 	    echo "test: ISA agreement images"; \
 	    SIM=$(SIM) dv/isa/run_images.sh $(ISA_LIST) $(BUILD_DIR)/isa $(JOBS) || status=1; \
