@@ -76,6 +76,7 @@ module isa_gen;
   bit mxr_tables;
   bit table_no_write;
   bit vs_dirty;
+  bit amo_only;
   bit d_refused;
   bit big_pages;
   string out_dir;
@@ -622,7 +623,7 @@ module isa_gen;
       req.access = (roll < 40) ? ACC_LOAD : (roll < 65) ? ACC_STORE : (roll < 75) ? ACC_AMO :
           ACC_FETCH;
       if (vs_dirty) begin
-        req.access = (roll < 60) ? ACC_STORE : (roll < 80) ? ACC_AMO : ACC_LOAD;
+        req.access = amo_only ? ACC_AMO : (roll < 75) ? ACC_STORE : ACC_LOAD;
         if (d_refused && ctx.kind == CTX_TWO && chance(70)) req.vaddr = ctx.pages[0].va;
         xlate.adue = 1'b1;
         xlate.vs_adue = chance(80);
@@ -665,6 +666,12 @@ module isa_gen;
       end
       if (model.updates.size() != 0) count("access with a hardware A/D update");
       count(rsp.fault ? $sformatf("cause %0d", rsp.cause) : "translated");
+      if (!rsp.fault && ctx.kind inside {CTX_SINGLE, CTX_TWO} && page.size == SIZE_512G) begin
+        count("translated through a stage-1 512 GiB leaf");
+      end
+      if (!rsp.fault && ctx.kind inside {CTX_TWO, CTX_GONLY} && ctx.window == WINDOW_512G) begin
+        count("translated through a G-stage 512 GiB leaf");
+      end
 
       // Access record for the runtime
       $fwrite(c_file, "  {0x%h, %0d, %0d, %0d, 0x%h, 0x%h, 0x%h, %0d, %0d, %0d, %0d, %0d, %0d, %0d, ",
@@ -707,7 +714,8 @@ module isa_gen;
     mxr_tables = $test$plusargs("mxr_tables");
     table_no_write = $test$plusargs("table_no_write");
     d_refused = $test$plusargs("d_refused");
-    vs_dirty = d_refused || $test$plusargs("vs_dirty");
+    amo_only = $test$plusargs("amo_only");
+    vs_dirty = d_refused || amo_only || $test$plusargs("vs_dirty");
     big_pages = !$test$plusargs("no_512g");
     void'($urandom(seed));
     $display("isa_gen: seed %0d, %0d contexts, %0d accesses", seed, context_count, access_count);
