@@ -39,7 +39,11 @@ line::
    tools/sim_run.sh build/one.log dv/tb/tb.f tb 1 +test=guest_faults
 
 The test passes when the wrapper exits with 0 and the log has a ``PASS`` line
-and no ``FAIL`` line. The results of the last run are kept in
+and no ``FAIL`` line. ``make test`` then compiles the register header with
+the RISC-V compiler (``header_compile``) and runs the ISA agreement images of
+``dv/isa/images.list`` through ``dv/isa/run_images.sh``, which reports
+``PASS`` or ``FAIL`` for each image. Set ``ISA_LIST=`` to leave the images out
+of a narrowed run. The results of the last run are kept in
 ``doc/known_issues.rst`` and the README, not in this plan. The testbenches
 also build under Verilator with ``--binary --timing --assert``.
 
@@ -294,7 +298,16 @@ Control block
 ~~~~~~~~~~~~~
 
 The testbench checks every APB access and the command port against a
-register model, with a random shootdown controller model behind it.
+register model, with a random shootdown controller model behind it. Its
+offsets, field positions, reset ID and queue depth are named constants, and
+every entry first compares them with the software header
+``sw/include/alp_regs.h``, which ``dv/unit/ctrl/ctrl_header.c`` compiles into
+the testbench through DPI-C. A value that differs, or that one side has and
+the other lacks, fails the test. When you add a value to the header, add it
+to the table in ``ctrl_header.c`` and a constant of the same name to the
+testbench. ``header_compile`` in ``make test`` builds
+``dv/unit/ctrl/alp_regs_use.c``, which uses the header, with
+``riscv64-unknown-elf-gcc -Wall -Wextra -Wpedantic -Werror``.
 
 .. list-table::
    :header-rows: 1
@@ -504,6 +517,131 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
 The benchmarks print each figure with ``MET`` or ``MISSED``. The figures of
 the last run are listed in ``doc/known_issues.rst``.
 
+ISA agreement
+~~~~~~~~~~~~~
+
+Spike is not served by the package registries this project builds from, so
+Debian's RISC-V system emulator stands in for it as the ISA simulator
+(``qemu-system-riscv64`` of the ``qemu-system-riscv`` package, version
+10.0.13, machine ``virt``). Its ``rv64`` CPU offers the hypervisor extension
+and, as CPU properties, every extension the block implements: Svnapot,
+Svpbmt, Svinval, Svadu and Svade. The images run with ``-cpu
+rv64,h=true,svnapot=true,svpbmt=true,svinval=true,svadu=true,svade=true``,
+so ``menvcfg.ADUE`` and ``henvcfg.ADUE`` choose between Svadu and Svade for
+each access. The program is built with ``gcc-riscv64-unknown-elf`` and needs
+no C library.
+
+Each image is made by ``dv/isa/isa_gen.sv``, which runs in the simulator. It
+builds page tables with the model's table builder (``alp_pt_builder``) for
+eight translation contexts: one Bare, and single-stage Sv39 or Sv48,
+two-stage Sv39 or Sv48 over Sv39x4 or Sv48x4, and G-stage only, each with its
+own root, ASID and VMID. Every page is mapped so that a correct translation
+lands in a 4 MiB signature region of host memory, with random sizes from
+4 KiB to 512 GiB, random permission, U, G, A, D and PBMT bits, and now and
+then a reserved bit, the reserved PBMT, a misaligned superpage, N on a
+superpage or with a bad PPN, W without R, a non-leaf PTE with A, D, U, N or
+PBMT, a pointer at level 0, or an invalid PTE. The G stage maps the guest
+window with one 1 GiB or 512 GiB leaf, 2 MiB leaves, or 4 KiB and 64 KiB
+leaves, each with random fault bits, and some VS table pages get G-stage
+flags that refuse the implicit access. Some contexts have a leaf table that
+physical memory protection keeps read-only or refuses, which the model sees
+as check-port refusals. For each of 300 accesses the generator draws the
+context, the page, the kind (load, store, AMO or fetch), the privilege (M, S,
+U, VS or VU), SUM and MXR of both levels, ADUE and PBMTE of ``menvcfg`` and
+``henvcfg`` (the ``henvcfg`` bits only where the ``menvcfg`` bit is set), and
+sometimes a non-canonical address or a guest-physical address beyond the G
+stage. The model predicts every access in order with its A/D updates applied.
+The generator writes the image and the access table as C source, and the
+model's result table.
+
+The runtime in ``dv/isa/runtime`` copies the image into memory and fills the
+signature region so that every 8-byte word reads as a ``lui a0`` of its own
+index followed by ``ebreak``. A load or an AMO returns the word, a fetch
+executes it, and either tells where the access landed. A store writes a mark
+that the runtime then finds in the region. For each access the runtime sets
+``satp``, ``vsatp``, ``hgatp``, ``menvcfg``, ``henvcfg``, ``mstatus``,
+``vsstatus`` and the PMP, clears every cached translation with
+``sfence.vma``, ``hfence.vvma`` and ``hfence.gvma``, and enters the mode
+with ``mret`` (through an ``sret`` in HS-mode for VS and VU) at a gadget page
+that every context maps. Nothing is delegated, so every trap returns to
+M-mode, where ``mcause``, ``mtval`` and ``mtval2`` give the cause, ``tval``
+and the ``htval`` value. The runtime prints a line per access over the UART,
+and the values of the leaf PTEs the model read, and stops the emulator
+through the virt test device. It then writes the model's PTE values back, so
+a speculative A update cannot steer later accesses.
+
+``dv/isa/compare.py`` compares the two tables on every access the model
+predicted: the address where the access landed, or the cause, ``tval`` and
+``htval``, and every watched PTE. It accepts an A bit that the simulator set
+on an access that trapped, because Svadu allows speculative A updates, and
+counts those. Any other difference fails the image.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Image
+     - Checks
+   * - ``isa_mix_1`` to ``isa_mix_6``
+     - 300 random accesses each over all regimes, page sizes and faults above
+   * - ``isa_vs_dirty``
+     - stores to VS leaves with D = 0 whose G-stage leaf refuses the write
+   * - ``isa_vs_dirty_refused``
+     - the same, with the VS leaf table read-only, so the D update is refused
+   * - ``isa_amo_order``
+     - AMOs to VS leaves without W or with D = 0, over G-stage leaves that
+       refuse the write
+   * - ``isa_mxr_tables``
+     - VS table pages whose G-stage leaf is execute-only, with
+       ``mstatus.MXR`` mostly set
+   * - ``isa_table_no_write``
+     - VS table pages whose G-stage leaf is read-only, holding leaves with A
+       and D clear
+
+The last five images check cases in which the emulator differs from the
+model, and they stay in the list as known failures. The random images leave
+those cases out: a two-stage store that meets a VS leaf with D = 0 and then a
+faulting final G stage is made a load, a two-stage AMO that the VS stage
+refuses is made a store, and VS table pages keep G-stage R and W. Each image
+log counts these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Image
+     - Emulator
+     - Model and the specification
+   * - ``isa_vs_dirty``
+     - sets the VS-stage D bit before the G-stage check of the final
+       guest-physical address, so a store that takes a guest-page fault
+       leaves D set
+     - D is set only when both stages allow the store, as Svadu requires D
+       updates to be exact
+   * - ``isa_vs_dirty_refused``
+     - reports the access fault of the refused VS D update
+     - reports the guest-page fault, a listed deviation that the emulator
+       reads as the ISA reference simulator does
+   * - ``isa_amo_order``
+     - reports a guest-page fault of the final address where the VS stage
+       refuses the AMO's write, and sets D as above
+     - the VS-stage page fault comes first
+   * - ``isa_mxr_tables``
+     - applies ``mstatus.MXR`` to the G-stage check of implicit VS
+       page-table reads
+     - ``mstatus.MXR`` does not apply to them, a listed deviation that
+       follows the ISA reference simulator
+   * - ``isa_table_no_write``
+     - updates VS-stage A and D through a G-stage page without W
+     - the implicit write needs G-stage W and faults without it
+
+The images cover Bare, Sv39, Sv48, Sv39x4 and Sv48x4, every page size
+including 64 KiB Svnapot and 512 GiB pages in both stages, SUM and MXR at
+both levels, the reserved PBMT encoding and PBMT with PBMTE clear, and A/D
+under Svadu and Svade. They do not exercise HLV, HLVX and HSV, fences, tag
+attributes or Svinval, and the emulator does not model the check port, so
+refusals are made with PMP instead.
+
 Configurations
 ~~~~~~~~~~~~~~
 
@@ -568,9 +706,9 @@ Page sizes and regimes
      - 4 KiB, 64 KiB, 2 MiB, 1 GiB, misaligned superpages
      - ``top_smoke``, ``top_superpages``, ``top_pte_faults``, ``walk_pages``
    * - Sv48
-     - 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB leaf as a page fault
+     - 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB
      - ``top_asids``, ``top_superpages``, ``top_pte_faults``,
-       ``walk_pages``, ``ref_selftest``
+       ``walk_pages``, ``ref_selftest``, ``isa_mix_*`` (random)
    * - Sv39 over Sv39x4, Sv48 over Sv48x4
      - VS 4 KiB and 2 MiB over G 4 KiB and 2 MiB
      - ``top_guest_faults``, ``walk_two_stage``, ``walk_gpa``,
@@ -585,9 +723,9 @@ Page sizes and regimes
      - 4 KiB, 64 KiB, 2 MiB, 1 GiB, beyond the range
      - ``top_guest_faults``, ``walk_two_stage``, ``top_random_s1`` (random)
    * - Sv48x4 512 GiB G-stage leaf
-     - guest-page fault
-     - ``walk_two_stage`` (G-stage only), ``ref_selftest`` (final and
-       implicit)
+     - final and implicit accesses, misaligned, A/D
+     - ``walk_two_stage`` (G-stage only), ``ref_selftest``, ``isa_mix_*``
+       (random)
 
 Fault causes
 ~~~~~~~~~~~~
