@@ -1016,6 +1016,7 @@ module alp_ref_selftest;
     alp_page_pool guest_pool = new(44'h20000, 64);
     alp_pt_builder g = new(image, pool, AtpSv39, 1'b1);
     alp_pt_builder vs;
+    alp_pt_builder big;
     alp_ref_model check_model = new(image);
     xlate_ctx_t ctx = two_stage(PRIV_S);
     lookup_rsp_t expected = '0;
@@ -1046,6 +1047,20 @@ module alp_ref_selftest;
     seen = check_model.predict(request(64'h4030_7abc, ACC_LOAD, ctx), '0);
     expected.tag = seen.tag;
     expect_true("builder 64 KiB page translates", check_model.rsp_match(expected, seen, diff));
+    if (diff != "") $display("        %s", diff);
+
+    // Sv48 512 GiB leaf through the builder
+    big = new(image, pool, AtpSv48, 1'b0);
+    big.map(64'h0000_0100_0000_0000, 44'h800_0000, SIZE_512G, alp_pte_flags("VRWAD"));
+    expect_true("builder writes a 512 GiB leaf at level 3",
+                image.read64(paddr_t'(big.root()) * 4096 + 16) == pte(44'h800_0000, Leaf));
+    ctx = sv39(PRIV_S);
+    ctx.satp_mode = AtpSv48;
+    ctx.satp_ppn = big.root();
+    expected.paddr = 56'h80_7654_3210;
+    seen = check_model.predict(request(64'h0000_0100_7654_3210, ACC_LOAD, ctx), '0);
+    expected.tag = seen.tag;
+    expect_true("builder 512 GiB page translates", check_model.rsp_match(expected, seen, diff));
     if (diff != "") $display("        %s", diff);
   endtask
 
