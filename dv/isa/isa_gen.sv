@@ -666,6 +666,11 @@ module isa_gen;
       end
       if (model.updates.size() != 0) count("access with a hardware A/D update");
       count(rsp.fault ? $sformatf("cause %0d", rsp.cause) : "translated");
+      if (rsp.fault && rsp.implicit) begin
+        count("guest-page fault on a VS page-table address");
+      end else if (rsp.fault && rsp.cause inside {CAUSE_FETCH_GUEST, CAUSE_LOAD_GUEST, CAUSE_STORE_GUEST}) begin
+        count("guest-page fault on the final address");
+      end
       if (!rsp.fault && ctx.kind inside {CTX_SINGLE, CTX_TWO} && page.size == SIZE_512G) begin
         count("translated through a stage-1 512 GiB leaf");
       end
