@@ -563,9 +563,11 @@ that the runtime then finds in the region. For each access the runtime sets
 ``vsstatus`` and the PMP, clears every cached translation with
 ``sfence.vma``, ``hfence.vvma`` and ``hfence.gvma``, and enters the mode
 with ``mret`` (through an ``sret`` in HS-mode for VS and VU) at a gadget page
-that every context maps. Nothing is delegated, so every trap returns to
-M-mode, where ``mcause``, ``mtval`` and ``mtval2`` give the cause, ``tval``
-and the ``htval`` value. The runtime prints a line per access over the UART,
+that every context maps. For a VS-mode or VU-mode access, ``medeleg``
+delegates access, page and guest-page faults and breakpoints to HS-mode,
+whose handler records ``scause``, ``stval`` and ``htval`` and hands over to
+M-mode with ``ecall``. Traps of the other modes go to M-mode directly. The
+runtime prints a line per access over the UART,
 and the values of the leaf PTEs the model read, and stops the emulator
 through the virt test device. It then writes the model's PTE values back, so
 a speculative A update cannot steer later accesses.

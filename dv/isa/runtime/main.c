@@ -18,6 +18,11 @@
 #define KIND_FETCH 3
 #define GADGET_STRIDE 0x10UL
 #define CAUSE_BREAKPOINT 3UL
+#define CAUSE_ECALL_HS 9UL
+
+/* Causes a VS-mode or VU-mode access hands to HS-mode: access, page and guest-page faults, breakpoints */
+#define HS_DELEGATED ((1UL << 1) | (1UL << 3) | (1UL << 5) | (1UL << 7) | (1UL << 12) | (1UL << 13) | \
+                      (1UL << 15) | (1UL << 20) | (1UL << 21) | (1UL << 23))
 
 #define MSTATUS_MPP_SHIFT 11
 #define MSTATUS_MPP (3UL << MSTATUS_MPP_SHIFT)
@@ -46,7 +51,14 @@ struct isa_trap_result {
   unsigned long epc;
 };
 
+struct isa_hs_trap_result {
+  struct isa_trap_result trap;
+  unsigned long taken;
+};
+
 extern struct isa_trap_result isa_result;
+extern struct isa_hs_trap_result isa_hs_result;
+extern char isa_hs_trap[];
 extern void isa_enter(unsigned long gadget, unsigned long va, unsigned long value);
 extern char isa_sret[];
 void isa_fatal_trap(unsigned long cause, unsigned long epc, unsigned long tval);
@@ -161,11 +173,14 @@ static void prepare(const struct isa_access *access) {
   CSR_READ(mstatus, status);
   status &= ~(MSTATUS_MPP | MSTATUS_SPP | MSTATUS_SUM | MSTATUS_MXR);
   if (access->virt) {
+    CSR_WRITE(medeleg, HS_DELEGATED);
+    CSR_WRITE(stvec, (unsigned long)isa_hs_trap);
     status |= 1UL << MSTATUS_MPP_SHIFT;
     if (access->priv != 0) status |= MSTATUS_SPP;
     CSR_WRITE(0x600, HSTATUS_SPV);
     CSR_WRITE(sepc, access->gadget + access->kind * GADGET_STRIDE);
   } else {
+    CSR_WRITE(medeleg, 0UL);
     status |= (unsigned long)access->priv << MSTATUS_MPP_SHIFT;
     CSR_WRITE(0x600, 0UL);
   }
@@ -185,6 +200,10 @@ static void prepare(const struct isa_access *access) {
 static void report(unsigned long index, const struct isa_access *access, unsigned long mark) {
   unsigned long expected_epc = access->gadget + access->kind * GADGET_STRIDE + 4;
   unsigned long landed = 0;
+
+  /* Take the trap that HS-mode recorded, with its htval, in place of the ECALL that handed it over */
+  if (isa_result.cause == CAUSE_ECALL_HS && isa_hs_result.taken) isa_result = isa_hs_result.trap;
+  isa_hs_result.taken = 0;
 
   if (access->kind == KIND_FETCH) expected_epc = access->va + 4;
   put_decimal(index);

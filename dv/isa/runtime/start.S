@@ -93,6 +93,25 @@ isa_trap:
   ld tp, 120(t0)
   ret
 
+/* HS-mode handler of the traps delegated from VS-mode and VU-mode, which hands over to M-mode */
+.align 4
+.globl isa_hs_trap
+isa_hs_trap:
+  la t0, isa_hs_result
+  sd a0, 0(t0)
+  sd a1, 8(t0)
+  csrr t1, scause
+  sd t1, 16(t0)
+  csrr t1, stval
+  sd t1, 24(t0)
+  csrr t1, 0x643
+  sd t1, 32(t0)
+  csrr t1, sepc
+  sd t1, 40(t0)
+  li t1, 1
+  sd t1, 48(t0)
+  ecall
+
 /* HS-mode step into VS-mode or VU-mode, sepc and hstatus.SPV set beforehand */
 .align 2
 .globl isa_sret
@@ -133,5 +152,8 @@ isa_saved:
 .globl isa_result
 isa_result:
   .zero 48
+.globl isa_hs_result
+isa_hs_result:
+  .zero 56
 isa_armed:
   .zero 8
