@@ -141,6 +141,19 @@ static void fill_memory(void) {
   for (unsigned long i = 0; i < isa_image_count; i++) *word_at(isa_image[i].addr) = isa_image[i].value;
 }
 
+/* Stop the run when a translation CSR did not take the value written */
+static void expect_csr(const char *name, unsigned long written, unsigned long read) {
+  if (written == read) return;
+  put_text("runtime: ");
+  put_text(name);
+  put_text(" written ");
+  put_hex(written);
+  put_text(" reads ");
+  put_hex(read);
+  put_text("\n");
+  finish(FINISHER_FAIL | (2U << 16));
+}
+
 /* Set the CSRs of one access and clear every cached translation */
 static void prepare(const struct isa_access *access) {
   unsigned long status;
@@ -149,6 +162,7 @@ static void prepare(const struct isa_access *access) {
   unsigned long henvcfg = 0;
   unsigned long pmp_cfg = PMP_ALL << 8;
   unsigned long pmp_addr = 0;
+  unsigned long value;
 
   if (access->adue) menvcfg |= ENVCFG_ADUE;
   if (access->pbmte) menvcfg |= ENVCFG_PBMTE;
@@ -156,6 +170,10 @@ static void prepare(const struct isa_access *access) {
   if (access->vs_pbmte) henvcfg |= ENVCFG_PBMTE;
   CSR_WRITE(0x30a, menvcfg);
   CSR_WRITE(0x60a, henvcfg);
+  CSR_READ(0x30a, value);
+  expect_csr("menvcfg", menvcfg, value & (ENVCFG_ADUE | ENVCFG_PBMTE));
+  CSR_READ(0x60a, value);
+  expect_csr("henvcfg", henvcfg, value & (ENVCFG_ADUE | ENVCFG_PBMTE));
 
   if (access->pmp_kind != 0) {
     pmp_addr = (access->pmp_page >> 2) | 0x1ffUL;
@@ -168,6 +186,12 @@ static void prepare(const struct isa_access *access) {
   CSR_WRITE(satp, access->satp);
   CSR_WRITE(0x280, access->vsatp);
   CSR_WRITE(0x680, access->hgatp);
+  CSR_READ(satp, value);
+  expect_csr("satp", access->satp, value);
+  CSR_READ(0x280, value);
+  expect_csr("vsatp", access->vsatp, value);
+  CSR_READ(0x680, value);
+  expect_csr("hgatp", access->hgatp, value);
 
   /* Enter a virtualized mode through an SRET in HS-mode, because MRET does not take MPV here */
   CSR_READ(mstatus, status);
