@@ -290,14 +290,11 @@ The block implements Bare, Sv39 and Sv48, and the hypervisor extension's
 two-stage translation with Sv39x4 and Sv48x4 in the G stage, as the RISC-V
 privileged specification defines them (chapters "Supervisor-Level ISA" and
 "Hypervisor Extension"), with Svnapot (64 KiB pages only), Svpbmt, Svinval,
-Svadu and Svade. Page sizes are 4 KiB, 64 KiB, 2 MiB and 1 GiB, and a leaf
-at level 3 of Sv48 or Sv48x4 (a 512 GiB page) is also a valid translation in
-either stage, as the ISA allows a leaf at any level. The block caches at most
-1 GiB of such a page, the piece that was looked up, and keeps 512 GiB as its
-leaf size, so an address fence anywhere in the 512 GiB page removes every
-cached piece of it. A misaligned 512 GiB leaf faults like any misaligned
-superpage, and its A and D bits are checked and updated like those of any
-other leaf.
+Svadu and Svade. Page sizes are 4 KiB, 64 KiB, 2 MiB, 1 GiB and, under Sv48
+and Sv48x4, 512 GiB (a leaf at level 3) in either stage. A 512 GiB leaf is
+cached as the 1 GiB piece that was looked up, or smaller by the other size
+rules, and its entries keep the 512 GiB leaf size, so an address fence
+anywhere in the leaf removes every piece.
 
 The walk, the PTE checks and the order of the checks are those of the
 privileged specification, section "Virtual Address Translation Process",
