@@ -110,8 +110,9 @@ attributes. The entry also keeps the size of the leaf it was built from,
 because an address fence must remove all entries built from the leaf it
 names.
 
-The entry size is the smallest of the VS-stage leaf, the G-stage leaf and the
-tag rule. With tagging on, a page wider than 2 MiB fills as the 2 MiB piece
+The entry size is the smallest of the VS-stage leaf, the G-stage leaf, 1 GiB
+and the tag rule, so a 512 GiB leaf fills as the 1 GiB piece that was looked
+up, with leaf size 512 GiB. With tagging on, a page wider than 2 MiB fills as the 2 MiB piece
 that was looked up, and that piece is kept whole only over a uniform region
 or outside the tag table. A page over a non-uniform region fills as the
 looked-up 4 KiB page. With tagging off, pages fill whole. Bare translations
@@ -492,7 +493,9 @@ unless global), the VMID, the core (while IDs are private), the mode width,
 the level and the page. An install replaces an entry of the same page and
 level that its step found, else takes a victim chosen a cycle ahead (an
 invalid entry, else the next entry of the deepest level held). An install
-that repeats one of the last two installs is dropped.
+that repeats one of the last two installs is dropped. The non-leaf caches
+hold pointers only. A G-stage leaf at level 3 goes into the G leaf cache with
+its level, and a hit on it gives the page inside the 512 GiB leaf.
 
 Tag-attribute engine
 --------------------
@@ -660,7 +663,9 @@ dropped or stale item replays it.
 Overlap with an item in transit is decided conservatively, because its leaf
 size may not be known. An SFENCE.VMA or HFENCE.VVMA overlaps an item of its
 regime in the same 1 GiB region of virtual address whose ASID and VMID match
-those the fence names. An HFENCE.GVMA overlaps all V = 1 items of its VMID. A
+those the fence names. The walk scheduler compares the 512 GiB region instead
+for a walk whose first stage is Sv48, and the tag engine does so for a result
+built from a 512 GiB leaf. An HFENCE.GVMA overlaps all V = 1 items of its VMID. A
 tag-policy operation overlaps an item whose host range meets the operation's
 range, and any fault.
 

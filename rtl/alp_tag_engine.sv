@@ -138,6 +138,7 @@ module alp_tag_engine
     key.global_page = item.fill.entry.global_page;
     key.asid = item.fill.entry.asid;
     key.vmid = item.fill.entry.vmid;
+    key.wide_leaf = item.fill.entry.leaf_size == SIZE_512G;
     key.region = item.vpn[VpnWidth-1:FenceRegionShift];
     return key;
   endfunction

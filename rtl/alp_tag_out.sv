@@ -70,6 +70,7 @@ module alp_tag_out
     key.global_page = item.fill.entry.global_page;
     key.asid = item.fill.entry.asid;
     key.vmid = item.fill.entry.vmid;
+    key.wide_leaf = item.fill.entry.leaf_size == SIZE_512G;
     key.region = item.vpn[VpnWidth-1:FenceRegionShift];
     overlap = fence_overlaps(record_i, key) ||
         (record_i.op == INV_TAG_POLICY &&

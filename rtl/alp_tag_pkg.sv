@@ -13,6 +13,7 @@ package alp_tag_pkg;
   localparam int unsigned WordAddrWidth = PaWidth - WordOffsetWidth;
   localparam int unsigned FenceRegionShift = 18;
   localparam int unsigned FenceRegionWidth = VpnWidth - FenceRegionShift;
+  localparam int unsigned WideRegionShift = 9;
 
   typedef logic [RegionWidth-1:0] region_t;
   typedef logic [DescWordWidth-1:0] desc_word_t;
@@ -58,6 +59,7 @@ package alp_tag_pkg;
     logic global_page;
     asid_t asid;
     vmid_t vmid;
+    logic wide_leaf;
     fence_region_t region;
   } item_key_t;
 
@@ -81,16 +83,22 @@ package alp_tag_pkg;
     return record;
   endfunction
 
-  // Conservative fence overlap, on the 1 GiB region of the request address
+  // Conservative fence overlap, on the 1 GiB region of the request address, or the
+  // 512 GiB region when the leaf is that large, because one fence names every piece
   // Tag-policy operations never make a translation stale here, because the
   // engine reads the attributes again instead.
   function automatic logic fence_overlaps(fence_record_t op, item_key_t key);
     logic asid_match;
+    logic same_wide;
+    logic same_narrow;
     logic region_match;
     logic vmid_match;
-    asid_match   = !op.asid_valid || key.global_page || key.asid == op.asid;
-    region_match = !op.addr_valid || key.region == op.region;
-    vmid_match   = !op.vmid_valid || key.vmid == op.vmid;
+    asid_match = !op.asid_valid || key.global_page || key.asid == op.asid;
+    same_wide = key.region[FenceRegionWidth-1:WideRegionShift] ==
+        op.region[FenceRegionWidth-1:WideRegionShift];
+    same_narrow = key.region[WideRegionShift-1:0] == op.region[WideRegionShift-1:0];
+    region_match = !op.addr_valid || (same_wide && (key.wide_leaf || same_narrow));
+    vmid_match = !op.vmid_valid || key.vmid == op.vmid;
     case (op.op)
       INV_SFENCE_VMA: return key.regime == REGIME_SINGLE && asid_match && region_match;
       INV_HFENCE_VVMA: return key.regime == REGIME_TWO && vmid_match && asid_match && region_match;

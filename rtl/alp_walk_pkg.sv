@@ -184,13 +184,19 @@ package alp_walk_pkg;
     endcase
   endfunction
 
-  // Page size of a leaf, capped at the largest size an entry holds
+  // Page size of a leaf
   function automatic page_size_e level_size(level_t level, logic napot);
     case (level)
       2'd0: return napot ? SIZE_64K : SIZE_4K;
       2'd1: return SIZE_2M;
-      default: return SIZE_1G;
+      2'd2: return SIZE_1G;
+      default: return SIZE_512G;
     endcase
+  endfunction
+
+  // Largest piece of a leaf that one entry holds
+  function automatic page_size_e entry_size(page_size_e size);
+    return (size > SIZE_1G) ? SIZE_1G : size;
   endfunction
 
   function automatic page_size_e smaller_size(page_size_e first, page_size_e second);
@@ -366,12 +372,15 @@ package alp_walk_pkg;
   endfunction
 
   // Walks that an invalidation may touch, decided conservatively before the leaf is known
+  // An Sv48 first stage may end in a 512 GiB leaf, so its walks compare the 512 GiB region
   function automatic logic walk_overlaps(inv_t inv, walk_ctx_t walk);
     logic same_region;
+    logic same_wide_region;
     logic same_asid;
     logic same_vmid;
-    same_region = !inv.addr_valid ||
-        inv.vpn[VpnWidth-1:2*IndexWidth] == walk.vpn[VpnWidth-1:2*IndexWidth];
+    same_wide_region = inv.vpn[VpnWidth-1:3*IndexWidth] == walk.vpn[VpnWidth-1:3*IndexWidth];
+    same_region = !inv.addr_valid || (same_wide_region && (walk.vs_wide ||
+        inv.vpn[3*IndexWidth-1:2*IndexWidth] == walk.vpn[3*IndexWidth-1:2*IndexWidth]));
     same_asid = !inv.asid_valid || inv.asid == walk.asid;
     same_vmid = !inv.vmid_valid || inv.vmid == walk.vmid;
     case (inv.op)

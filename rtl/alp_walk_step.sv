@@ -98,16 +98,16 @@ module alp_walk_step
         };
         result.fill.entry.leaf_size = vs_size;
         if (walk.regime == REGIME_TWO) begin
-          result.fill.entry.size   = smaller_size(vs_size, walk.g_size);
+          result.fill.entry.size   = entry_size(smaller_size(vs_size, walk.g_size));
           result.fill.entry.g_perm = walk.g_perm;
           result.fill.entry.pbmt   = (leaf_pte.pbmt != PBMT_PMA) ? leaf_pte.pbmt : walk.g_pbmt;
         end else begin
-          result.fill.entry.size = vs_size;
+          result.fill.entry.size = entry_size(vs_size);
           result.fill.entry.pbmt = leaf_pte.pbmt;
         end
       end
       REGIME_GONLY: begin
-        result.fill.entry.size = walk.g_size;
+        result.fill.entry.size = entry_size(walk.g_size);
         result.fill.entry.leaf_size = walk.g_size;
         result.fill.entry.g_perm = walk.g_perm;
         result.fill.entry.pbmt = walk.g_pbmt;
@@ -345,7 +345,7 @@ module alp_walk_step
                 need_d  = ctx_i.store && !pte.d && pte.w && vs_store_ok && sf_clear && ctx_i.g_adue;
               end
             endcase
-            if (flags_i.misaligned || ctx_i.g_level == LevelTopWide || !pte.u || !perm_ok ||
+            if (flags_i.misaligned || !pte.u || !perm_ok ||
                 ((need_a || need_d) && !ctx_i.g_adue))
             begin
               g_fail = 1'b1;
@@ -407,9 +407,7 @@ module alp_walk_step
               next.gpa = vaddr_t'(next.vs_pte_addr);
               next.purpose = GP_TABLE_READ;
             end
-          end else if (flags_i.misaligned || ctx_i.vs_level == LevelTopWide ||
-                       (!pte.a && !ctx_i.vs_adue)) begin
-            // A 512 GiB leaf is outside the supported sizes
+          end else if (flags_i.misaligned || (!pte.a && !ctx_i.vs_adue)) begin
             finish = 1'b1;
             finish_fault = make_fault(FAULT_PAGE, FAULT_AFTER_VS, GP_FINAL, '0);
             next.global_page = ctx_i.global_page || pte.g;

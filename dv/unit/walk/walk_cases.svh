@@ -265,12 +265,6 @@ task automatic page_cases(atp_mode_t mode);
   pte.pbmt = PBMT_IO;
   space.map(va, data_page(SIZE_2M), SIZE_2M, pte);
   expect_walk({tag, " 2 MiB IO"}, ctx, va + 64'h7000, ACC_LOAD, FAULT_NONE);
-  if (mode == AtpSv48) begin
-    va = 64'h0000_0080_0000_0000;
-    space.map_level(va, 44'h0_0800_0000_0, 3, flags("VRWAD"));
-    expect_walk({tag, " 512 GiB leaf, not a supported size"}, ctx, va + 64'h12_3456_7000, ACC_LOAD,
-                FAULT_PAGE);
-  end
 endtask
 
 // Hardware A/D updates and their refusals
@@ -907,13 +901,6 @@ task automatic two_stage_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
   expect_walk({tag, " VS A update and final GPA both fault"}, ctx, va + 64'h8000_0000 + 64'h1000,
               ACC_LOAD, FAULT_GUEST);
 
-  // A G-stage leaf at level 3 is not a supported size
-  if (g_mode == AtpSv48) begin
-    gstage.map_level(64'h0000_0100_0000_0000, 44'h0_1000_0000_0, 3, flags("VRWUAD"));
-    expect_walk({tag, " G-stage 512 GiB leaf"}, gonly, 64'h0000_0100_0234_5000, ACC_LOAD,
-                FAULT_GUEST);
-  end
-
   // G-stage only
   gstage.map(64'h0000_0001_2000_0000, data_page(SIZE_4K), SIZE_4K, flags("VRWUAD"));
   expect_walk({tag, " G-stage only"}, gonly, 64'h0000_0001_2000_0000, ACC_LOAD, FAULT_NONE);
@@ -923,6 +910,144 @@ task automatic two_stage_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
   expect_walk({tag, " G-stage only, A=0 under Svade"}, ctx_two(
               AtpBare, '0, asid, g_mode, gstage.root(), vmid, PRIV_S, 1'b0),
               64'h0000_0001_2000_1000, ACC_LOAD, FAULT_GUEST);
+endtask
+
+// Entry of the last result against a hand-computed page and sizes
+task automatic expect_entry(string name, ppn_t ppn, page_size_e size, page_size_e leaf_size);
+  entry_t entry = last_result.fill.entry;
+  if (last_result.fill.fault.kind != FAULT_NONE || entry.ppn != ppn || entry.size != size ||
+      entry.leaf_size != leaf_size) begin
+    fail($sformatf("%s: fault %0d, ppn %h size %s leaf %s, expected ppn %h size %s leaf %s", name,
+                   last_result.fill.fault.kind, entry.ppn, entry.size.name(),
+                   entry.leaf_size.name(), ppn, size.name(), leaf_size.name()));
+  end
+endtask
+
+// Sv48 and Sv48x4 leaves at level 3
+task automatic terapage_cases();
+  localparam ppn_t VsLeaf = 44'h0_0800_0000_0;
+  localparam ppn_t GLeaf = 44'h0_1000_0000_0;
+  localparam ppn_t BothLeaf = 44'h0_1800_0000_0;
+  localparam vaddr_t VsBase = 64'h0000_0080_0000_0000;
+  localparam vaddr_t GuestBase = 64'h0000_0100_0000_0000;
+  localparam vaddr_t Offset = 64'h12_3456_7000;
+  alp_page_pool guest_pool = new(44'h40000, 64'h10000);
+  alp_pt_builder space;
+  alp_pt_builder gstage;
+  alp_pt_builder vs;
+  alp_pt_builder identity_g;
+  alp_pt_builder flat_vs;
+  asid_t asid;
+  vmid_t vmid;
+  xlate_ctx_t ctx;
+  xlate_ctx_t svade;
+  xlate_ctx_t gonly;
+  paddr_t addr;
+  pte_t after;
+  ppn_t offset_pages = ppn_t'(Offset >> PageOffsetWidth);
+  int unsigned atomics;
+  int unsigned reads;
+
+  // Single stage: the 1 GiB piece looked up, leaf size kept for fences
+  space = new_space(AtpSv48, asid);
+  ctx = ctx_single(AtpSv48, space.root(), asid);
+  space.map_level(VsBase, VsLeaf, 3, flags("VRWXAD"));
+  expect_walk("sv48 512 GiB load", ctx, VsBase + Offset, ACC_LOAD, FAULT_NONE);
+  expect_entry("sv48 512 GiB load", VsLeaf + offset_pages, SIZE_1G, SIZE_512G);
+  expect_walk("sv48 512 GiB base store", ctx, VsBase, ACC_STORE, FAULT_NONE);
+  expect_entry("sv48 512 GiB base store", VsLeaf, SIZE_1G, SIZE_512G);
+  expect_walk("sv48 512 GiB last page", ctx, VsBase + 64'h7f_ffff_f000, ACC_FETCH, FAULT_NONE);
+  expect_entry("sv48 512 GiB last page", VsLeaf + ppn_t'(27'h7ffffff), SIZE_1G, SIZE_512G);
+
+  // Misaligned: any of PPN bits 26:0 set
+  space = new_space(AtpSv48, asid);
+  ctx = ctx_single(AtpSv48, space.root(), asid);
+  space.map_level(VsBase, VsLeaf | 44'h1, 3, flags("VRWAD"));
+  expect_walk("sv48 512 GiB misaligned by one page", ctx, VsBase + Offset, ACC_LOAD, FAULT_PAGE);
+
+  // A and D on a level-3 leaf, Svadu then Svade
+  space = new_space(AtpSv48, asid);
+  ctx = ctx_single(AtpSv48, space.root(), asid);
+  svade = ctx_single(AtpSv48, space.root(), asid, PRIV_S, 1'b0);
+  space.map_level(VsBase, VsLeaf, 3, flags("VRW"));
+  addr = space.pte_addr(VsBase, 3);
+  atomics = u_axi.atomics;
+  expect_walk("sv48 512 GiB Svade A=0", svade, VsBase + Offset, ACC_LOAD, FAULT_PAGE);
+  expect_walk("sv48 512 GiB A=0 load", ctx, VsBase + Offset, ACC_LOAD, FAULT_NONE);
+  after = mem.read64(addr);
+  if (!after.a || after.d || u_axi.atomics - atomics != 1)
+    fail($sformatf("sv48 512 GiB A=0 load: PTE %h after %0d AtomicCompares", after,
+                   u_axi.atomics - atomics));
+  expect_walk("sv48 512 GiB Svade D=0 store", svade, VsBase + Offset, ACC_STORE, FAULT_NONE);
+  if (last_store_fault != FAULT_PAGE)
+    fail("sv48 512 GiB Svade D=0 store: expected a store-only page fault");
+  expect_walk("sv48 512 GiB D=0 store", ctx, VsBase + Offset, ACC_STORE, FAULT_NONE);
+  after = mem.read64(addr);
+  if (!after.a || !after.d || u_axi.atomics - atomics != 2)
+    fail($sformatf("sv48 512 GiB D=0 store: PTE %h after %0d AtomicCompares", after,
+                   u_axi.atomics - atomics));
+  expect_entry("sv48 512 GiB D=0 store", VsLeaf + offset_pages, SIZE_1G, SIZE_512G);
+
+  // G stage: alone, under a 4 KiB first-stage page, and under a first-stage 512 GiB leaf
+  gstage = new(mem, table_pool, AtpSv48, 1'b1);
+  vs = new(mem, guest_pool, AtpSv48, 1'b0);
+  vmid = next_vmid;
+  asid = next_asid;
+  next_vmid++;
+  next_asid++;
+  vs.attach_gstage(gstage, flags("VRWUAD"));
+  ctx = ctx_two(AtpSv48, vs.root(), asid, AtpSv48, gstage.root(), vmid);
+  gonly = ctx_two(AtpBare, '0, asid, AtpSv48, gstage.root(), vmid);
+  gstage.map_level(GuestBase, GLeaf, 3, flags("VRWXUAD"));
+  expect_walk("sv48x4 512 GiB G-stage only", gonly, GuestBase + Offset, ACC_LOAD, FAULT_NONE);
+  expect_entry("sv48x4 512 GiB G-stage only", GLeaf + offset_pages, SIZE_1G, SIZE_512G);
+  vs.map(64'h0000_0000_5555_6000, ppn_t'((GuestBase + Offset) >> PageOffsetWidth), SIZE_4K,
+         flags("VRWAD"));
+  expect_walk("sv48/sv48x4 4 KiB over 512 GiB", ctx, 64'h0000_0000_5555_6000, ACC_STORE,
+              FAULT_NONE);
+  expect_entry("sv48/sv48x4 4 KiB over 512 GiB", GLeaf + offset_pages, SIZE_4K, SIZE_4K);
+  gstage.map_level(GuestBase + 64'h80_0000_0000, BothLeaf, 3, flags("VRWXUAD"));
+  vs.map_level(VsBase, ppn_t'((GuestBase + 64'h80_0000_0000) >> PageOffsetWidth), 3,
+               flags("VRWXAD"));
+  expect_walk("sv48/sv48x4 512 GiB over 512 GiB", ctx, VsBase + Offset, ACC_LOAD, FAULT_NONE);
+  expect_entry("sv48/sv48x4 512 GiB over 512 GiB", BothLeaf + offset_pages, SIZE_1G, SIZE_512G);
+
+  // G-stage misaligned leaf, and its A bit set by the walk
+  gstage.map_level(GuestBase + 64'h100_0000_0000, GLeaf | 44'h200, 3, flags("VRWXUAD"));
+  expect_walk("sv48x4 512 GiB misaligned", gonly, GuestBase + 64'h100_0000_0000, ACC_LOAD,
+              FAULT_GUEST);
+  gstage.map_level(GuestBase + 64'h180_0000_0000, GLeaf, 3, flags("VRWXU"));
+  addr = gstage.pte_addr(GuestBase + 64'h180_0000_0000, 3);
+  atomics = u_axi.atomics;
+  expect_walk("sv48x4 512 GiB A=0 D=0 store", gonly, GuestBase + 64'h180_0000_0000 + Offset,
+              ACC_STORE, FAULT_NONE);
+  after = mem.read64(addr);
+  if (!after.a || !after.d || u_axi.atomics - atomics != 1)
+    fail($sformatf("sv48x4 512 GiB A=0 D=0 store: PTE %h after %0d AtomicCompares", after,
+                   u_axi.atomics - atomics));
+  expect_entry("sv48x4 512 GiB A=0 D=0 store", GLeaf + offset_pages, SIZE_1G, SIZE_512G);
+
+  // Guest tables behind one G-stage 512 GiB leaf: the G leaf cache keeps it as a leaf, so the
+  // second walk reads only its first-stage level-0 PTE
+  identity_g = new(mem, table_pool, AtpSv48, 1'b1);
+  flat_vs = new(mem, table_pool, AtpSv48, 1'b0);
+  vmid = next_vmid;
+  asid = next_asid;
+  next_vmid++;
+  next_asid++;
+  identity_g.map_level(64'h0, 44'h0, 3, flags("VRWXUAD"));
+  ctx = ctx_two(AtpSv48, flat_vs.root(), asid, AtpSv48, identity_g.root(), vmid);
+  flat_vs.map(64'h0000_0000_7000_0000, data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+  flat_vs.map(64'h0000_0000_7000_1000, data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+  expect_walk("guest tables in a G-stage 512 GiB leaf, first", ctx, 64'h0000_0000_7000_0000,
+              ACC_LOAD, FAULT_NONE);
+  reads = u_axi.reads;
+  expect_walk("guest tables in a G-stage 512 GiB leaf, second", ctx, 64'h0000_0000_7000_1000,
+              ACC_LOAD, FAULT_NONE);
+  expect_entry("guest tables in a G-stage 512 GiB leaf, second", next_data - 1, SIZE_4K, SIZE_4K);
+  if (u_axi.reads - reads != 1)
+    fail($sformatf("guest tables in a G-stage 512 GiB leaf: second walk read %0d PTEs, expected 1",
+                   u_axi.reads - reads));
 endtask
 
 task automatic run_test(string test);
@@ -957,6 +1082,7 @@ task automatic run_test(string test);
     "walk_starving": starving_cases();
     "walk_gvma_leaf": gvma_leaf_cases();
     "walk_cache_fill": cache_fill_cases();
+    "walk_terapage": terapage_cases();
     "walk_gpa": begin
       gpa_cases(AtpSv39, AtpSv39);
       gpa_cases(AtpSv48, AtpSv48);
