@@ -4,6 +4,7 @@ localparam int ShootdownTarget = 48;
 localparam int TagSweepTarget = 400;
 localparam real WalkFillTarget = 20.0;
 localparam int MemoryLatency = 80;
+localparam real UpperReadBound = 0.05;
 
 // 2 MiB virtual region that lives in one slice, distinct for every call
 function automatic vaddr_t region_in_slice(int slice, ref int next_region);
@@ -284,29 +285,61 @@ task automatic run_walks(vaddr_t vas[$], xlate_ctx_t ctx, output real cycles_per
                   real'(walk_busy_cycles - busy_before) / real'(last_answer - start + 1)));
 endtask
 
+// Warm the walk caches, then measure walks and the upper-level table reads
+// The upper pages must stay in the walk caches once they are warm.
+task automatic measure_walks(string label, vaddr_t warm[$], vaddr_t measured[$], xlate_ctx_t ctx,
+                             paddr_t upper_pages[$], string upper_names[$], bit assert_upper,
+                             output real cycles_per_fill, output real reads_per_walk);
+  int upper_before[$];
+  phase($sformatf("%s: warm the walk caches with %0d walks", label, warm.size()));
+  run_walks(warm, ctx, cycles_per_fill, reads_per_walk);
+  phase($sformatf("%s: %0d measured walks", label, measured.size()));
+  foreach (upper_pages[i]) upper_before.push_back(page_reads(upper_pages[i]));
+  run_walks(measured, ctx, cycles_per_fill, reads_per_walk);
+  foreach (upper_pages[i]) begin
+    real per_walk = real'(page_reads(upper_pages[i]) - upper_before[i]) / real'(measured.size());
+    phase($sformatf("%s: %s table page %h read %0.2f times per walk", label, upper_names[i],
+                    upper_pages[i] & ~paddr_t'(12'hFFF), per_walk));
+    if (assert_upper) begin
+      check(per_walk < UpperReadBound, $sformatf("%s: %s table page read %0.2f times per walk",
+                                                 label, upper_names[i], per_walk));
+    end
+  end
+endtask
+
 // R10: walks over a 16 GiB guest footprint under Sv48x4
+// The guest runs on every core with ASIDs and VMIDs shared between cores, so the walk caches
+// hold one copy of its upper levels. The same guest with private IDs is reported beside it.
 task automatic test_bench_walks();
   localparam vaddr_t Footprint = 64'h4_0000_0000;
   localparam vaddr_t GuestData = 64'h10_0000_0000;
   localparam paddr_t HostData = 56'h4_0000_0000;
   localparam vaddr_t TableGpa = vaddr_t'(GuestTableRange);
   localparam int unsigned TableRangePages = 16384;
+  localparam int unsigned Runs = 2;
   alp_page_pool vs_pool;
   alp_pt_builder vs;
   alp_pt_builder g;
   xlate_ctx_t ctx;
   bit g_regions[longint];
   bit used[longint];
-  vaddr_t warm[$];
-  vaddr_t measured[$];
+  vaddr_t warm[Runs][$];
+  vaddr_t measured[Runs][$];
+  paddr_t upper_pages[$];
+  string upper_names[$] = '{"VS root", "VS level 2", "G root", "G level 2 for the data",
+                            "G level 1 for the tables"};
   real cycles_per_fill;
   real reads_per_walk;
+  real private_cycles;
+  real private_reads;
   real strict_cycles;
   real strict_reads;
   int warm_count;
   int measure_count;
+  int private_count;
   int strict_count;
   if (!$value$plusargs("walks=%d", measure_count)) measure_count = 1024;
+  if (!$value$plusargs("private_walks=%d", private_count)) private_count = 512;
   if (!$value$plusargs("strict_walks=%d", strict_count)) strict_count = 256;
   warm_count = 256;
   start_test();
@@ -325,42 +358,43 @@ task automatic test_bench_walks();
   end
   ctx = ctx_guest(AtpSv48, vs.root(), asid_t'(16'h00C1), AtpSv48, g.root(), vmid_t'(14'h0C1));
 
-  // Random 4 KiB guest pages over the footprint
-  for (int i = 0; i < warm_count + measure_count; i++) begin
-    vaddr_t va;
-    do va = vaddr_t'({$urandom, $urandom}) % Footprint & ~vaddr_t'(12'hFFF);
-    while (used.exists(longint'(va >> PageOffsetWidth)));
-    used[longint'(va >> PageOffsetWidth)] = 1;
-    map_walk_page(vs, g, va, GuestData + va, HostData + paddr_t'(va), 1'b1, g_regions);
-    if (i < warm_count) warm.push_back(va);
-    else measured.push_back(va);
-  end
-  program_tag_table(SummaryBase, 64'(TagRegions), 1'b1);
-  scoreboard.forget_history();
-  phase($sformatf("warm the walk caches with %0d walks, 80-cycle memory", warm_count));
-  run_walks(warm, ctx, cycles_per_fill, reads_per_walk);
-  phase($sformatf("%0d measured walks, 2 MiB G-stage pages, tables in 64 MiB", measure_count));
-  begin
-    paddr_t upper_pages[$];
-    string upper_names[$] = '{"VS root", "VS level 2", "G root", "G level 2 for the data",
-                              "G level 1 for the tables"};
-    int upper_before[$];
-    upper_pages.push_back(paddr_t'(vs.root()) << PageOffsetWidth);
-    upper_pages.push_back(vs.pte_addr(measured[0], 2));
-    upper_pages.push_back(paddr_t'(g.root()) << PageOffsetWidth);
-    upper_pages.push_back(g.pte_addr(GuestData + measured[0], 2));
-    upper_pages.push_back(g.pte_addr(TableGpa, 1));
-    foreach (upper_pages[i]) upper_before.push_back(page_reads(upper_pages[i]));
-    run_walks(measured, ctx, cycles_per_fill, reads_per_walk);
-    foreach (upper_pages[i]) begin
-      phase($sformatf("%s table page %h read %0.2f times per walk", upper_names[i],
-                      upper_pages[i] & ~paddr_t'(12'hFFF),
-                      real'(page_reads(upper_pages[i]) - upper_before[i]) / real'(measure_count)));
+  // Random 4 KiB guest pages over the footprint, a fresh set for each run
+  for (int run = 0; run < Runs; run++) begin
+    int count = (run == 0) ? measure_count : private_count;
+    for (int i = 0; i < warm_count + count; i++) begin
+      vaddr_t va;
+      do va = vaddr_t'({$urandom, $urandom}) % Footprint & ~vaddr_t'(12'hFFF);
+      while (used.exists(longint'(va >> PageOffsetWidth)));
+      used[longint'(va >> PageOffsetWidth)] = 1;
+      map_walk_page(vs, g, va, GuestData + va, HostData + paddr_t'(va), 1'b1, g_regions);
+      if (i < warm_count) warm[run].push_back(va);
+      else measured[run].push_back(va);
     end
   end
+  upper_pages.push_back(paddr_t'(vs.root()) << PageOffsetWidth);
+  upper_pages.push_back(vs.pte_addr(measured[0][0], 2));
+  upper_pages.push_back(paddr_t'(g.root()) << PageOffsetWidth);
+  upper_pages.push_back(g.pte_addr(GuestData + measured[0][0], 2));
+  upper_pages.push_back(g.pte_addr(TableGpa, 1));
+
+  // Benchmark: IDs shared between cores
+  set_ctrl_reg(1'b0, 1'b1);
+  program_tag_table(SummaryBase, 64'(TagRegions), 1'b1);
+  scoreboard.forget_history();
+  measure_walks("shared IDs", warm[0], measured[0], ctx, upper_pages, upper_names, 1'b1,
+                cycles_per_fill, reads_per_walk);
   $display("%s: one fill every %0.1f cycles (%0.2f memory reads per walk), target %0.0f: %s",
            test_name, cycles_per_fill, reads_per_walk, WalkFillTarget,
            verdict(cycles_per_fill <= WalkFillTarget));
+
+  // Same guest with private IDs, where each core keeps its own walk-cache entries
+  set_ctrl_reg(1'b1, 1'b0);
+  scoreboard.forget_history();
+  measure_walks("private IDs", warm[1], measured[1], ctx, upper_pages, upper_names, 1'b0,
+                private_cycles, private_reads);
+  $display("%s: private IDs, one fill every %0.1f cycles (%0.2f memory reads per walk), target %0.0f: %s (reported, not asserted)",
+           test_name, private_cycles, private_reads, WalkFillTarget,
+           verdict(private_cycles <= WalkFillTarget));
 
   // Strictest reading: 4 KiB pages in both stages, tables spread over the footprint
   begin
