@@ -488,14 +488,19 @@ Walk caches
 
 The three caches are fully associative CAMs in flops. A lookup compares in
 one cycle, selects the deepest matching level in the next and registers the
-answer in the third. The key is the regime, the ASID (VS non-leaf only,
-unless global), the VMID, the core (while IDs are private), the mode width,
-the level and the page. An install replaces an entry of the same page and
-level that its step found, else takes a victim chosen a cycle ahead (an
-invalid entry, else the next entry of the deepest level held). An install
-that repeats one of the last two installs is dropped. The non-leaf caches
-hold pointers only. A G-stage leaf at level 3 goes into the G leaf cache with
-its level, and a hit on it gives the page inside the 512 GiB leaf.
+answer in the third. The G leaf cache takes the first matching entry instead,
+because every leaf it holds for a page is a translation of that page. The key
+is the regime, the ASID (VS non-leaf only, unless global), the VMID, the core
+(while IDs are private), the mode width, the level and the page. An install
+replaces an entry of the same page and level that its step found, else takes
+a victim chosen a cycle ahead (an invalid entry, else the next entry of the
+deepest level held). The install is registered with its slot and written in
+the cycle after the step, and a lookup in that cycle does not match the slot
+being written. An install that repeats one of the last three installs is
+dropped, and one whose write cycle starts an invalidation is cancelled. The
+non-leaf caches hold pointers only. A G-stage leaf at level 3 goes into the G
+leaf cache with its level, and a hit on it gives the page inside the 512 GiB
+leaf.
 
 Tag-attribute engine
 --------------------
@@ -557,8 +562,10 @@ eight-entry queue that four pointers walk in order.
      - it is issued, or answered with a fault if its check failed
 
 A check fails when ``allow`` is 0, or for a PTE update when ``atomic_ok`` is
-0. The head takes the lowest free ID from the 32-entry free list. A read is
-one AR beat of the 8-byte word. An update is an AtomicCompare, with AW and W
+0. The head takes the ID that the 32-entry free list chose in the cycle
+before: the lowest free ID, or, when none was free, an ID returned in that
+cycle. The atomic data slots are chosen the same way. A read is one AR beat
+of the 8-byte word. An update is an AtomicCompare, with AW and W
 issued together and an atomic data slot taken to hold its R data until its
 B. The compare value sits in the half of the 128-bit beat that address bit 3
 selects and the swap value in the other half, and a compare in the upper

@@ -37,14 +37,14 @@ module alp_walk_cache
 );
 
   localparam int unsigned LevelCount = 1 << LevelWidth;
-  localparam int unsigned RecentInstalls = 2;
+  localparam int unsigned RecentInstalls = 3;
 
   typedef logic [SlotWidth-1:0] slot_t;
 
 
   logic     [       Entries-1:0] valid_q;
-  wc_key_t                       keys_q         [       Entries];
-  wc_data_t                      data_q         [       Entries];
+  wc_key_t                       keys_q          [       Entries];
+  wc_data_t                      data_q          [       Entries];
   logic     [       Entries-1:0] match;
   logic     [       Entries-1:0] match_q;
   logic     [       Entries-1:0] covered;
@@ -67,8 +67,13 @@ module alp_walk_cache
   slot_t                         same_slot;
   logic                          repeated;
   logic                          install;
+  slot_t                         install_slot;
+  logic                          install_valid_q;
+  slot_t                         install_slot_q;
+  wc_key_t                       install_key_q;
+  wc_data_t                      install_data_q;
   logic     [RecentInstalls-1:0] recent_valid_q;
-  wc_key_t                       recent_key_q   [RecentInstalls];
+  wc_key_t                       recent_key_q    [RecentInstalls];
   wc_key_t                       answer_key;
   wc_data_t                      answer_data;
   logic                          hit_q;
@@ -184,6 +189,7 @@ module alp_walk_cache
   always_comb begin
     taken = '0;
     taken[victim_q] = 1'b1;
+    if (install_valid_q) taken[install_slot_q] = 1'b1;
     victim_d = choose(~valid_q & ~taken, deep_q & ~taken, victim_q);
   end
 
@@ -195,11 +201,10 @@ module alp_walk_cache
     end
   end
 
-  // Neither slot an install may write this cycle matches, so no entry changes under a lookup
+  // The slot written in this cycle does not match, so no entry changes under a lookup
   always_comb begin
     written = '0;
-    written[victim_q] = 1'b1;
-    if (same_found_q) written[same_slot_q] = 1'b1;
+    if (install_valid_q) written[install_slot_q] = 1'b1;
     if (inv_start_i) written = written | covered;
   end
 
@@ -222,7 +227,21 @@ module alp_walk_cache
     end
   end
 
-  // Installs of the last two cycles, which a compare made before them could not see
+  // Register the install with its slot, so the wide write starts from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) install_valid_q <= 1'b0;
+    else install_valid_q <= install_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_valid_i) begin
+      install_slot_q <= victim;
+      install_key_q  <= install_key_i;
+      install_data_q <= install_data_i;
+    end
+  end
+
+  // Installs of the last three cycles, which a compare made before them could not see
   function automatic logic same_entry(wc_key_t recent, wc_key_t key, logic shared_ids);
     return entry_matches(recent, key, shared_ids) && recent.level == key.level &&
         recent.napot == key.napot;
@@ -231,23 +250,26 @@ module alp_walk_cache
   always_comb begin
     repeated = 1'b0;
     for (int unsigned age = 0; age < RecentInstalls; age++) begin
-      if (recent_valid_q[age] && same_entry(recent_key_q[age], install_key_i, shared_ids_i))
+      if (recent_valid_q[age] && same_entry(recent_key_q[age], install_key_q, shared_ids_i))
         repeated = 1'b1;
     end
   end
 
-  assign install = install_valid_i && !repeated;
+  // An operation that starts in the write cycle cancels the install, because its clear
+  // would otherwise come first and leave the new entry behind
+  assign install = install_valid_q && !repeated && !inv_start_i;
+  assign install_slot = install_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
     end else begin
-      recent_valid_q <= {recent_valid_q[RecentInstalls-2:0], install_valid_i && !inv_start_i};
+      recent_valid_q <= {recent_valid_q[RecentInstalls-2:0], install_valid_q && !inv_start_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    recent_key_q[0] <= install_key_i;
+    recent_key_q[0] <= install_key_q;
     for (int unsigned age = 1; age < RecentInstalls; age++) begin
       recent_key_q[age] <= recent_key_q[age-1];
     end
@@ -260,28 +282,30 @@ module alp_walk_cache
     end else begin
       if (inv_start_i) valid_q <= valid_q & ~covered;
       if (evict_i) valid_q[hit_slot_q] <= 1'b0;
-      if (install) valid_q[victim] <= 1'b1;
+      if (install) valid_q[install_slot] <= 1'b1;
     end
   end
 
   // Entry contents in flops, read only through a valid bit
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entries
     always_ff @(posedge clk_i) begin
-      if (install && victim == slot_t'(entry)) begin
-        keys_q[entry] <= install_key_i;
-        data_q[entry] <= install_data_i;
+      if (install && install_slot == slot_t'(entry)) begin
+        keys_q[entry] <= install_key_q;
+        data_q[entry] <= install_data_q;
       end
     end
   end
 
-  // Select the first entry of the deepest matching level
+  // Select the first entry of the deepest matching level. Every entry of the leaf cache that
+  // matches is a leaf of the page, so the leaf cache takes the first match and keeps the
+  // level compare off its longest path.
   always_comb begin
     best_level = '0;
     for (int unsigned level = LevelCount; level > 0; level--) begin
       if (level_any_q[level-1]) best_level = level_t'(level - 1);
     end
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      winners[entry] = match_q[entry] && keys_q[entry].level == best_level;
+      winners[entry] = match_q[entry] && (Kind == WC_G_LEAF || keys_q[entry].level == best_level);
       same[entry] = match_q[entry] && keys_q[entry].level == probe_level_q;
     end
     winner = first_hot(winners);
@@ -296,8 +320,8 @@ module alp_walk_cache
     end
   end
 
-  // Register the answer, and any entry of the probed level unless an install takes that
-  // slot in this cycle
+  // Register the answer, and any entry of the probed level unless an install writes that
+  // slot in this cycle or the next
   assign same_slot = encode(same_first);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,18 +333,17 @@ module alp_walk_cache
       same_slot_q   <= '0;
     end else begin
       probe_level_q <= probe_level_i;
-      hit_q         <= level_any_q != '0;
-      hit_slot_q    <= encode(winner);
-      same_found_q  <= same != '0 && !(install && victim == same_slot);
-      same_slot_q   <= same_slot;
+      hit_q <= level_any_q != '0;
+      hit_slot_q <= encode(winner);
+      same_found_q  <= same != '0 && !(install_valid_q && install_slot_q == same_slot) &&
+          victim != same_slot;
+      same_slot_q <= same_slot;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (level_any_q != '0) begin
-      hit_key_q  <= answer_key;
-      hit_data_q <= answer_data;
-    end
+    hit_key_q  <= answer_key;
+    hit_data_q <= answer_data;
   end
 
   assign hit_o      = hit_q;
@@ -333,7 +356,7 @@ module alp_walk_cache
 
   alp_walk_cache_same_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      install && same_found_q |-> keys_q[same_slot_q].level == install_key_i.level);
+      install_valid_i && same_found_q |-> keys_q[same_slot_q].level == install_key_i.level);
 
   alp_walk_cache_evict_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evict_i |-> hit_o && !install_valid_i);

@@ -58,6 +58,10 @@ module alp_walk_sched
 
   // Contexts
   walk_ctx_t                             ctx_q                  [Walkers];
+  walk_ctx_t                             ctx_data_q             [Walkers];
+  walk_ctx_t                             ctx_d                  [Walkers];
+  logic           [         Walkers-1:0] ctx_write;
+  phase_e                                phase_q                [Walkers];
   logic           [         Walkers-1:0] marked_q;
   epoch_t                                epoch_q                [Walkers];
   logic           [         Walkers-1:0] idle;
@@ -308,20 +312,26 @@ module alp_walk_sched
   end
 
   // P1: chosen step
+  // The context copies in the step pipeline load every cycle without reset, because the
+  // stage valid bits qualify every use and a hold multiplexer per bit would cost more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_index_q <= '0;
       p1_op_q    <= OP_DECODE;
-      p1_ctx_q   <= '0;
     end else begin
       p1_valid_q <= step_grant;
       if (step_grant) begin
         p1_index_q <= step_index;
         p1_op_q    <= step_of(step_ctx);
-        p1_ctx_q   <= step_ctx;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_ctx_q <= step_ctx;
+    p2_ctx_q <= p1_ctx_q;
+    p3_ctx_q <= p2_ctx_q;
   end
 
   // P2: cache compares and PTE checks; a decode compares too, so that its install can
@@ -361,7 +371,6 @@ module alp_walk_sched
       p2_valid_q     <= 1'b0;
       p2_index_q     <= '0;
       p2_op_q        <= OP_DECODE;
-      p2_ctx_q       <= '0;
       p2_flags_q     <= '0;
       p2_range_ok_q  <= 1'b0;
       p2_amo_match_q <= 1'b0;
@@ -370,7 +379,6 @@ module alp_walk_sched
       if (p1_valid_q) begin
         p2_index_q <= p1_index_q;
         p2_op_q <= p1_op_q;
-        p2_ctx_q <= p1_ctx_q;
         p2_flags_q <= pte_check(
             p1_ctx_q.rsp_data,
             p1_ctx_q.g_stage ? p1_ctx_q.g_level : p1_ctx_q.vs_level,
@@ -465,7 +473,6 @@ module alp_walk_sched
       p3_valid_q     <= 1'b0;
       p3_index_q     <= '0;
       p3_op_q        <= OP_DECODE;
-      p3_ctx_q       <= '0;
       p3_flags_q     <= '0;
       p3_range_ok_q  <= 1'b0;
       p3_amo_match_q <= 1'b0;
@@ -474,7 +481,6 @@ module alp_walk_sched
       if (p2_valid_q) begin
         p3_index_q     <= p2_index_q;
         p3_op_q        <= p2_op_q;
-        p3_ctx_q       <= p2_ctx_q;
         p3_flags_q     <= p2_flags_q;
         p3_range_ok_q  <= p2_range_ok_q;
         p3_amo_match_q <= p2_amo_match_q;
@@ -534,41 +540,64 @@ module alp_walk_sched
   // Contexts: allocation, step write-back and memory answers
   assign rsp_index = context_t'(mem_rsp_i.src);
 
+  // Only the phase is reset: every other field is written when the context is allocated
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      ctx_q[walker] = ctx_data_q[walker];
+      ctx_q[walker].phase = phase_q[walker];
+    end
+  end
+
+  // Choose each context's next value
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      ctx_d[walker] = ctx_q[walker];
+      ctx_write[walker] = 1'b1;
+      if (alloc_valid && alloc_index == context_t'(walker)) begin
+        ctx_d[walker] = ctx_restarted(ctx_from_request(intake_q));
+      end else if (p3_valid_q && p3_index_q == context_t'(walker)) begin
+        ctx_d[walker] = marked_q[walker] ? ctx_restarted(p3_ctx_q) : step_next;
+      end else if (mem_rsp_valid_i && rsp_index == context_t'(walker)) begin
+        // Data of a marked walk's access is dropped
+        if (marked_q[walker]) begin
+          ctx_d[walker] = ctx_restarted(ctx_q[walker]);
+        end else begin
+          ctx_d[walker].rsp_data = mem_rsp_i.data;
+          ctx_d[walker].rsp_fault = mem_rsp_i.fault;
+          ctx_d[walker].phase = (ctx_q[walker].phase == PH_AMO_WAIT) ? PH_AMO_CHECK : PH_DECODE;
+        end
+      end else begin
+        ctx_write[walker] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (ctx_write[walker]) ctx_data_q[walker] <= ctx_d[walker];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        ctx_q[walker]   <= '0;
+        phase_q[walker] <= PH_IDLE;
         epoch_q[walker] <= '0;
       end
       marked_q <= '0;
     end else begin
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        phase_q[walker] <= ctx_d[walker].phase;
+
         // Refresh the epoch of every walk the operation left alone
         if (inv_ack_q && !idle[walker] && !marked_q[walker]) epoch_q[walker] <= inv_epoch_q;
 
-        if (alloc_valid && alloc_index == context_t'(walker)) begin
-          ctx_q[walker]    <= ctx_restarted(ctx_from_request(intake_q));
+        // Restart a marked walk with the current epoch
+        if ((alloc_valid && alloc_index == context_t'(walker)) ||
+            (marked_q[walker] && ((p3_valid_q && p3_index_q == context_t'(walker)) ||
+                                  (mem_rsp_valid_i && rsp_index == context_t'(walker))))) begin
           epoch_q[walker]  <= fresh_epoch;
           marked_q[walker] <= 1'b0;
-        end else if (p3_valid_q && p3_index_q == context_t'(walker)) begin
-          if (marked_q[walker]) begin
-            ctx_q[walker]    <= ctx_restarted(p3_ctx_q);
-            epoch_q[walker]  <= fresh_epoch;
-            marked_q[walker] <= 1'b0;
-          end else begin
-            ctx_q[walker] <= step_next;
-          end
-        end else if (mem_rsp_valid_i && rsp_index == context_t'(walker)) begin
-          // Data of a marked walk's access is dropped
-          if (marked_q[walker]) begin
-            ctx_q[walker]    <= ctx_restarted(ctx_q[walker]);
-            epoch_q[walker]  <= fresh_epoch;
-            marked_q[walker] <= 1'b0;
-          end else begin
-            ctx_q[walker].rsp_data <= mem_rsp_i.data;
-            ctx_q[walker].rsp_fault <= mem_rsp_i.fault;
-            ctx_q[walker].phase <= (ctx_q[walker].phase == PH_AMO_WAIT) ? PH_AMO_CHECK : PH_DECODE;
-          end
         end
 
         // Mark the walks an operation may touch
