@@ -434,7 +434,11 @@ pipeline twice.
        pushed and a walk cache is installed.
 
 A step is a walk-cache lookup and the next address, a PTE decode, the check
-of an A/D update, or a Bare translation. Each of the two output queues
+of an A/D update, or a Bare translation. In a two-stage walk, the decode of a
+VS-stage PTE also takes the G-stage lookup of the guest-physical address that
+the PTE leads to (the next table, the PTE itself for its A update, or the
+final page). That address is formed from the PTE in P1, so the G-stage caches
+compare it while the PTE is checked. Each of the two output queues
 (memory requests and results) has four entries.
 
 Single-stage and two-stage walks

@@ -232,6 +232,22 @@ package alp_walk_pkg;
     return (leaf_ppn & ~wide_mask) | (ppn_t'(vpn) & wide_mask);
   endfunction
 
+  // Guest-physical address that a first-stage decode of a two-stage walk moves on to: the next
+  // table, the leaf's own PTE for its A update, or the final page
+  function automatic vaddr_t decode_gpa(walk_ctx_t walk);
+    pte_t pte;
+    entry_vpn_t va_vpn;
+    pte = pte_t'(walk.rsp_data);
+    va_vpn = walk.vpn[EntryVpnWidth-1:0];
+    if (!pte.r && !pte.x) begin
+      return vaddr_t'(pte_address(pte.ppn, table_index(va_vpn, walk.vs_level - 1'b1)));
+    end
+    if (!pte.a) return vaddr_t'(walk.vs_pte_addr);
+    return vaddr_t'({
+      page_in_leaf(pte.ppn, va_vpn, level_mask(walk.vs_level, pte.n)), {PageOffsetWidth{1'b0}}
+    });
+  endfunction
+
   // Sv39 or Sv48 canonical form of a virtual page number
   function automatic logic va_canonical(vpn_t vpn, logic wide);
     localparam int unsigned NarrowSign = Sv39VaBits - 1 - PageOffsetWidth;

@@ -139,6 +139,8 @@ module alp_walk_sched
   // Walk caches
   logic                                  vs_compare;
   logic                                  g_compare;
+  logic                                  chain_decode;
+  vaddr_t                                lookup_gpa;
   wc_key_t                               vs_lookup_key;
   wc_key_t                               g_lookup_key;
   logic                                  vs_hit;
@@ -338,8 +340,13 @@ module alp_walk_sched
   // replace an entry another walk made meanwhile rather than add a second one
   assign vs_compare = p1_valid_q &&
       (p1_op_q == OP_VS_LOOKUP || (p1_op_q == OP_DECODE && !p1_ctx_q.g_stage));
-  assign g_compare = p1_valid_q && (p1_op_q == OP_G_LOOKUP ||
+  assign g_compare = p1_valid_q && (p1_op_q == OP_G_LOOKUP || chain_decode ||
       ((p1_op_q == OP_DECODE || p1_op_q == OP_AMO_CHECK) && p1_ctx_q.g_stage));
+
+  // A first-stage decode of a two-stage walk looks up the address it leads to in the G-stage
+  // caches, so the step can go on to the G stage without a lookup step of its own
+  assign chain_decode = p1_op_q == OP_DECODE && !p1_ctx_q.g_stage && p1_ctx_q.regime == REGIME_TWO;
+  assign lookup_gpa = chain_decode ? decode_gpa(p1_ctx_q) : p1_ctx_q.gpa;
 
   always_comb begin
     vs_lookup_key = '{
@@ -362,7 +369,7 @@ module alp_walk_sched
         wide: p1_ctx_q.g_wide,
         level: '0,
         napot: 1'b0,
-        vpn: p1_ctx_q.gpa[PageOffsetWidth+:EntryVpnWidth]
+        vpn: lookup_gpa[PageOffsetWidth+:EntryVpnWidth]
     };
   end
 
@@ -388,9 +395,9 @@ module alp_walk_sched
         case (p1_op_q)
           OP_BARE: p2_range_ok_q <= pa_in_range({p1_ctx_q.vpn, {PageOffsetWidth{1'b0}}});
           OP_VS_LOOKUP: p2_range_ok_q <= va_canonical(p1_ctx_q.vpn, p1_ctx_q.vs_wide);
-          OP_G_LOOKUP: begin
-            p2_range_ok_q <= p1_ctx_q.g_bare ? pa_in_range(p1_ctx_q.gpa) :
-                gpa_in_range(p1_ctx_q.gpa, p1_ctx_q.g_wide);
+          OP_G_LOOKUP, OP_DECODE: begin
+            p2_range_ok_q <= p1_ctx_q.g_bare ? pa_in_range(lookup_gpa) :
+                gpa_in_range(lookup_gpa, p1_ctx_q.g_wide);
           end
           default: p2_range_ok_q <= 1'b1;
         endcase
@@ -494,6 +501,7 @@ module alp_walk_sched
       .walk_rsp_t(walk_rsp_t),
       .mem_req_t (mem_req_t)
   ) u_step (
+      .valid_i                 (p3_valid_q),
       .op_i                    (p3_op_q),
       .index_i                 (p3_index_q),
       .ctx_i                   (p3_ctx_q),

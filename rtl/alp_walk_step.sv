@@ -11,7 +11,8 @@ module alp_walk_step
     parameter type wc_data_t = alp_walk_pkg::wc_data_t,
     localparam int unsigned ContextWidth = (Cfg.NumWalkers > 1) ? $clog2(Cfg.NumWalkers) : 1
 ) (
-    // Step and its context
+    // Step and its context, valid_i qualifying the assertions only
+    input logic                          valid_i,
     input step_op_e                      op_i,
     input logic       [ContextWidth-1:0] index_i,
     input walk_ctx_t                     ctx_i,
@@ -156,6 +157,12 @@ module alp_walk_step
   ppn_t         table_ppn;
   ppn_t         leaf_page;
   paddr_t       g_addr;
+  logic         chain;
+  walk_ctx_t    gctx;
+  pte_t         g_vs_leaf;
+  entry_vpn_t   g_gpa_vpn;
+  logic         g_sf_clear;
+  logic         g_vs_store_ok;
 
   assign pte = pte_t'(ctx_i.rsp_data);
   assign vs_leaf = pte_t'(ctx_i.vs_pte);
@@ -163,16 +170,6 @@ module alp_walk_step
   assign va_vpn = ctx_i.vpn[EntryVpnWidth-1:0];
   assign gpa_vpn = ctx_i.gpa[PageOffsetWidth+:EntryVpnWidth];
   assign sf_clear = ctx_i.store_fault.kind == FAULT_NONE;
-
-  // Stage of a G-stage failure: a table read comes before the first-stage leaf, a table
-  // write is its A or D update, and a final address without a first stage is the whole walk
-  always_comb begin
-    case (ctx_i.purpose)
-      GP_TABLE_READ: g_stage_of_fault = FAULT_AT_WALK;
-      GP_TABLE_WRITE: g_stage_of_fault = FAULT_AFTER_VS;
-      default: g_stage_of_fault = (ctx_i.regime == REGIME_TWO) ? FAULT_AFTER_VS : FAULT_AT_WALK;
-    endcase
-  end
 
   // A refused first-stage D update comes after both leaves in a two-stage walk
   assign final_stage = (ctx_i.regime == REGIME_TWO) ? FAULT_AFTER_LEAF : FAULT_AFTER_VS;
@@ -202,6 +199,8 @@ module alp_walk_step
     table_ppn = '0;
     leaf_page = '0;
     g_addr = '0;
+    chain = 1'b0;
+    gctx = ctx_i;
     g_leaf_evict_o = 1'b0;
     vs_install_o = 1'b0;
     vs_install_key_o = '0;
@@ -241,63 +240,8 @@ module alp_walk_step
         end
       end
 
-      // Guest-physical address: bare, cached leaf, or a G-stage walk
-      OP_G_LOOKUP: begin
-        perm_ok = g_leaf_data_i.u && g_leaf_data_i.a;
-        case (ctx_i.purpose)
-          GP_TABLE_READ:  perm_ok = perm_ok && g_leaf_data_i.r;
-          GP_TABLE_WRITE: perm_ok = perm_ok && g_leaf_data_i.w && g_leaf_data_i.d;
-          default: begin
-            perm_ok = perm_ok && !(ctx_i.store && !g_leaf_data_i.d && g_leaf_data_i.w &&
-                vs_store_ok && sf_clear && ctx_i.g_adue);
-          end
-        endcase
-        if (!range_ok_i) begin
-          g_fail = 1'b1;
-          g_fail_kind = ctx_i.g_bare ? FAULT_ACCESS : FAULT_GUEST;
-        end else if (ctx_i.g_bare) begin
-          g_done = 1'b1;
-          g_leaf = '{
-              ppn: ctx_i.gpa[PageOffsetWidth+:PpnWidth],
-              level: LevelTopNarrow,
-              napot: 1'b0,
-              r: 1'b1,
-              w: 1'b1,
-              x: 1'b1,
-              u: 1'b1,
-              a: 1'b1,
-              d: 1'b1,
-              pbmt: PBMT_PMA
-          };
-        end else if (g_leaf_hit_i && perm_ok) begin
-          g_done = 1'b1;
-          g_leaf = '{
-              ppn: g_leaf_data_i.ppn,
-              level: g_leaf_key_i.level,
-              napot: g_leaf_key_i.napot,
-              r: g_leaf_data_i.r,
-              w: g_leaf_data_i.w,
-              x: g_leaf_data_i.x,
-              u: g_leaf_data_i.u,
-              a: g_leaf_data_i.a,
-              d: g_leaf_data_i.d,
-              pbmt: g_leaf_data_i.pbmt
-          };
-        end else begin
-          // A cached leaf that needs an A or D update is walked again and replaced
-          g_leaf_evict_o = g_leaf_hit_i;
-          issue_read = 1'b1;
-          next.g_stage = 1'b1;
-          if (g_nonleaf_hit_i) begin
-            level = g_nonleaf_key_i.level - 1'b1;
-            issue_addr = pte_address(g_nonleaf_data_i.ppn, table_index(gpa_vpn, level));
-          end else begin
-            level = ctx_i.g_wide ? LevelTopWide : LevelTopNarrow;
-            issue_addr = g_root_address(ctx_i.g_root, gpa_vpn, ctx_i.g_wide);
-          end
-          next.g_level = level;
-        end
-      end
+      // Guest-physical address, resolved below
+      OP_G_LOOKUP: chain = 1'b1;
 
       // PTE read from memory
       OP_DECODE: begin
@@ -403,7 +347,7 @@ module alp_walk_step
               issue_read = 1'b1;
               issue_addr = next.vs_pte_addr;
             end else begin
-              to_glookup = 1'b1;
+              chain = 1'b1;
               next.gpa = vaddr_t'(next.vs_pte_addr);
               next.purpose = GP_TABLE_READ;
             end
@@ -440,7 +384,7 @@ module alp_walk_step
             end else begin
               // A is set before the final translation, as the privileged specification
               // orders it, and D only once both stages allow the store
-              to_glookup = 1'b1;
+              chain = 1'b1;
               next.gpa_vpn = vpn_t'(leaf_page);
               next.final_done = 1'b0;
               if (!pte.a) begin
@@ -515,11 +459,85 @@ module alp_walk_step
       default: ;
     endcase
 
+    // A first-stage decode that leads to a guest-physical address looks it up in this step,
+    // from the G-stage cache answers to the address that the scheduler formed in P1
+    if (chain && op_i != OP_G_LOOKUP) gctx = next;
+    g_vs_leaf = pte_t'(gctx.vs_pte);
+    g_gpa_vpn = gctx.gpa[PageOffsetWidth+:EntryVpnWidth];
+    g_sf_clear = gctx.store_fault.kind == FAULT_NONE;
+    g_vs_store_ok = gctx.regime != REGIME_TWO || store_allowed(g_vs_leaf, gctx.user, gctx.sum);
+
+    // Stage of a G-stage failure: a table read comes before the first-stage leaf, a table
+    // write is its A or D update, and a final address without a first stage is the whole walk
+    case (gctx.purpose)
+      GP_TABLE_READ: g_stage_of_fault = FAULT_AT_WALK;
+      GP_TABLE_WRITE: g_stage_of_fault = FAULT_AFTER_VS;
+      default: g_stage_of_fault = (gctx.regime == REGIME_TWO) ? FAULT_AFTER_VS : FAULT_AT_WALK;
+    endcase
+
+    // Guest-physical address: bare, cached leaf, or a G-stage walk
+    if (chain) begin
+      perm_ok = g_leaf_data_i.u && g_leaf_data_i.a;
+      case (gctx.purpose)
+        GP_TABLE_READ:  perm_ok = perm_ok && g_leaf_data_i.r;
+        GP_TABLE_WRITE: perm_ok = perm_ok && g_leaf_data_i.w && g_leaf_data_i.d;
+        default: begin
+          perm_ok = perm_ok && !(gctx.store && !g_leaf_data_i.d && g_leaf_data_i.w &&
+              g_vs_store_ok && g_sf_clear && gctx.g_adue);
+        end
+      endcase
+      if (!range_ok_i) begin
+        g_fail = 1'b1;
+        g_fail_kind = gctx.g_bare ? FAULT_ACCESS : FAULT_GUEST;
+      end else if (gctx.g_bare) begin
+        g_done = 1'b1;
+        g_leaf = '{
+            ppn: gctx.gpa[PageOffsetWidth+:PpnWidth],
+            level: LevelTopNarrow,
+            napot: 1'b0,
+            r: 1'b1,
+            w: 1'b1,
+            x: 1'b1,
+            u: 1'b1,
+            a: 1'b1,
+            d: 1'b1,
+            pbmt: PBMT_PMA
+        };
+      end else if (g_leaf_hit_i && perm_ok) begin
+        g_done = 1'b1;
+        g_leaf = '{
+            ppn: g_leaf_data_i.ppn,
+            level: g_leaf_key_i.level,
+            napot: g_leaf_key_i.napot,
+            r: g_leaf_data_i.r,
+            w: g_leaf_data_i.w,
+            x: g_leaf_data_i.x,
+            u: g_leaf_data_i.u,
+            a: g_leaf_data_i.a,
+            d: g_leaf_data_i.d,
+            pbmt: g_leaf_data_i.pbmt
+        };
+      end else begin
+        // A cached leaf that needs an A or D update is walked again and replaced
+        g_leaf_evict_o = g_leaf_hit_i;
+        issue_read = 1'b1;
+        next.g_stage = 1'b1;
+        if (g_nonleaf_hit_i) begin
+          level = g_nonleaf_key_i.level - 1'b1;
+          issue_addr = pte_address(g_nonleaf_data_i.ppn, table_index(g_gpa_vpn, level));
+        end else begin
+          level = gctx.g_wide ? LevelTopWide : LevelTopNarrow;
+          issue_addr = g_root_address(gctx.g_root, g_gpa_vpn, gctx.g_wide);
+        end
+        next.g_level = level;
+      end
+    end
+
     // Carry a guest-physical leaf on to its purpose
     if (g_done) begin
-      leaf_page = page_in_leaf(g_leaf.ppn, gpa_vpn, level_mask(g_leaf.level, g_leaf.napot));
-      g_addr = {leaf_page, ctx_i.gpa[PageOffsetWidth-1:0]};
-      case (ctx_i.purpose)
+      leaf_page = page_in_leaf(g_leaf.ppn, g_gpa_vpn, level_mask(g_leaf.level, g_leaf.napot));
+      g_addr = {leaf_page, gctx.gpa[PageOffsetWidth-1:0]};
+      case (gctx.purpose)
         GP_TABLE_READ: begin
           issue_read   = 1'b1;
           issue_addr   = g_addr;
@@ -528,8 +546,8 @@ module alp_walk_step
         GP_TABLE_WRITE: begin
           issue_amo = 1'b1;
           issue_addr = g_addr;
-          amo_compare = ctx_i.vs_pte;
-          amo_swap = pte_updated(ctx_i.vs_pte, ctx_i.vs_upd_a, ctx_i.vs_upd_d);
+          amo_compare = gctx.vs_pte;
+          amo_swap = pte_updated(gctx.vs_pte, gctx.vs_upd_a, gctx.vs_upd_d);
           next.g_stage = 1'b0;
         end
         default: begin
@@ -538,17 +556,17 @@ module alp_walk_step
           next.g_size = level_size(g_leaf.level, g_leaf.napot);
           next.g_perm = '{r: g_leaf.r, w: g_leaf.w, x: g_leaf.x, d: g_leaf.d};
           next.g_pbmt = g_leaf.pbmt;
-          if (ctx_i.store && !g_leaf.d && g_leaf.w && next.store_fault.kind == FAULT_NONE &&
-              !ctx_i.g_adue) begin
-            next.store_fault = make_fault(FAULT_GUEST, FAULT_AFTER_LEAF, GP_FINAL, ctx_i.gpa);
+          if (gctx.store && !g_leaf.d && g_leaf.w && next.store_fault.kind == FAULT_NONE &&
+              !gctx.g_adue) begin
+            next.store_fault = make_fault(FAULT_GUEST, FAULT_AFTER_LEAF, GP_FINAL, gctx.gpa);
           end
 
           // First-stage D update goes last, once both stages allow the store
-          need_d = ctx_i.regime == REGIME_TWO && ctx_i.store && !vs_leaf.d && vs_store_ok &&
-              g_leaf.w && next.store_fault.kind == FAULT_NONE && ctx_i.vs_adue;
+          need_d = gctx.regime == REGIME_TWO && gctx.store && !g_vs_leaf.d && g_vs_store_ok &&
+              g_leaf.w && next.store_fault.kind == FAULT_NONE && gctx.vs_adue;
           if (need_d) begin
             to_glookup = 1'b1;
-            next.gpa = vaddr_t'(ctx_i.vs_pte_addr);
+            next.gpa = vaddr_t'(gctx.vs_pte_addr);
             next.purpose = GP_TABLE_WRITE;
             next.vs_upd_a = 1'b0;
             next.vs_upd_d = 1'b1;
@@ -561,12 +579,12 @@ module alp_walk_step
 
     // Failed guest-physical translation
     if (g_fail) begin
-      if (ctx_i.purpose == GP_TABLE_WRITE && !ctx_i.vs_upd_a) begin
-        next.store_fault = make_fault(g_fail_kind, FAULT_AFTER_LEAF, ctx_i.purpose, ctx_i.gpa);
+      if (gctx.purpose == GP_TABLE_WRITE && !gctx.vs_upd_a) begin
+        next.store_fault = make_fault(g_fail_kind, FAULT_AFTER_LEAF, gctx.purpose, gctx.gpa);
         finish = 1'b1;
       end else begin
         finish = 1'b1;
-        finish_fault = make_fault(g_fail_kind, g_stage_of_fault, ctx_i.purpose, ctx_i.gpa);
+        finish_fault = make_fault(g_fail_kind, g_stage_of_fault, gctx.purpose, gctx.gpa);
       end
     end
 
@@ -624,12 +642,19 @@ module alp_walk_step
 
   // Cache fields the resolution does not need
   logic unused_fields;
-  assign unused_fields = ^{vs_key_i, vs_data_i, g_leaf_key_i, g_nonleaf_key_i, g_nonleaf_data_i,
-                           g_pte};
+  assign unused_fields = ^{valid_i, vs_key_i, vs_data_i, g_leaf_key_i, g_nonleaf_key_i,
+                           g_nonleaf_data_i, g_pte};
 
 `ifndef SYNTHESIS
+  // The scheduler looked up the same address in P1
   always_comb begin
-    if (op_i inside {OP_BARE, OP_VS_LOOKUP, OP_G_LOOKUP, OP_DECODE, OP_AMO_CHECK}) begin
+    if (valid_i && op_i == OP_DECODE && chain) begin
+      alp_walk_step_chain_address : assert final (next.gpa == decode_gpa(ctx_i));
+    end
+  end
+
+  always_comb begin
+    if (valid_i) begin
       alp_walk_step_one_outcome :
       assert final ($onehot({finish, issue_read, issue_amo, to_glookup}));
     end
