@@ -66,7 +66,8 @@ module alp_walk_sched
   epoch_t                                epoch_q                [Walkers];
   logic           [         Walkers-1:0] idle;
   logic           [         Walkers-1:0] step_ready;
-  logic           [         Walkers-1:0] in_pipe;
+  logic           [         Walkers-1:0] in_pipe_q;
+  logic           [         Walkers-1:0] leaving;
   logic           [         Walkers-1:0] grant;
   logic                                  active_q;
   restart_count_t                        restarts_q             [Walkers];
@@ -210,11 +211,15 @@ module alp_walk_sched
   always_comb begin
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
       idle[walker] = ctx_q[walker].phase == PH_IDLE;
-      in_pipe[walker] = (p1_valid_q && p1_index_q == context_t'(walker)) ||
-          (p2_valid_q && p2_index_q == context_t'(walker)) ||
-          (p3_valid_q && p3_index_q == context_t'(walker));
-      step_ready[walker] = phase_steps(ctx_q[walker].phase) && !in_pipe[walker];
+      leaving[walker] = p3_valid_q && p3_index_q == context_t'(walker);
+      step_ready[walker] = phase_steps(ctx_q[walker].phase) && !in_pipe_q[walker];
     end
+  end
+
+  // Contexts from their grant until their step leaves P3, kept in flops for the grant path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_pipe_q <= '0;
+    else in_pipe_q <= (in_pipe_q | grant) & ~leaving;
   end
 
   // Round robin over the slices: the lowest valid one from the pointer on, else the lowest
@@ -716,6 +721,19 @@ module alp_walk_sched
   end
 
   // Contexts
+  logic [Walkers-1:0] staged;
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      staged[walker] = (p1_valid_q && p1_index_q == context_t'(walker)) ||
+          (p2_valid_q && p2_index_q == context_t'(walker)) ||
+          (p3_valid_q && p3_index_q == context_t'(walker));
+    end
+  end
+
+  alp_walk_sched_in_pipe_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_pipe_q == staged);
+
   alp_walk_sched_alloc_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> idle[alloc_index]);
 
