@@ -566,10 +566,8 @@ eight-entry queue that four pointers walk in order.
      - it is issued, or answered with a fault if its check failed
 
 A check fails when ``allow`` is 0, or for a PTE update when ``atomic_ok`` is
-0. The head takes the ID that the 32-entry free list chose in the cycle
-before: the lowest free ID, or, when none was free, an ID returned in that
-cycle. The atomic data slots are chosen the same way. A read is one AR beat
-of the 8-byte word. An update is an AtomicCompare, with AW and W
+0. The head takes the lowest free ID from the 32-entry free list. A read is
+one AR beat of the 8-byte word. An update is an AtomicCompare, with AW and W
 issued together and an atomic data slot taken to hold its R data until its
 B. The compare value sits in the half of the 128-bit beat that address bit 3
 selects and the swap value in the other half, and a compare in the upper

@@ -18,52 +18,24 @@ module alp_mem_pool #(
     output logic [   Entries-1:0] busy_o
 );
 
-  logic [   Entries-1:0] busy_q;
-  logic [   Entries-1:0] busy_d;
-  logic                  ready_q;
-  logic [IndexWidth-1:0] index_q;
-  logic [   Entries-1:0] candidates;
-  logic                  next_ready;
-  logic [IndexWidth-1:0] next_index;
+  logic [Entries-1:0] busy_q;
+  logic [Entries-1:0] busy_d;
 
-  // The free entry is chosen a cycle ahead from the registered busy bits, so a take, which
-  // arrives late in the cycle, never passes through the priority search. An entry released
-  // in this cycle is offered directly only when no other entry is free, which keeps a
-  // pool that ran dry as fast as a search of the new busy bits would be.
+  // Pick the lowest free entry
   always_comb begin
-    candidates = ~busy_q;
-    if (ready_q) candidates[index_q] = 1'b0;
-    next_index = '0;
+    index_o = '0;
     for (int unsigned entry = Entries; entry > 0; entry--) begin
-      if (candidates[entry-1]) next_index = IndexWidth'(entry - 1);
-    end
-    next_ready = candidates != '0;
-    for (int unsigned port = Releases; port > 0; port--) begin
-      if (!next_ready && release_valid_i[port-1]) next_index = release_index_i[port-1];
-    end
-    for (int unsigned port = 0; port < Releases; port++) begin
-      if (release_valid_i[port]) next_ready = 1'b1;
+      if (!busy_q[entry-1]) index_o = IndexWidth'(entry - 1);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-      index_q <= '0;
-    end else if (take_i || !ready_q) begin
-      ready_q <= next_ready;
-      index_q <= next_index;
-    end
-  end
-
-  assign avail_o = ready_q;
-  assign index_o = index_q;
+  assign avail_o = ~&busy_q;
   assign busy_o  = busy_q;
 
   // Mark the taken entry, clear released ones
   always_comb begin
     busy_d = busy_q;
-    if (take_i) busy_d[index_q] = 1'b1;
+    if (take_i) busy_d[index_o] = 1'b1;
     for (int unsigned port = 0; port < Releases; port++) begin
       if (release_valid_i[port]) busy_d[release_index_i[port]] = 1'b0;
     end
@@ -77,9 +49,6 @@ module alp_mem_pool #(
 `ifndef SYNTHESIS
   alp_mem_pool_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> avail_o);
-
-  alp_mem_pool_offer_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o |-> !busy_q[index_o]);
 
   for (genvar port = 0; port < Releases; port++) begin : gen_release_checks
     alp_mem_pool_release_busy :
