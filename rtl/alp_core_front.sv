@@ -355,6 +355,7 @@ module alp_core_front
     fill_item.asid = alp_asid(fill_rep.ctx);
     fill_item.vmid = fill_rep.ctx.hgatp_vmid;
     fill_item.region = fill_rep.vpn[VpnWidth-1:RegionLsb];
+    fill_item.wide_leaf = fill.fill.entry.leaf_size == SIZE_512G;
     fill_item.has_leaf = fill.fill.fault.kind == FAULT_NONE;
     fill_item.ppn_first = fill.fill.entry.ppn & size_mask;
     fill_item.ppn_last = fill.fill.entry.ppn | ~size_mask;

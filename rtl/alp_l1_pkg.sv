@@ -14,9 +14,10 @@ package alp_l1_pkg;
   localparam int unsigned CopySlots = L1MissPerTlb;
   localparam int unsigned CopyIndexWidth = $clog2(CopySlots);
 
-  // 1 GiB region of a virtual page number
+  // 1 GiB region of a virtual page number, and the part that names a 512 GiB leaf
   localparam int unsigned RegionLsb = 18;
   localparam int unsigned RegionWidth = VpnWidth - RegionLsb;
+  localparam int unsigned WideRegionLsb = 27;
 
   typedef logic [PortIdWidth-1:0] port_id_t;
   typedef logic [MissIndexWidth-1:0] miss_index_t;
@@ -30,6 +31,7 @@ package alp_l1_pkg;
     asid_t asid;
     vmid_t vmid;
     region_t region;
+    logic wide_leaf;
     logic has_leaf;
     ppn_t ppn_first;
     ppn_t ppn_last;
@@ -98,6 +100,11 @@ package alp_l1_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Region bits compared with an address operation, fewer for a 512 GiB leaf
+  function automatic region_t alp_l1_region_mask(logic wide_leaf);
+    return wide_leaf ? ~region_t'((1 << (WideRegionLsb - RegionLsb)) - 1) : '1;
+  endfunction
+
   // Conservative overlap of an operation with a translation in transit
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic alp_l1_overlaps(inv_t op, l1_item_key_t key);
@@ -106,7 +113,8 @@ package alp_l1_pkg;
     logic addr_match;
     asid_match = !op.asid_valid || key.global_page || key.asid == op.asid;
     vmid_match = !op.vmid_valid || key.vmid == op.vmid;
-    addr_match = !op.addr_valid || key.region == op.vpn[VpnWidth-1:RegionLsb];
+    addr_match = !op.addr_valid ||
+        ((key.region ^ op.vpn[VpnWidth-1:RegionLsb]) & alp_l1_region_mask(key.wide_leaf)) == '0;
     case (op.op)
       INV_SFENCE_VMA: return key.regime == REGIME_SINGLE && asid_match && addr_match;
       INV_HFENCE_VVMA: return key.regime == REGIME_TWO && vmid_match && asid_match && addr_match;

@@ -19,6 +19,7 @@ package l1_tb_pkg;
       SIZE_64K: return 64'h1_0000;
       SIZE_2M:  return 64'h20_0000;
       SIZE_1G:  return GigaBytes;
+      SIZE_512G: return 64'd512 * GigaBytes;
       default:  return PageBytes;
     endcase
   endfunction
@@ -319,6 +320,9 @@ package l1_tb_pkg;
           if (t.g.pbmt != PBMT_PMA) t.pbmt = t.g.pbmt;
         end
       end
+
+      // An entry holds at most the 1 GiB piece of a larger leaf
+      if (t.size > SIZE_1G) t.size = SIZE_1G;
 
       // Fracture a page whose tag attributes are not uniform
       span = size_bytes(t.size);

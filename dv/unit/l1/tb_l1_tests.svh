@@ -894,6 +894,114 @@
     report("fault_fill", errors);
   endtask
 
+  // Pieces of a 512 GiB leaf: an address fence at the leaf base removes all of them
+  function automatic vs_leaf_t plain_leaf(longint unsigned va, page_size_e size,
+                                          longint unsigned host);
+    vs_leaf_t leaf;
+    leaf = empty_leaf();
+    leaf.va_base = va;
+    leaf.size = size;
+    leaf.out_base = host;
+    leaf.r = 1;
+    leaf.w = 1;
+    leaf.d = 1;
+    return leaf;
+  endfunction
+
+  function automatic int leaf_index(l1_world w, int ctx, longint unsigned va);
+    for (int index = 0; index < w.vs[ctx].size(); index++) begin
+      if (w.vs[ctx][index].va_base == va) return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic fence_leaf_base(longint unsigned base);
+    l1_world next;
+    inv_t op;
+    next = remap();
+    next.vs[CtxSv48][leaf_index(next, CtxSv48, base)].out_base = host_alloc(SIZE_512G);
+    op = make_op(INV_SFENCE_VMA, 1);
+    op.addr_valid = 1;
+    op.vpn = vpn_t'(base >> 12);
+    op.asid_valid = 1;
+    op.asid = next.base_ctx[CtxSv48].satp_asid;
+    run_op(op, 1);
+  endtask
+
+  task automatic test_leaf_512g();
+    int errors;
+    l1_world next;
+    inv_t op;
+    longint unsigned base;
+    longint unsigned first_piece;
+    longint unsigned second_piece;
+    longint unsigned third_piece;
+    longint unsigned neighbour;
+    int first_misses;
+    int second_misses;
+    int neighbour_misses;
+    errors = error_count;
+    $display("tb_l1: leaf_512g");
+
+    // Map a 512 GiB leaf and a 1 GiB leaf just above it
+    base = 64'h200_0000_0000;
+    neighbour = base + 64'd512 * GigaBytes;
+    first_piece = base + 64'h123_4000;
+    second_piece = base + 64'd5 * GigaBytes + 64'h8_8000;
+    third_piece = base + 64'd9 * GigaBytes + 64'h3000;
+    next = remap();
+    next.vs[CtxSv48].push_back(plain_leaf(base, SIZE_512G, host_alloc(SIZE_512G)));
+    next.vs[CtxSv48].push_back(plain_leaf(neighbour, SIZE_1G, host_alloc(SIZE_1G)));
+    op = make_op(INV_SFENCE_VMA, 1);
+    run_op(op, 0);
+
+    // Cache two pieces and the neighbour, and check that they hit
+    $display("tb_l1:   two 1 GiB pieces cached");
+    prime(CtxSv48, first_piece, ACC_LOAD);
+    prime(CtxSv48, second_piece, ACC_LOAD);
+    prime(CtxSv48, neighbour + 64'h10_0000, ACC_LOAD);
+    first_misses = misses_of(CtxSv48, first_piece + 64'h1000);
+    probe(CtxSv48, first_piece + 64'h1000, ACC_LOAD);
+    expect_true(misses_of(CtxSv48, first_piece + 64'h1000) == first_misses,
+                "a cached 1 GiB piece missed");
+
+    // Move the leaf and fence its base
+    $display("tb_l1:   fence at the leaf base");
+    first_misses = misses_of(CtxSv48, first_piece);
+    second_misses = misses_of(CtxSv48, second_piece);
+    neighbour_misses = misses_of(CtxSv48, neighbour + 64'h10_0000);
+    fence_leaf_base(base);
+    probe(CtxSv48, first_piece, ACC_LOAD);
+    probe(CtxSv48, second_piece, ACC_LOAD);
+    probe(CtxSv48, neighbour + 64'h10_0000, ACC_LOAD);
+    expect_true(misses_of(CtxSv48, first_piece) == first_misses + 1,
+                "the piece at the fenced address survived");
+    expect_true(misses_of(CtxSv48, second_piece) == second_misses + 1,
+                "the piece in another 1 GiB region survived");
+    expect_true(misses_of(CtxSv48, neighbour + 64'h10_0000) == neighbour_misses,
+                "the neighbouring leaf was removed");
+
+    // A fill of a third piece that began before the fence is dropped and sent again
+    $display("tb_l1:   fill of another piece older than the fence");
+    slice_min_delay = 40;
+    slice_max_delay = 40;
+    poison_sent = 0;
+    poison_armed = 1;
+    poison_vpn = vpn_t'(third_piece >> 12);
+    poison_epoch = epoch_count;
+    poison_delay = 0;
+    issue(0, plain_job(CtxSv48, third_piece, ACC_LOAD, PRIV_S));
+    wait_walk(vpn_t'(third_piece >> 12));
+    fence_leaf_base(base);
+    slice_min_delay = 2;
+    slice_max_delay = 6;
+    drain("leaf_512g stale fill");
+    expect_true(poison_sent == 1, "old fill not delivered");
+    expect_true(misses_of(CtxSv48, third_piece) == 2, "old fill not sent again");
+    slice_normal();
+    report("leaf_512g", errors);
+  endtask
+
   // Reset with lookups, misses and fills in flight, then a lookup in the first cycle
   task automatic test_reset_mid_traffic();
     int errors;
@@ -959,6 +1067,7 @@
     if (only == "all" || only == "fill_meet") test_fill_meet();
     if (only == "all" || only == "walk_required") test_walk_required();
     if (only == "all" || only == "fault_fill") test_fault_fill();
+    if (only == "all" || only == "leaf_512g") test_leaf_512g();
     if (only == "all" || only == "random_small") test_random("random_small", `L1_TB_JOBS, 12);
     if (only == "all" || only == "random_wide") test_random("random_wide", `L1_TB_JOBS, 200);
     if (only == "all" || only == "reset_mid_traffic") test_reset_mid_traffic();
