@@ -234,12 +234,12 @@ task automatic pte_fault_cases(atp_mode_t mode);
            {name, " check port refuses the A update"});
   `ALP_NEXT_CORE;
 
-  // A 512 GiB leaf is outside the supported page sizes and takes a page fault
+  // Translate a 512 GiB leaf like any other leaf
   if (mode == AtpSv48) begin
     va = space.canonical(vaddr_t'(3) << 39) + (vaddr_t'($urandom & 32'h07ff_ffff) << 12);
     space.vs.map_level(va & ~((vaddr_t'(1) << 39) - 1), random_ppn() & ~((ppn_t'(1) << 27) - 1), 3,
                        good);
-    want_all(core, va, space.ctx, FAULT_PAGE, FAULT_PAGE, FAULT_PAGE, {name, " 512 GiB leaf"});
+    want_all(core, va, space.ctx, FAULT_NONE, FAULT_NONE, FAULT_NONE, {name, " 512 GiB leaf"});
     `ALP_NEXT_CORE;
   end
   `undef ALP_CASE_VA
