@@ -799,9 +799,9 @@ PTE checks
    * - G-stage leaf with U = 0
      - not applicable
      - ``top_guest_faults``
-   * - 512 GiB leaf
-     - ``top_pte_faults``, ``walk_pages``, ``ref_selftest``
-     - ``walk_two_stage``, ``ref_selftest``
+   * - misaligned 512 GiB leaf
+     - ``walk_pages``, ``ref_selftest``
+     - ``ref_selftest``
 
 Accessed and dirty bits
 ~~~~~~~~~~~~~~~~~~~~~~~
