@@ -9,4 +9,5 @@ dv/tb/alp_toptb_pkg.sv
 dv/tb/alp_axi_mem_model.sv
 dv/tb/alp_chk_model.sv
 dv/sys/alp_sys_pkg.sv
+dv/tb/alp_top_harness.sv
 dv/sys/tb_sys.sv

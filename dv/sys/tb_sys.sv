@@ -55,121 +55,41 @@ module tb_sys;
   logic rst_n;
   longint cycle;
 
-  // Core ports
-  logic dtlb_req_valid[NumCores][DtlbLookupPorts];
-  lookup_req_t dtlb_req[NumCores][DtlbLookupPorts];
-  logic dtlb_req_ready[NumCores][DtlbLookupPorts];
-  logic dtlb_rsp_valid[NumCores][DtlbLookupPorts];
-  lookup_rsp_t dtlb_rsp[NumCores][DtlbLookupPorts];
-  logic itlb_req_valid[NumCores];
-  lookup_req_t itlb_req[NumCores];
-  logic itlb_req_ready[NumCores];
-  logic itlb_rsp_valid[NumCores];
-  lookup_rsp_t itlb_rsp[NumCores];
-  logic fence_req_valid[NumCores];
-  fence_req_t fence_req[NumCores];
-  logic fence_req_ready[NumCores];
-  logic fence_ack_valid[NumCores];
-  fence_ack_t fence_ack[NumCores];
-
-  // Check port, AXI, APB and events
-  logic chk_req_valid;
-  chk_req_t chk_req;
-  logic chk_req_ready;
-  logic chk_rsp_valid;
-  chk_rsp_t chk_rsp;
-  logic axi_aw_valid;
-  axi_aw_t axi_aw;
-  logic axi_aw_ready;
-  logic axi_w_valid;
-  axi_w_t axi_w;
-  logic axi_w_ready;
-  logic axi_b_valid;
-  axi_b_t axi_b;
-  logic axi_b_ready;
-  logic axi_ar_valid;
-  axi_ar_t axi_ar;
-  logic axi_ar_ready;
-  logic axi_r_valid;
-  axi_r_t axi_r;
-  logic axi_r_ready;
-  apb_req_t apb_req;
-  apb_rsp_t apb_rsp;
-  events_t events;
-
-  alp_top #(
+  alp_top_harness #(
       .Cfg(Cfg)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .dtlb_req_valid_i (dtlb_req_valid),
-      .dtlb_req_i       (dtlb_req),
-      .dtlb_req_ready_o (dtlb_req_ready),
-      .dtlb_rsp_valid_o (dtlb_rsp_valid),
-      .dtlb_rsp_o       (dtlb_rsp),
-      .itlb_req_valid_i (itlb_req_valid),
-      .itlb_req_i       (itlb_req),
-      .itlb_req_ready_o (itlb_req_ready),
-      .itlb_rsp_valid_o (itlb_rsp_valid),
-      .itlb_rsp_o       (itlb_rsp),
-      .fence_req_valid_i(fence_req_valid),
-      .fence_req_i      (fence_req),
-      .fence_req_ready_o(fence_req_ready),
-      .fence_ack_valid_o(fence_ack_valid),
-      .fence_ack_o      (fence_ack),
-      .chk_req_valid_o  (chk_req_valid),
-      .chk_req_o        (chk_req),
-      .chk_req_ready_i  (chk_req_ready),
-      .chk_rsp_valid_i  (chk_rsp_valid),
-      .chk_rsp_i        (chk_rsp),
-      .axi_aw_valid_o   (axi_aw_valid),
-      .axi_aw_o         (axi_aw),
-      .axi_aw_ready_i   (axi_aw_ready),
-      .axi_w_valid_o    (axi_w_valid),
-      .axi_w_o          (axi_w),
-      .axi_w_ready_i    (axi_w_ready),
-      .axi_b_valid_i    (axi_b_valid),
-      .axi_b_i          (axi_b),
-      .axi_b_ready_o    (axi_b_ready),
-      .axi_ar_valid_o   (axi_ar_valid),
-      .axi_ar_o         (axi_ar),
-      .axi_ar_ready_i   (axi_ar_ready),
-      .axi_r_valid_i    (axi_r_valid),
-      .axi_r_i          (axi_r),
-      .axi_r_ready_o    (axi_r_ready),
-      .apb_req_i        (apb_req),
-      .apb_rsp_o        (apb_rsp),
-      .events_o         (events)
+  ) harness (
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
 
   alp_axi_mem_model u_axi (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .aw_valid_i(axi_aw_valid),
-      .aw_i      (axi_aw),
-      .aw_ready_o(axi_aw_ready),
-      .w_valid_i (axi_w_valid),
-      .w_i       (axi_w),
-      .w_ready_o (axi_w_ready),
-      .b_valid_o (axi_b_valid),
-      .b_o       (axi_b),
-      .b_ready_i (axi_b_ready),
-      .ar_valid_i(axi_ar_valid),
-      .ar_i      (axi_ar),
-      .ar_ready_o(axi_ar_ready),
-      .r_valid_o (axi_r_valid),
-      .r_o       (axi_r),
-      .r_ready_i (axi_r_ready)
+      .aw_valid_i(harness.axi_aw_valid),
+      .aw_i      (harness.axi_aw),
+      .aw_ready_o(harness.axi_aw_ready),
+      .w_valid_i (harness.axi_w_valid),
+      .w_i       (harness.axi_w),
+      .w_ready_o (harness.axi_w_ready),
+      .b_valid_o (harness.axi_b_valid),
+      .b_o       (harness.axi_b),
+      .b_ready_i (harness.axi_b_ready),
+      .ar_valid_i(harness.axi_ar_valid),
+      .ar_i      (harness.axi_ar),
+      .ar_ready_o(harness.axi_ar_ready),
+      .r_valid_o (harness.axi_r_valid),
+      .r_o       (harness.axi_r),
+      .r_ready_i (harness.axi_r_ready)
   );
 
   alp_chk_model u_chk (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .req_valid_i(chk_req_valid),
-      .req_i      (chk_req),
-      .req_ready_o(chk_req_ready),
-      .rsp_valid_o(chk_rsp_valid),
-      .rsp_o      (chk_rsp)
+      .req_valid_i(harness.chk_req_valid),
+      .req_i      (harness.chk_req),
+      .req_ready_o(harness.chk_req_ready),
+      .rsp_valid_o(harness.chk_rsp_valid),
+      .rsp_o      (harness.chk_rsp)
   );
 
   // Environment
@@ -311,8 +231,8 @@ module tb_sys;
     for (int core = 0; core < NumCores; core++) begin
       for (int port = 0; port < PortsPerCore; port++) begin
         bit handshake;
-        if (port == ItlbPort) handshake = rst_n && itlb_req_valid[core] && itlb_req_ready[core];
-        else handshake = rst_n && dtlb_req_valid[core][port] && dtlb_req_ready[core][port];
+        if (port == ItlbPort) handshake = rst_n && harness.itlb_req_valid[core] && harness.itlb_req_ready[core];
+        else handshake = rst_n && harness.dtlb_req_valid[core][port] && harness.dtlb_req_ready[core][port];
         if (!rst_n && !present_in_reset) begin
           presented[core][port] = null;
         end else begin
@@ -323,11 +243,11 @@ module tb_sys;
           if (presented[core][port] == null) present(core, port);
         end
         if (port == ItlbPort) begin
-          itlb_req_valid[core] <= presented[core][port] != null;
-          if (presented[core][port] != null) itlb_req[core] <= presented[core][port].req;
+          harness.itlb_req_valid[core] <= presented[core][port] != null;
+          if (presented[core][port] != null) harness.itlb_req[core] <= presented[core][port].req;
         end else begin
-          dtlb_req_valid[core][port] <= presented[core][port] != null;
-          if (presented[core][port] != null) dtlb_req[core][port] <= presented[core][port].req;
+          harness.dtlb_req_valid[core][port] <= presented[core][port] != null;
+          if (presented[core][port] != null) harness.dtlb_req[core][port] <= presented[core][port].req;
         end
       end
     end
@@ -338,9 +258,9 @@ module tb_sys;
     if (rst_n) begin
       for (int core = 0; core < NumCores; core++) begin
         for (int port = 0; port < DtlbLookupPorts; port++) begin
-          if (dtlb_rsp_valid[core][port]) scoreboard.respond(core, port, dtlb_rsp[core][port], cycle);
+          if (harness.dtlb_rsp_valid[core][port]) scoreboard.respond(core, port, harness.dtlb_rsp[core][port], cycle);
         end
-        if (itlb_rsp_valid[core]) scoreboard.respond(core, ItlbPort, itlb_rsp[core], cycle);
+        if (harness.itlb_rsp_valid[core]) scoreboard.respond(core, ItlbPort, harness.itlb_rsp[core], cycle);
       end
       if (cycle % 1024 == 0) void'(scoreboard.overdue(cycle, RequestBound));
     end
@@ -362,7 +282,7 @@ module tb_sys;
       if (!rst_n && !present_in_reset) begin
         fence_presented[core] = null;
       end else begin
-        if (rst_n && fence_req_valid[core] && fence_req_ready[core] && fence_presented[core] != null) begin
+        if (rst_n && harness.fence_req_valid[core] && harness.fence_req_ready[core] && fence_presented[core] != null) begin
           automatic sys_fence fence = fence_presented[core];
           fence.accepted = 1;
           fence.accept_cycle = cycle;
@@ -372,7 +292,7 @@ module tb_sys;
           fence_waiting[core].push_back(fence);
           fence_presented[core] = null;
         end
-        if (rst_n && fence_ack_valid[core]) take_ack(core);
+        if (rst_n && harness.fence_ack_valid[core]) take_ack(core);
         if (fence_presented[core] == null && fence_queue[core].size() > 0 &&
             fence_waiting[core].size() < FenceIds - 1) begin
           fence_presented[core] = fence_queue[core].pop_front();
@@ -381,8 +301,8 @@ module tb_sys;
           fence_presented[core].present_cycle = cycle;
         end
       end
-      fence_req_valid[core] <= fence_presented[core] != null;
-      if (fence_presented[core] != null) fence_req[core] <= fence_presented[core].req;
+      harness.fence_req_valid[core] <= fence_presented[core] != null;
+      if (fence_presented[core] != null) harness.fence_req[core] <= fence_presented[core].req;
     end
   end
 
@@ -392,14 +312,14 @@ module tb_sys;
     if (fence_waiting[core].size() == 0) begin
       test_errors++;
       $error("%s: core %0d fence acknowledgment %0d with no fence outstanding", test_name, core,
-             fence_ack[core].id);
+             harness.fence_ack[core].id);
       return;
     end
     fence = fence_waiting[core].pop_front();
-    if (fence_ack[core].id != fence.req.id) begin
+    if (harness.fence_ack[core].id != fence.req.id) begin
       test_errors++;
       $error("%s: core %0d acknowledged fence %0d, the oldest outstanding is %0d (%s)", test_name,
-             core, fence_ack[core].id, fence.req.id, fence_string(fence.req));
+             core, harness.fence_ack[core].id, fence.req.id, fence_string(fence.req));
     end
     if (cycle <= fence.accept_cycle) begin
       test_errors++;
@@ -440,7 +360,7 @@ module tb_sys;
   endfunction
 
   // Drive APB idle between accesses
-  initial apb_req = '0;
+  initial harness.apb_req = '0;
 
   // One APB transfer, setup phase from the next falling edge
   task automatic apb_access(input bit write, input logic [ApbAddrWidth-1:0] addr,
@@ -457,24 +377,24 @@ module tb_sys;
     req.pstrb = write ? strb : '0;
     req.pprot = prot;
     @(negedge clk);
-    apb_req = req;
+    harness.apb_req = req;
     @(negedge clk);
-    apb_req.penable = 1'b1;
+    harness.apb_req.penable = 1'b1;
     forever begin
       @(posedge clk);
-      if (apb_rsp.pready) break;
+      if (harness.apb_rsp.pready) break;
       waits++;
       if (waits > ApbWaitBound) break;
     end
-    rdata = apb_rsp.prdata;
-    slverr = apb_rsp.pslverr;
+    rdata = harness.apb_rsp.prdata;
+    slverr = harness.apb_rsp.pslverr;
     if (waits != 0) begin
       test_errors++;
       $error("%s: APB %s of %h took %0d wait states", test_name, write ? "write" : "read", addr,
              waits);
     end
     @(negedge clk);
-    apb_req = '0;
+    harness.apb_req = '0;
   endtask
 
   // Register write, with the error response returned
@@ -584,13 +504,13 @@ module tb_sys;
   // Monitor memory traffic and events
   always @(posedge clk) begin
     if (rst_n) begin
-      if (axi_ar_valid && axi_ar_ready) begin
-        automatic paddr_t addr = {axi_ar.addr[PaWidth-1:3], 3'b000};
+      if (harness.axi_ar_valid && harness.axi_ar_ready) begin
+        automatic paddr_t addr = {harness.axi_ar.addr[PaWidth-1:3], 3'b000};
         ar_count[addr] = ar_count.exists(addr) ? ar_count[addr] + 1 : 1;
         read_classes[read_class(addr)]++;
       end
-      if (axi_aw_valid && axi_aw_ready) begin
-        automatic paddr_t addr = {axi_aw.addr[PaWidth-1:3], 3'b000};
+      if (harness.axi_aw_valid && harness.axi_aw_ready) begin
+        automatic paddr_t addr = {harness.axi_aw.addr[PaWidth-1:3], 3'b000};
         aw_count[addr] = aw_count.exists(addr) ? aw_count[addr] + 1 : 1;
       end
       for (int slice = 0; slice < NumSlices; slice++) begin
@@ -610,18 +530,18 @@ module tb_sys;
   bit trace_mem;
   always @(posedge clk) begin
     if (rst_n && trace_mem) begin
-      if (axi_ar_valid && axi_ar_ready) $display("[%0d] AR id %0d addr %h", cycle, axi_ar.id, axi_ar.addr);
-      if (axi_aw_valid && axi_aw_ready) $display("[%0d] AW id %0d addr %h", cycle, axi_aw.id, axi_aw.addr);
-      if (axi_r_valid && axi_r_ready) $display("[%0d] R id %0d", cycle, axi_r.id);
+      if (harness.axi_ar_valid && harness.axi_ar_ready) $display("[%0d] AR id %0d addr %h", cycle, harness.axi_ar.id, harness.axi_ar.addr);
+      if (harness.axi_aw_valid && harness.axi_aw_ready) $display("[%0d] AW id %0d addr %h", cycle, harness.axi_aw.id, harness.axi_aw.addr);
+      if (harness.axi_r_valid && harness.axi_r_ready) $display("[%0d] R id %0d", cycle, harness.axi_r.id);
       if (events.shootdown_start) $display("[%0d] shootdown start", cycle);
       if (events.shootdown_done) $display("[%0d] shootdown done", cycle);
       for (int core = 0; core < NumCores; core++) begin
-        if (fence_req_valid[core] && fence_req_ready[core]) begin
-          $display("[%0d] core %0d fence %0d accepted: %s", cycle, core, fence_req[core].id,
-                   fence_string(fence_req[core]));
+        if (harness.fence_req_valid[core] && harness.fence_req_ready[core]) begin
+          $display("[%0d] core %0d fence %0d accepted: %s", cycle, core, harness.fence_req[core].id,
+                   fence_string(harness.fence_req[core]));
         end
-        if (fence_ack_valid[core]) $display("[%0d] core %0d fence %0d acknowledged", cycle, core,
-                                            fence_ack[core].id);
+        if (harness.fence_ack_valid[core]) $display("[%0d] core %0d fence %0d acknowledged", cycle, core,
+                                            harness.fence_ack[core].id);
       end
     end
   end
@@ -693,65 +613,11 @@ module tb_sys;
     return ACC_LOAD;
   endfunction
 
-  // Ports must be quiet while reset is asserted
-  function automatic void check_quiet_in_reset(string edge_name);
-    for (int core = 0; core < NumCores; core++) begin
-      for (int port = 0; port < DtlbLookupPorts; port++) begin
-        if (dtlb_req_ready[core][port] !== 1'b0 || dtlb_rsp_valid[core][port] !== 1'b0) begin
-          test_errors++;
-          $error("%s: core %0d DTLB port %0d ready %b response %b in reset (%s)", test_name, core,
-                 port, dtlb_req_ready[core][port], dtlb_rsp_valid[core][port], edge_name);
-        end
-      end
-      if (itlb_req_ready[core] !== 1'b0 || itlb_rsp_valid[core] !== 1'b0 ||
-          fence_req_ready[core] !== 1'b0 || fence_ack_valid[core] !== 1'b0) begin
-        test_errors++;
-        $error("%s: core %0d ITLB ready %b response %b fence ready %b ack %b in reset (%s)",
-               test_name, core, itlb_req_ready[core], itlb_rsp_valid[core], fence_req_ready[core],
-               fence_ack_valid[core], edge_name);
-      end
-    end
-    if (chk_req_valid !== 1'b0 || axi_ar_valid !== 1'b0 || axi_aw_valid !== 1'b0 ||
-        axi_w_valid !== 1'b0 || axi_b_ready !== 1'b0 || axi_r_ready !== 1'b0 ||
-        apb_rsp.pready !== 1'b0) begin
-      test_errors++;
-      $error("%s: check %b AR %b AW %b W %b B ready %b R ready %b pready %b in reset (%s)",
-             test_name, chk_req_valid, axi_ar_valid, axi_aw_valid, axi_w_valid, axi_b_ready,
-             axi_r_ready, apb_rsp.pready, edge_name);
-    end
-  endfunction
-
+  // Reset checks and events of the harness, under the names the tests use
   int reset_checks;
-  always @(posedge clk) begin
-    if (rst_n === 1'b0 && cycle > 0) begin
-      check_quiet_in_reset("rising edge");
-      reset_checks++;
-    end
-  end
-  always @(negedge clk) begin
-    if (rst_n === 1'b0 && cycle > 0) begin
-      check_quiet_in_reset("falling edge");
-      reset_checks++;
-    end
-  end
-
-  // Known values on the ports out of reset
-  always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
-      for (int core = 0; core < NumCores; core++) begin
-        if ($isunknown(fence_ack_valid[core]) || $isunknown(fence_req_ready[core]) ||
-            $isunknown(itlb_rsp_valid[core]) || $isunknown(dtlb_rsp_valid[core][0]) ||
-            $isunknown(dtlb_rsp_valid[core][1])) begin
-          test_errors++;
-          $error("%s: core %0d has an unknown valid or ready", test_name, core);
-        end
-      end
-      if ($isunknown(apb_rsp.pready) || $isunknown(events.shootdown_done)) begin
-        test_errors++;
-        $error("%s: unknown pready or event", test_name);
-      end
-    end
-  end
+  events_t events;
+  assign reset_checks = harness.reset_checks;
+  assign events = harness.events;
 
   // Fail the test with a message
   function automatic void check(bit condition, string text);
@@ -893,7 +759,7 @@ module tb_sys;
 
   // Print the verdict
   task automatic finish_test();
-    int total = test_errors + scoreboard.errors;
+    int total = test_errors + scoreboard.errors + harness.errors;
     $display("%s: %0d lookups accepted, %0d answered, %0d faults, %0d answered from before a change, %0d strict",
              test_name, scoreboard.accepted, scoreboard.answered, scoreboard.faults, scoreboard.old_answers,
              scoreboard.strict_answers);
@@ -962,19 +828,18 @@ module tb_sys;
     shootdown_dones = 0;
     last_shootdown_done = 0;
     walk_busy_cycles = 0;
-    reset_checks = 0;
     read_classes = '{0, 0, 0, 0};
     for (int core = 0; core < NumCores; core++) begin
       fence_next_id[core] = 0;
-      fence_req_valid[core] = 1'b0;
-      fence_req[core] = '0;
-      itlb_req_valid[core] = 1'b0;
-      itlb_req[core] = '0;
+      harness.fence_req_valid[core] = 1'b0;
+      harness.fence_req[core] = '0;
+      harness.itlb_req_valid[core] = 1'b0;
+      harness.itlb_req[core] = '0;
       cyclic_pos[core] = 0;
       cyclic_sweep[core] = 0;
       for (int port = 0; port < DtlbLookupPorts; port++) begin
-        dtlb_req_valid[core][port] = 1'b0;
-        dtlb_req[core][port] = '0;
+        harness.dtlb_req_valid[core][port] = 1'b0;
+        harness.dtlb_req[core][port] = '0;
       end
     end
     mem = new();

@@ -8,4 +8,5 @@ dv/tb/alp_toptb_pkg.sv
 dv/tb/alp_axi_mem_model.sv
 dv/tb/alp_chk_model.sv
 dv/tb/alp_link_probe.sv
+dv/tb/alp_top_harness.sv
 dv/tb/tb_top.sv

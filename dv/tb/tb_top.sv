@@ -37,121 +37,41 @@ module tb;
   logic rst_n;
   longint cycle;
 
-  // Core ports
-  logic dtlb_req_valid[NumCores][DtlbLookupPorts];
-  lookup_req_t dtlb_req[NumCores][DtlbLookupPorts];
-  logic dtlb_req_ready[NumCores][DtlbLookupPorts];
-  logic dtlb_rsp_valid[NumCores][DtlbLookupPorts];
-  lookup_rsp_t dtlb_rsp[NumCores][DtlbLookupPorts];
-  logic itlb_req_valid[NumCores];
-  lookup_req_t itlb_req[NumCores];
-  logic itlb_req_ready[NumCores];
-  logic itlb_rsp_valid[NumCores];
-  lookup_rsp_t itlb_rsp[NumCores];
-  logic fence_req_valid[NumCores];
-  fence_req_t fence_req[NumCores];
-  logic fence_req_ready[NumCores];
-  logic fence_ack_valid[NumCores];
-  fence_ack_t fence_ack[NumCores];
-
-  // Check port and AXI
-  logic chk_req_valid;
-  chk_req_t chk_req;
-  logic chk_req_ready;
-  logic chk_rsp_valid;
-  chk_rsp_t chk_rsp;
-  logic axi_aw_valid;
-  axi_aw_t axi_aw;
-  logic axi_aw_ready;
-  logic axi_w_valid;
-  axi_w_t axi_w;
-  logic axi_w_ready;
-  logic axi_b_valid;
-  axi_b_t axi_b;
-  logic axi_b_ready;
-  logic axi_ar_valid;
-  axi_ar_t axi_ar;
-  logic axi_ar_ready;
-  logic axi_r_valid;
-  axi_r_t axi_r;
-  logic axi_r_ready;
-  apb_req_t apb_req;
-  apb_rsp_t apb_rsp;
-  events_t events;
-
-  alp_top #(
+  alp_top_harness #(
       .Cfg(Cfg)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .dtlb_req_valid_i (dtlb_req_valid),
-      .dtlb_req_i       (dtlb_req),
-      .dtlb_req_ready_o (dtlb_req_ready),
-      .dtlb_rsp_valid_o (dtlb_rsp_valid),
-      .dtlb_rsp_o       (dtlb_rsp),
-      .itlb_req_valid_i (itlb_req_valid),
-      .itlb_req_i       (itlb_req),
-      .itlb_req_ready_o (itlb_req_ready),
-      .itlb_rsp_valid_o (itlb_rsp_valid),
-      .itlb_rsp_o       (itlb_rsp),
-      .fence_req_valid_i(fence_req_valid),
-      .fence_req_i      (fence_req),
-      .fence_req_ready_o(fence_req_ready),
-      .fence_ack_valid_o(fence_ack_valid),
-      .fence_ack_o      (fence_ack),
-      .chk_req_valid_o  (chk_req_valid),
-      .chk_req_o        (chk_req),
-      .chk_req_ready_i  (chk_req_ready),
-      .chk_rsp_valid_i  (chk_rsp_valid),
-      .chk_rsp_i        (chk_rsp),
-      .axi_aw_valid_o   (axi_aw_valid),
-      .axi_aw_o         (axi_aw),
-      .axi_aw_ready_i   (axi_aw_ready),
-      .axi_w_valid_o    (axi_w_valid),
-      .axi_w_o          (axi_w),
-      .axi_w_ready_i    (axi_w_ready),
-      .axi_b_valid_i    (axi_b_valid),
-      .axi_b_i          (axi_b),
-      .axi_b_ready_o    (axi_b_ready),
-      .axi_ar_valid_o   (axi_ar_valid),
-      .axi_ar_o         (axi_ar),
-      .axi_ar_ready_i   (axi_ar_ready),
-      .axi_r_valid_i    (axi_r_valid),
-      .axi_r_i          (axi_r),
-      .axi_r_ready_o    (axi_r_ready),
-      .apb_req_i        (apb_req),
-      .apb_rsp_o        (apb_rsp),
-      .events_o         (events)
+  ) harness (
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
 
   alp_axi_mem_model u_axi (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .aw_valid_i(axi_aw_valid),
-      .aw_i      (axi_aw),
-      .aw_ready_o(axi_aw_ready),
-      .w_valid_i (axi_w_valid),
-      .w_i       (axi_w),
-      .w_ready_o (axi_w_ready),
-      .b_valid_o (axi_b_valid),
-      .b_o       (axi_b),
-      .b_ready_i (axi_b_ready),
-      .ar_valid_i(axi_ar_valid),
-      .ar_i      (axi_ar),
-      .ar_ready_o(axi_ar_ready),
-      .r_valid_o (axi_r_valid),
-      .r_o       (axi_r),
-      .r_ready_i (axi_r_ready)
+      .aw_valid_i(harness.axi_aw_valid),
+      .aw_i      (harness.axi_aw),
+      .aw_ready_o(harness.axi_aw_ready),
+      .w_valid_i (harness.axi_w_valid),
+      .w_i       (harness.axi_w),
+      .w_ready_o (harness.axi_w_ready),
+      .b_valid_o (harness.axi_b_valid),
+      .b_o       (harness.axi_b),
+      .b_ready_i (harness.axi_b_ready),
+      .ar_valid_i(harness.axi_ar_valid),
+      .ar_i      (harness.axi_ar),
+      .ar_ready_o(harness.axi_ar_ready),
+      .r_valid_o (harness.axi_r_valid),
+      .r_o       (harness.axi_r),
+      .r_ready_i (harness.axi_r_ready)
   );
 
   alp_chk_model u_chk (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .req_valid_i(chk_req_valid),
-      .req_i      (chk_req),
-      .req_ready_o(chk_req_ready),
-      .rsp_valid_o(chk_rsp_valid),
-      .rsp_o      (chk_rsp)
+      .req_valid_i(harness.chk_req_valid),
+      .req_i      (harness.chk_req),
+      .req_ready_o(harness.chk_req_ready),
+      .rsp_valid_o(harness.chk_rsp_valid),
+      .rsp_o      (harness.chk_rsp)
   );
 
   // Environment
@@ -255,8 +175,8 @@ module tb;
     for (int core = 0; core < NumCores; core++) begin
       for (int port = 0; port < PortsPerCore; port++) begin
         bit handshake;
-        if (port == ItlbPort) handshake = rst_n && itlb_req_valid[core] && itlb_req_ready[core];
-        else handshake = rst_n && dtlb_req_valid[core][port] && dtlb_req_ready[core][port];
+        if (port == ItlbPort) handshake = rst_n && harness.itlb_req_valid[core] && harness.itlb_req_ready[core];
+        else handshake = rst_n && harness.dtlb_req_valid[core][port] && harness.dtlb_req_ready[core][port];
         if (!rst_n && !present_in_reset) begin
           presented[core][port] = null;
         end else begin
@@ -267,11 +187,11 @@ module tb;
           if (presented[core][port] == null) present(core, port);
         end
         if (port == ItlbPort) begin
-          itlb_req_valid[core] <= presented[core][port] != null;
-          if (presented[core][port] != null) itlb_req[core] <= presented[core][port].req;
+          harness.itlb_req_valid[core] <= presented[core][port] != null;
+          if (presented[core][port] != null) harness.itlb_req[core] <= presented[core][port].req;
         end else begin
-          dtlb_req_valid[core][port] <= presented[core][port] != null;
-          if (presented[core][port] != null) dtlb_req[core][port] <= presented[core][port].req;
+          harness.dtlb_req_valid[core][port] <= presented[core][port] != null;
+          if (presented[core][port] != null) harness.dtlb_req[core][port] <= presented[core][port].req;
         end
       end
     end
@@ -283,9 +203,9 @@ module tb;
     if (rst_n) begin
       for (int core = 0; core < NumCores; core++) begin
         for (int port = 0; port < DtlbLookupPorts; port++) begin
-          if (dtlb_req_valid[core][port] && !dtlb_req_ready[core][port]) stall_cycles++;
+          if (harness.dtlb_req_valid[core][port] && !harness.dtlb_req_ready[core][port]) stall_cycles++;
         end
-        if (itlb_req_valid[core] && !itlb_req_ready[core]) stall_cycles++;
+        if (harness.itlb_req_valid[core] && !harness.itlb_req_ready[core]) stall_cycles++;
       end
     end
   end
@@ -295,9 +215,9 @@ module tb;
     if (rst_n) begin
       for (int core = 0; core < NumCores; core++) begin
         for (int port = 0; port < DtlbLookupPorts; port++) begin
-          if (dtlb_rsp_valid[core][port]) sb.respond(core, port, dtlb_rsp[core][port], cycle);
+          if (harness.dtlb_rsp_valid[core][port]) sb.respond(core, port, harness.dtlb_rsp[core][port], cycle);
         end
-        if (itlb_rsp_valid[core]) sb.respond(core, ItlbPort, itlb_rsp[core], cycle);
+        if (harness.itlb_rsp_valid[core]) sb.respond(core, ItlbPort, harness.itlb_rsp[core], cycle);
       end
       if (cycle % 1024 == 0) void'(sb.overdue(cycle, RequestBound));
     end
@@ -307,15 +227,15 @@ module tb;
   bit trace_mem;
   always @(posedge clk) begin
     if (rst_n && trace_mem) begin
-      if (chk_req_valid && chk_req_ready) begin
-        $display("[%0d] check core %0d kind %0d addr %h", cycle, chk_req.core, chk_req.kind,
-                 chk_req.paddr);
+      if (harness.chk_req_valid && harness.chk_req_ready) begin
+        $display("[%0d] check core %0d kind %0d addr %h", cycle, harness.chk_req.core, harness.chk_req.kind,
+                 harness.chk_req.paddr);
       end
-      if (axi_ar_valid && axi_ar_ready) begin
-        $display("[%0d] AR id %0d addr %h", cycle, axi_ar.id, axi_ar.addr);
+      if (harness.axi_ar_valid && harness.axi_ar_ready) begin
+        $display("[%0d] AR id %0d addr %h", cycle, harness.axi_ar.id, harness.axi_ar.addr);
       end
-      if (axi_aw_valid && axi_aw_ready) begin
-        $display("[%0d] AW id %0d addr %h", cycle, axi_aw.id, axi_aw.addr);
+      if (harness.axi_aw_valid && harness.axi_aw_ready) begin
+        $display("[%0d] AW id %0d addr %h", cycle, harness.axi_aw.id, harness.axi_aw.addr);
       end
     end
   end
@@ -324,63 +244,39 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int core = 0; core < NumCores; core++) begin
-        l1d_hits += events.l1d_hits[core][0] + events.l1d_hits[core][1];
-        l1d_misses += events.l1d_misses[core][0] + events.l1d_misses[core][1];
-        l1i_hits += events.l1i_hits[core];
-        l1i_misses += events.l1i_misses[core];
+        l1d_hits += harness.events.l1d_hits[core][0] + harness.events.l1d_hits[core][1];
+        l1d_misses += harness.events.l1d_misses[core][0] + harness.events.l1d_misses[core][1];
+        l1i_hits += harness.events.l1i_hits[core];
+        l1i_misses += harness.events.l1i_misses[core];
       end
       for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
-        l2_hits += events.l2_hits[slice];
-        l2_misses += events.l2_misses[slice];
+        l2_hits += harness.events.l2_hits[slice];
+        l2_misses += harness.events.l2_misses[slice];
       end
-      walk_busy_cycles += events.walks_busy;
+      walk_busy_cycles += harness.events.walks_busy;
     end
   end
 
-  // Port rules during and after reset
+  // No fence acknowledgment without a fence
   for (genvar core = 0; core < NumCores; core++) begin : g_core_checks
-    for (genvar port = 0; port < DtlbLookupPorts; port++) begin : g_dtlb
-      dtlb_quiet_in_reset : assert property (@(posedge clk)
-        !rst_n |-> !dtlb_req_ready[core][port] && !dtlb_rsp_valid[core][port])
-      else $error("core %0d DTLB port %0d active in reset", core, port);
-      dtlb_known : assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown(dtlb_req_ready[core][port]) && !$isunknown(dtlb_rsp_valid[core][port]))
-      else $error("core %0d DTLB port %0d ready or valid unknown", core, port);
-      dtlb_rsp_known : assert property (@(posedge clk) disable iff (!rst_n)
-        dtlb_rsp_valid[core][port] |-> !$isunknown(dtlb_rsp[core][port]))
-      else $error("core %0d DTLB port %0d response unknown", core, port);
-    end
-    itlb_quiet_in_reset : assert property (@(posedge clk)
-      !rst_n |-> !itlb_req_ready[core] && !itlb_rsp_valid[core])
-    else $error("core %0d ITLB active in reset", core);
-    itlb_known : assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(itlb_req_ready[core]) && !$isunknown(itlb_rsp_valid[core]))
-    else $error("core %0d ITLB ready or valid unknown", core);
-    itlb_rsp_known : assert property (@(posedge clk) disable iff (!rst_n)
-      itlb_rsp_valid[core] |-> !$isunknown(itlb_rsp[core]))
-    else $error("core %0d ITLB response unknown", core);
     fence_quiet : assert property (@(posedge clk) disable iff (!rst_n)
-      !fence_ack_valid[core])
+      !harness.fence_ack_valid[core])
     else $error("core %0d fence acknowledgment with no fence", core);
   end
-
-  axi_quiet_in_reset : assert property (@(posedge clk)
-    !rst_n |-> !axi_ar_valid && !axi_aw_valid && !axi_w_valid && !chk_req_valid)
-  else $error("AXI or check port active in reset");
 
   // Tie off the fence and APB ports
   initial begin
     for (int core = 0; core < NumCores; core++) begin
-      fence_req_valid[core] = 1'b0;
-      fence_req[core] = '0;
-      itlb_req_valid[core] = 1'b0;
-      itlb_req[core] = '0;
+      harness.fence_req_valid[core] = 1'b0;
+      harness.fence_req[core] = '0;
+      harness.itlb_req_valid[core] = 1'b0;
+      harness.itlb_req[core] = '0;
       for (int port = 0; port < DtlbLookupPorts; port++) begin
-        dtlb_req_valid[core][port] = 1'b0;
-        dtlb_req[core][port] = '0;
+        harness.dtlb_req_valid[core][port] = 1'b0;
+        harness.dtlb_req[core][port] = '0;
       end
     end
-    apb_req = '0;
+    harness.apb_req = '0;
   end
 
   // Reset the block and its models for some cycles
@@ -430,7 +326,7 @@ module tb;
 
   // Print the verdict
   task automatic finish_test();
-    int total = test_errors + sb.errors + sb.watch.errors;
+    int total = test_errors + sb.errors + sb.watch.errors + harness.errors;
     $display("%s: %0d lookups accepted, %0d answered, %0d faults, latency mean %0d max %0d cycles",
              test_name, sb.accepted, sb.answered, sb.faults, sb.answered > 0 ? sb.latency_sum / sb.answered : 0,
              sb.max_latency);

@@ -46,89 +46,11 @@ module tb_top_smoke;
   int unsigned shootdown_starts;
   int unsigned shootdown_dones;
 
-  // Top ports
-  logic        dtlb_req_valid   [Cfg.NumCores] [DtlbLookupPorts];
-  lookup_req_t dtlb_req         [Cfg.NumCores] [DtlbLookupPorts];
-  logic        dtlb_req_ready   [Cfg.NumCores] [DtlbLookupPorts];
-  logic        dtlb_rsp_valid   [Cfg.NumCores] [DtlbLookupPorts];
-  lookup_rsp_t dtlb_rsp         [Cfg.NumCores] [DtlbLookupPorts];
-  logic        itlb_req_valid   [Cfg.NumCores];
-  lookup_req_t itlb_req         [Cfg.NumCores];
-  logic        itlb_req_ready   [Cfg.NumCores];
-  logic        itlb_rsp_valid   [Cfg.NumCores];
-  lookup_rsp_t itlb_rsp         [Cfg.NumCores];
-  logic        fence_req_valid  [Cfg.NumCores];
-  fence_req_t  fence_req        [Cfg.NumCores];
-  logic        fence_req_ready  [Cfg.NumCores];
-  logic        fence_ack_valid  [Cfg.NumCores];
-  fence_ack_t  fence_ack        [Cfg.NumCores];
-  logic        chk_req_valid;
-  chk_req_t    chk_req;
-  logic        chk_req_ready;
-  logic        chk_rsp_valid;
-  chk_rsp_t    chk_rsp;
-  logic        axi_aw_valid;
-  axi_aw_t     axi_aw;
-  logic        axi_aw_ready;
-  logic        axi_w_valid;
-  axi_w_t      axi_w;
-  logic        axi_w_ready;
-  logic        axi_b_valid;
-  axi_b_t      axi_b;
-  logic        axi_b_ready;
-  logic        axi_ar_valid;
-  axi_ar_t     axi_ar;
-  logic        axi_ar_ready;
-  logic        axi_r_valid;
-  axi_r_t      axi_r;
-  logic        axi_r_ready;
-  apb_req_t    apb_req;
-  apb_rsp_t    apb_rsp;
-  events_t     events;
-
-  alp_top #(
+  alp_top_harness #(
       .Cfg(Cfg)
-  ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .dtlb_req_valid_i (dtlb_req_valid),
-      .dtlb_req_i       (dtlb_req),
-      .dtlb_req_ready_o (dtlb_req_ready),
-      .dtlb_rsp_valid_o (dtlb_rsp_valid),
-      .dtlb_rsp_o       (dtlb_rsp),
-      .itlb_req_valid_i (itlb_req_valid),
-      .itlb_req_i       (itlb_req),
-      .itlb_req_ready_o (itlb_req_ready),
-      .itlb_rsp_valid_o (itlb_rsp_valid),
-      .itlb_rsp_o       (itlb_rsp),
-      .fence_req_valid_i(fence_req_valid),
-      .fence_req_i      (fence_req),
-      .fence_req_ready_o(fence_req_ready),
-      .fence_ack_valid_o(fence_ack_valid),
-      .fence_ack_o      (fence_ack),
-      .chk_req_valid_o  (chk_req_valid),
-      .chk_req_o        (chk_req),
-      .chk_req_ready_i  (chk_req_ready),
-      .chk_rsp_valid_i  (chk_rsp_valid),
-      .chk_rsp_i        (chk_rsp),
-      .axi_aw_valid_o   (axi_aw_valid),
-      .axi_aw_o         (axi_aw),
-      .axi_aw_ready_i   (axi_aw_ready),
-      .axi_w_valid_o    (axi_w_valid),
-      .axi_w_o          (axi_w),
-      .axi_w_ready_i    (axi_w_ready),
-      .axi_b_valid_i    (axi_b_valid),
-      .axi_b_i          (axi_b),
-      .axi_b_ready_o    (axi_b_ready),
-      .axi_ar_valid_o   (axi_ar_valid),
-      .axi_ar_o         (axi_ar),
-      .axi_ar_ready_i   (axi_ar_ready),
-      .axi_r_valid_i    (axi_r_valid),
-      .axi_r_i          (axi_r),
-      .axi_r_ready_o    (axi_r_ready),
-      .apb_req_i        (apb_req),
-      .apb_rsp_o        (apb_rsp),
-      .events_o         (events)
+  ) harness (
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
 
   // Clock and watchdog
@@ -191,63 +113,63 @@ module tb_top_smoke;
   // Check port: allow everything, answer in order after one cycle
   chk_req_t chk_pending[$];
 
-  assign chk_req_ready = rst_n;
+  assign harness.chk_req_ready = rst_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_rsp_valid <= 1'b0;
-      chk_rsp <= '0;
+      harness.chk_rsp_valid <= 1'b0;
+      harness.chk_rsp <= '0;
       chk_pending.delete();
     end else begin
-      chk_rsp_valid <= 1'b0;
+      harness.chk_rsp_valid <= 1'b0;
       if (chk_pending.size() != 0) begin
         void'(chk_pending.pop_front());
-        chk_rsp_valid <= 1'b1;
-        chk_rsp <= '{allow: 1'b1, atomic_ok: 1'b1};
+        harness.chk_rsp_valid <= 1'b1;
+        harness.chk_rsp <= '{allow: 1'b1, atomic_ok: 1'b1};
       end
-      if (chk_req_valid && chk_req_ready) chk_pending.push_back(chk_req);
+      if (harness.chk_req_valid && harness.chk_req_ready) chk_pending.push_back(harness.chk_req);
     end
   end
 
   // AXI reads in order, no writes expected
   axi_ar_t ar_pending[$];
 
-  assign axi_ar_ready = rst_n;
-  assign axi_aw_ready = rst_n;
-  assign axi_w_ready = rst_n;
-  assign axi_b_valid = 1'b0;
-  assign axi_b = '0;
+  assign harness.axi_ar_ready = rst_n;
+  assign harness.axi_aw_ready = rst_n;
+  assign harness.axi_w_ready = rst_n;
+  assign harness.axi_b_valid = 1'b0;
+  assign harness.axi_b = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axi_r_valid <= 1'b0;
-      axi_r <= '0;
+      harness.axi_r_valid <= 1'b0;
+      harness.axi_r <= '0;
       ar_pending.delete();
     end else begin
-      if (axi_r_valid && axi_r_ready) axi_r_valid <= 1'b0;
-      if ((!axi_r_valid || axi_r_ready) && ar_pending.size() != 0) begin
+      if (harness.axi_r_valid && harness.axi_r_ready) harness.axi_r_valid <= 1'b0;
+      if ((!harness.axi_r_valid || harness.axi_r_ready) && ar_pending.size() != 0) begin
         axi_ar_t ar;
         logic [63:0] word;
         ar   = ar_pending.pop_front();
         word = read_word(paddr_t'(ar.addr));
-        axi_r_valid <= 1'b1;
-        axi_r.id <= ar.id;
-        axi_r.data <= ar.addr[3] ? {word, 64'h0} : {64'h0, word};
-        axi_r.resp <= AxiRespOkay;
-        axi_r.last <= 1'b1;
+        harness.axi_r_valid <= 1'b1;
+        harness.axi_r.id <= ar.id;
+        harness.axi_r.data <= ar.addr[3] ? {word, 64'h0} : {64'h0, word};
+        harness.axi_r.resp <= AxiRespOkay;
+        harness.axi_r.last <= 1'b1;
         $display("[%0d] memory read %h = %h", cycle, ar.addr, word);
       end
-      if (axi_ar_valid && axi_ar_ready) begin
-        if (axi_ar.len != 8'd0 || axi_ar.size != 3'd3) begin
-          $display("FAIL top_smoke: read burst len %0d size %0d", axi_ar.len, axi_ar.size);
+      if (harness.axi_ar_valid && harness.axi_ar_ready) begin
+        if (harness.axi_ar.len != 8'd0 || harness.axi_ar.size != 3'd3) begin
+          $display("FAIL top_smoke: read burst len %0d size %0d", harness.axi_ar.len, harness.axi_ar.size);
           errors++;
         end
-        ar_pending.push_back(axi_ar);
+        ar_pending.push_back(harness.axi_ar);
         memory_reads++;
-        if (paddr_t'(axi_ar.addr) == LeafPte) leaf_reads++;
+        if (paddr_t'(harness.axi_ar.addr) == LeafPte) leaf_reads++;
       end
-      if (axi_aw_valid || axi_w_valid) begin
-        $display("FAIL top_smoke: unexpected write on AXI at %h", axi_aw.addr);
+      if (harness.axi_aw_valid || harness.axi_w_valid) begin
+        $display("FAIL top_smoke: unexpected write on AXI at %h", harness.axi_aw.addr);
         errors++;
       end
     end
@@ -257,13 +179,13 @@ module tb_top_smoke;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int core = 0; core < Cfg.NumCores; core++) begin
-        l1_hit_events += $countones(events.l1d_hits[core]);
-        l1_miss_events += $countones(events.l1d_misses[core]);
+        l1_hit_events += $countones(harness.events.l1d_hits[core]);
+        l1_miss_events += $countones(harness.events.l1d_misses[core]);
       end
-      l2_miss_events += $countones(events.l2_misses);
-      if (events.walks_busy != '0) busy_cycles++;
-      if (events.shootdown_start) shootdown_starts++;
-      if (events.shootdown_done) shootdown_dones++;
+      l2_miss_events += $countones(harness.events.l2_misses);
+      if (harness.events.walks_busy != '0) busy_cycles++;
+      if (harness.events.shootdown_start) shootdown_starts++;
+      if (harness.events.shootdown_done) shootdown_dones++;
     end
   end
 
@@ -291,12 +213,12 @@ module tb_top_smoke;
     int unsigned waited;
     lookup_rsp_t rsp;
     $display("[%0d] %s: core %0d port %0d sends %h", cycle, name, core, port, va);
-    dtlb_req[core][port] = '{tag: tag, vaddr: va, access : ACC_LOAD, hlvx: 1'b0, ctx: ctx};
-    dtlb_req_valid[core][port] = 1'b1;
-    do @(posedge clk); while (!dtlb_req_ready[core][port]);
-    #1 dtlb_req_valid[core][port] = 1'b0;
+    harness.dtlb_req[core][port] = '{tag: tag, vaddr: va, access : ACC_LOAD, hlvx: 1'b0, ctx: ctx};
+    harness.dtlb_req_valid[core][port] = 1'b1;
+    do @(posedge clk); while (!harness.dtlb_req_ready[core][port]);
+    #1 harness.dtlb_req_valid[core][port] = 1'b0;
     waited = 1;
-    while (!dtlb_rsp_valid[core][port]) begin
+    while (!harness.dtlb_rsp_valid[core][port]) begin
       @(posedge clk);
       #1 waited++;
       if (waited > ResponseCycles) begin
@@ -304,7 +226,7 @@ module tb_top_smoke;
         $fatal(1, "no response");
       end
     end
-    rsp = dtlb_rsp[core][port];
+    rsp = harness.dtlb_rsp[core][port];
     $display(
         "[%0d] %s: response tag %h fault %0d paddr %h (expected %h), %0d cycles after acceptance",
         cycle, name, rsp.tag, rsp.fault, rsp.paddr, expected, waited);
@@ -321,12 +243,12 @@ module tb_top_smoke;
   task automatic fence(input int core, input fence_req_t request, input string name,
                        output int unsigned waited);
     $display("[%0d] %s: core %0d sends fence %0d", cycle, name, core, request.id);
-    fence_req[core] = request;
-    fence_req_valid[core] = 1'b1;
-    do @(posedge clk); while (!fence_req_ready[core]);
-    #1 fence_req_valid[core] = 1'b0;
+    harness.fence_req[core] = request;
+    harness.fence_req_valid[core] = 1'b1;
+    do @(posedge clk); while (!harness.fence_req_ready[core]);
+    #1 harness.fence_req_valid[core] = 1'b0;
     waited = 1;
-    while (!fence_ack_valid[core]) begin
+    while (!harness.fence_ack_valid[core]) begin
       @(posedge clk);
       #1 waited++;
       if (waited > ResponseCycles) begin
@@ -334,32 +256,14 @@ module tb_top_smoke;
         $fatal(1, "no fence acknowledgment");
       end
     end
-    $display("[%0d] %s: acknowledged fence %0d after %0d cycles", cycle, name, fence_ack[core].id,
+    $display("[%0d] %s: acknowledged fence %0d after %0d cycles", cycle, name, harness.fence_ack[core].id,
              waited);
-    if (fence_ack[core].id !== request.id) begin
+    if (harness.fence_ack[core].id !== request.id) begin
       $display("FAIL top_smoke: %s acknowledged the wrong fence", name);
       errors++;
     end
     @(posedge clk);
     #1;
-  endtask
-
-  // Check the reset rule of every ready and request output
-  task automatic check_quiet_in_reset();
-    logic readies;
-    readies = chk_req_valid || axi_aw_valid || axi_w_valid || axi_ar_valid || axi_b_ready ||
-        axi_r_ready || apb_rsp.pready;
-    for (int core = 0; core < Cfg.NumCores; core++) begin
-      for (int port = 0; port < DtlbLookupPorts; port++) begin
-        readies = readies || dtlb_req_ready[core][port] || dtlb_rsp_valid[core][port];
-      end
-      readies = readies || itlb_req_ready[core] || itlb_rsp_valid[core] ||
-          fence_req_ready[core] || fence_ack_valid[core];
-    end
-    if (readies !== 1'b0) begin
-      $display("FAIL top_smoke: a ready, valid or response output is not low in reset");
-      errors++;
-    end
   endtask
 
   // Stimulus
@@ -373,15 +277,15 @@ module tb_top_smoke;
     errors = 0;
     for (int core = 0; core < Cfg.NumCores; core++) begin
       for (int port = 0; port < DtlbLookupPorts; port++) begin
-        dtlb_req_valid[core][port] = 1'b0;
-        dtlb_req[core][port] = '0;
+        harness.dtlb_req_valid[core][port] = 1'b0;
+        harness.dtlb_req[core][port] = '0;
       end
-      itlb_req_valid[core] = 1'b0;
-      itlb_req[core] = '0;
-      fence_req_valid[core] = 1'b0;
-      fence_req[core] = '0;
+      harness.itlb_req_valid[core] = 1'b0;
+      harness.itlb_req[core] = '0;
+      harness.fence_req_valid[core] = 1'b0;
+      harness.fence_req[core] = '0;
     end
-    apb_req = '0;
+    harness.apb_req = '0;
 
     // Build the Sv39 tables for one 4 KiB data page
     memory[RootTable+paddr_t'(Sv39Addr[38:30])*WordBytes] =
@@ -394,9 +298,10 @@ module tb_top_smoke;
 
     // Reset, with every ready and request output low while it is asserted
     rst_n = 1'b0;
-    repeat (5) begin
-      @(posedge clk);
-      #1 check_quiet_in_reset();
+    repeat (5) @(posedge clk);
+    if (harness.reset_checks == 0) begin
+      $display("FAIL top_smoke: no output was checked in reset");
+      errors++;
     end
     #1 rst_n = 1'b1;
     $display("[%0d] reset released", cycle);
@@ -434,17 +339,17 @@ module tb_top_smoke;
     lookup(1, 0, 8'h55, Sv39Addr + 64'h18, sv39_ctx(), moved_expected + paddr_t'(24), "sv39 moved");
 
     // Read the identification register
-    apb_req.psel = 1'b1;
+    harness.apb_req.psel = 1'b1;
     @(posedge clk);
-    #1 apb_req.penable = 1'b1;
+    #1 harness.apb_req.penable = 1'b1;
     #1;
-    if (!apb_rsp.pready || apb_rsp.pslverr || apb_rsp.prdata != IdValue) begin
-      $display("FAIL top_smoke: ID register read %h (pready %b pslverr %b)", apb_rsp.prdata,
-               apb_rsp.pready, apb_rsp.pslverr);
+    if (!harness.apb_rsp.pready || harness.apb_rsp.pslverr || harness.apb_rsp.prdata != IdValue) begin
+      $display("FAIL top_smoke: ID register read %h (pready %b pslverr %b)", harness.apb_rsp.prdata,
+               harness.apb_rsp.pready, harness.apb_rsp.pslverr);
       errors++;
     end
     @(posedge clk);
-    #1 apb_req = '0;
+    #1 harness.apb_req = '0;
 
     // Bare needs no table read and the Sv39 leaf three, and after the fence the leaf is read again
     repeat (10) @(posedge clk);
@@ -466,6 +371,7 @@ module tb_top_smoke;
       errors++;
     end
 
+    errors += harness.errors;
     if (errors != 0) begin
       $display("FAIL top_smoke: %0d errors", errors);
       $fatal(1, "errors");
