@@ -38,35 +38,11 @@ module tb;
   logic rsp_valid[Requesters];
   mem_rsp_t rsp[Requesters];
 
-  // Check port
-  logic chk_req_valid;
-  chk_req_t chk_req;
-  logic chk_req_ready;
-  logic chk_rsp_valid;
-  chk_rsp_t chk_rsp;
-
-  // AXI
-  logic axi_aw_valid;
-  axi_aw_t axi_aw;
-  logic axi_aw_ready;
-  logic axi_w_valid;
-  axi_w_t axi_w;
-  logic axi_w_ready;
-  logic axi_b_valid;
-  axi_b_t axi_b;
-  logic axi_b_ready;
-  logic axi_ar_valid;
-  axi_ar_t axi_ar;
-  logic axi_ar_ready;
-  logic axi_r_valid;
-  axi_r_t axi_r;
-  logic axi_r_ready;
-
-  alp_mem_port #(
+  alp_mem_harness #(
       .Cfg       (Cfg),
       .CheckDepth(CheckDepth),
       .AmoSlots  (AmoSlots)
-  ) dut (
+  ) memory (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .walk_req_valid_i(req_valid[Walk]),
@@ -78,57 +54,7 @@ module tb;
       .tag_req_i       (req[Tag]),
       .tag_req_ready_o (req_ready[Tag]),
       .tag_rsp_valid_o (rsp_valid[Tag]),
-      .tag_rsp_o       (rsp[Tag]),
-      .chk_req_valid_o (chk_req_valid),
-      .chk_req_o       (chk_req),
-      .chk_req_ready_i (chk_req_ready),
-      .chk_rsp_valid_i (chk_rsp_valid),
-      .chk_rsp_i       (chk_rsp),
-      .axi_aw_valid_o  (axi_aw_valid),
-      .axi_aw_o        (axi_aw),
-      .axi_aw_ready_i  (axi_aw_ready),
-      .axi_w_valid_o   (axi_w_valid),
-      .axi_w_o         (axi_w),
-      .axi_w_ready_i   (axi_w_ready),
-      .axi_b_valid_i   (axi_b_valid),
-      .axi_b_i         (axi_b),
-      .axi_b_ready_o   (axi_b_ready),
-      .axi_ar_valid_o  (axi_ar_valid),
-      .axi_ar_o        (axi_ar),
-      .axi_ar_ready_i  (axi_ar_ready),
-      .axi_r_valid_i   (axi_r_valid),
-      .axi_r_i         (axi_r),
-      .axi_r_ready_o   (axi_r_ready)
-  );
-
-  alp_axi_sub_model u_axi (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .aw_valid_i(axi_aw_valid),
-      .aw_i      (axi_aw),
-      .aw_ready_o(axi_aw_ready),
-      .w_valid_i (axi_w_valid),
-      .w_i       (axi_w),
-      .w_ready_o (axi_w_ready),
-      .b_valid_o (axi_b_valid),
-      .b_o       (axi_b),
-      .b_ready_i (axi_b_ready),
-      .ar_valid_i(axi_ar_valid),
-      .ar_i      (axi_ar),
-      .ar_ready_o(axi_ar_ready),
-      .r_valid_o (axi_r_valid),
-      .r_o       (axi_r),
-      .r_ready_i (axi_r_ready)
-  );
-
-  alp_chk_port_model u_chk (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(chk_req_valid),
-      .req_i      (chk_req),
-      .req_ready_o(chk_req_ready),
-      .rsp_valid_o(chk_rsp_valid),
-      .rsp_o      (chk_rsp)
+      .tag_rsp_o       (rsp[Tag])
   );
 
   // Environment
@@ -399,24 +325,24 @@ module tb;
       cycle++;
 
       // Checks go out in acceptance order
-      if (chk_req_valid && chk_req_ready) begin
+      if (memory.chk_req_valid && memory.chk_req_ready) begin
         if (chk_expect.size() == 0) begin
           fail("check request with no accepted access");
         end else begin
           automatic chk_req_t expected = chk_expect.pop_front();
-          if (chk_req != expected)
-            fail($sformatf("check request %p, expected %p", chk_req, expected));
-          chk_wait.push_back('{word_of(chk_req.paddr), chk_req.kind == CHK_PTE_UPDATE});
+          if (memory.chk_req != expected)
+            fail($sformatf("check request %p, expected %p", memory.chk_req, expected));
+          chk_wait.push_back('{word_of(memory.chk_req.paddr), memory.chk_req.kind == CHK_PTE_UPDATE});
         end
       end
 
       // Passed checks license one AXI access each
-      if (chk_rsp_valid) begin
+      if (memory.chk_rsp_valid) begin
         if (chk_wait.size() == 0) begin
           fail("check response with no check outstanding");
         end else begin
           automatic chk_wait_t waiting = chk_wait.pop_front();
-          if (chk_rsp.allow && (!waiting.atomic || chk_rsp.atomic_ok)) begin
+          if (memory.chk_rsp.allow && (!waiting.atomic || memory.chk_rsp.atomic_ok)) begin
             if (waiting.atomic) begin
               if (axi_expect_atomic.exists(waiting.addr)) axi_expect_atomic[waiting.addr]++;
               else axi_expect_atomic[waiting.addr] = 1;
@@ -427,17 +353,17 @@ module tb;
           end
         end
       end
-      if (axi_ar_valid && axi_ar_ready) begin
-        if (!axi_expect_read.exists(axi_ar.addr) || axi_expect_read[axi_ar.addr] == 0)
-          fail($sformatf("AR to %h without a passed check", axi_ar.addr));
-        else axi_expect_read[axi_ar.addr]--;
+      if (memory.axi_ar_valid && memory.axi_ar_ready) begin
+        if (!axi_expect_read.exists(memory.axi_ar.addr) || axi_expect_read[memory.axi_ar.addr] == 0)
+          fail($sformatf("AR to %h without a passed check", memory.axi_ar.addr));
+        else axi_expect_read[memory.axi_ar.addr]--;
       end
-      if (axi_aw_valid && axi_aw_ready) begin
-        if (!axi_expect_atomic.exists(axi_aw.addr) || axi_expect_atomic[axi_aw.addr] == 0)
-          fail($sformatf("AW to %h without a passed check", axi_aw.addr));
-        else axi_expect_atomic[axi_aw.addr]--;
+      if (memory.axi_aw_valid && memory.axi_aw_ready) begin
+        if (!axi_expect_atomic.exists(memory.axi_aw.addr) || axi_expect_atomic[memory.axi_aw.addr] == 0)
+          fail($sformatf("AW to %h without a passed check", memory.axi_aw.addr));
+        else axi_expect_atomic[memory.axi_aw.addr]--;
       end
-      if (axi_b_valid && !axi_b_ready) b_stalls++;
+      if (memory.axi_b_valid && !memory.axi_b_ready) b_stalls++;
 
       // Responses
       if (rsp_valid[Walk] && rsp_valid[Tag]) rsp_both_cycles++;
@@ -492,8 +418,8 @@ module tb;
       reset_edges <= 0;
     end else begin
       reset_edges <= reset_edges + 1;
-      if (reset_edges != 0 && (rsp_valid[Walk] || rsp_valid[Tag] || chk_req_valid || axi_ar_valid || axi_aw_valid ||
-          axi_w_valid || axi_r_ready || axi_b_ready))
+      if (reset_edges != 0 && (rsp_valid[Walk] || rsp_valid[Tag] || memory.chk_req_valid || memory.axi_ar_valid || memory.axi_aw_valid ||
+          memory.axi_w_valid || memory.axi_r_ready || memory.axi_b_ready))
         fail("memory port output active during reset");
     end
   end
@@ -601,11 +527,11 @@ module tb;
     run_one(Walk, MEM_PTE_READ, base + 24, 1'b0);
     expect_word(base + 24, 64'h0000_0000_0000_0041, "refused atomic keeps the word");
     if (refusals - faults_before != 4) fail("directed: expected four refusals");
-    if (u_axi.read_traffic.exists(
+    if (memory.u_axi.read_traffic.exists(
             base + 16
-        ) || u_axi.atomic_traffic.exists(
+        ) || memory.u_axi.atomic_traffic.exists(
             base + 16
-        ) || u_axi.atomic_traffic.exists(
+        ) || memory.u_axi.atomic_traffic.exists(
             base + 24
         ))
       fail("directed: a refused access reached AXI");
@@ -690,21 +616,21 @@ module tb;
       if (!queue_request(requester, requester == Tag ? MEM_TAG_READ : MEM_PTE_READ, addr, 1'b0))
         fail("exhaustion: request not queued");
     end
-    while (u_axi.outstanding < AxiIds && waited < 2000) begin
+    while (memory.u_axi.outstanding < AxiIds && waited < 2000) begin
       @(posedge clk);
       waited++;
     end
-    if (u_axi.outstanding != AxiIds)
+    if (memory.u_axi.outstanding != AxiIds)
       fail($sformatf(
-           "exhaustion: %0d AXI reads outstanding, expected %0d", u_axi.outstanding, AxiIds));
-    reads_before = u_axi.reads;
+           "exhaustion: %0d AXI reads outstanding, expected %0d", memory.u_axi.outstanding, AxiIds));
+    reads_before = memory.u_axi.reads;
     repeat (100) @(posedge clk);
-    if (u_axi.reads != reads_before || u_axi.outstanding != AxiIds)
+    if (memory.u_axi.reads != reads_before || memory.u_axi.outstanding != AxiIds)
       fail("exhaustion: an AXI request went out with every ID in use");
     if (req_ready[Walk] || req_ready[Tag]) fail("exhaustion: requests accepted past the queue");
     if (send_q[Walk].size() + send_q[Tag].size() + 32'(req_valid[Walk]) + 32'(req_valid[Tag]) != 2)
       fail("exhaustion: the queue did not hold its full depth");
-    $display("  %0d reads outstanding, port holds further requests", u_axi.outstanding);
+    $display("  %0d reads outstanding, port holds further requests", memory.u_axi.outstanding);
     axi_knobs.hold_responses = 1'b0;
     wait_idle("exhaustion");
 
@@ -717,15 +643,15 @@ module tb;
       if (!queue_request(Walk, MEM_PTE_AMO, addr, 1'b1)) fail("exhaustion: atomic not queued");
     end
     waited = 0;
-    while (u_axi.outstanding < AmoSlots && waited < 2000) begin
+    while (memory.u_axi.outstanding < AmoSlots && waited < 2000) begin
       @(posedge clk);
       waited++;
     end
     repeat (50) @(posedge clk);
-    if (u_axi.outstanding != AmoSlots)
+    if (memory.u_axi.outstanding != AmoSlots)
       fail($sformatf(
-           "exhaustion: %0d atomics outstanding, expected %0d", u_axi.outstanding, AmoSlots));
-    $display("  %0d atomics outstanding, port holds further atomics", u_axi.outstanding);
+           "exhaustion: %0d atomics outstanding, expected %0d", memory.u_axi.outstanding, AmoSlots));
+    $display("  %0d atomics outstanding, port holds further atomics", memory.u_axi.outstanding);
     axi_knobs.hold_responses = 1'b0;
     wait_idle("atomic exhaustion");
   endtask
@@ -837,11 +763,11 @@ module tb;
     rules = new();
     axi_knobs = new();
     chk_knobs = new();
-    u_axi.store = store;
-    u_axi.rules = rules;
-    u_axi.knobs = axi_knobs;
-    u_chk.rules = rules;
-    u_chk.knobs = chk_knobs;
+    memory.u_axi.store = store;
+    memory.u_axi.rules = rules;
+    memory.u_axi.knobs = axi_knobs;
+    memory.u_chk.rules = rules;
+    memory.u_chk.knobs = chk_knobs;
     valid_percent[Walk] = 80;
     valid_percent[Tag] = 80;
     write_percent = 0;
@@ -921,13 +847,13 @@ module tb;
     $display("summary: reads ok %0d, read faults %0d", read_ok, read_faults);
     $display("summary: atomics swapped %0d, kept %0d, faulted %0d, refused %0d", amo_swapped,
              amo_kept, amo_faults, refusals);
-    $display("summary: AXI reads %0d, atomics %0d, errors %0d, max outstanding %0d", u_axi.reads,
-             u_axi.atomics, u_axi.errors, u_axi.max_outstanding);
+    $display("summary: AXI reads %0d, atomics %0d, errors %0d, max outstanding %0d", memory.u_axi.reads,
+             memory.u_axi.atomics, memory.u_axi.errors, memory.u_axi.max_outstanding);
     $display("summary: R and B of one atomic together %0d, B stalls %0d, both responses %0d",
-             u_axi.same_cycle_rb, b_stalls, rsp_both_cycles);
+             memory.u_axi.same_cycle_rb, b_stalls, rsp_both_cycles);
     $display("summary: checks %0d, denials %0d, atomic refusals %0d, software writes %0d",
-             u_chk.checks, u_chk.denials, u_chk.atomic_refusals, soft_writes);
-    if (u_axi.same_cycle_rb == 0) fail("coverage: R and B of one atomic never met");
+             memory.u_chk.checks, memory.u_chk.denials, memory.u_chk.atomic_refusals, soft_writes);
+    if (memory.u_axi.same_cycle_rb == 0) fail("coverage: R and B of one atomic never met");
     if (b_stalls == 0) fail("coverage: B never waited for a response slot");
     if (amo_kept == 0 || amo_swapped == 0 || amo_faults == 0 || read_faults == 0)
       fail("coverage: an outcome class never occurred");

@@ -68,28 +68,6 @@ module tb;
   logic [BusyCountWidth-1:0] busy;
   logic walk_starving;
 
-  // Check port and AXI
-  logic chk_req_valid;
-  chk_req_t chk_req;
-  logic chk_req_ready;
-  logic chk_rsp_valid;
-  chk_rsp_t chk_rsp;
-  logic axi_aw_valid;
-  axi_aw_t axi_aw;
-  logic axi_aw_ready;
-  logic axi_w_valid;
-  axi_w_t axi_w;
-  logic axi_w_ready;
-  logic axi_b_valid;
-  axi_b_t axi_b;
-  logic axi_b_ready;
-  logic axi_ar_valid;
-  axi_ar_t axi_ar;
-  logic axi_ar_ready;
-  logic axi_r_valid;
-  axi_r_t axi_r;
-  logic axi_r_ready;
-
   alp_walk_sched #(
       .Cfg(Cfg)
   ) dut_walk (
@@ -115,9 +93,9 @@ module tb;
       .walk_starving_o(walk_starving)
   );
 
-  alp_mem_port #(
+  alp_mem_harness #(
       .Cfg(Cfg)
-  ) dut_mem (
+  ) memory (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .walk_req_valid_i(mem_req_valid),
@@ -129,57 +107,7 @@ module tb;
       .tag_req_i       ('0),
       .tag_req_ready_o (tag_req_ready),
       .tag_rsp_valid_o (tag_rsp_valid),
-      .tag_rsp_o       (tag_rsp),
-      .chk_req_valid_o (chk_req_valid),
-      .chk_req_o       (chk_req),
-      .chk_req_ready_i (chk_req_ready),
-      .chk_rsp_valid_i (chk_rsp_valid),
-      .chk_rsp_i       (chk_rsp),
-      .axi_aw_valid_o  (axi_aw_valid),
-      .axi_aw_o        (axi_aw),
-      .axi_aw_ready_i  (axi_aw_ready),
-      .axi_w_valid_o   (axi_w_valid),
-      .axi_w_o         (axi_w),
-      .axi_w_ready_i   (axi_w_ready),
-      .axi_b_valid_i   (axi_b_valid),
-      .axi_b_i         (axi_b),
-      .axi_b_ready_o   (axi_b_ready),
-      .axi_ar_valid_o  (axi_ar_valid),
-      .axi_ar_o        (axi_ar),
-      .axi_ar_ready_i  (axi_ar_ready),
-      .axi_r_valid_i   (axi_r_valid),
-      .axi_r_i         (axi_r),
-      .axi_r_ready_o   (axi_r_ready)
-  );
-
-  alp_axi_sub_model u_axi (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .aw_valid_i(axi_aw_valid),
-      .aw_i      (axi_aw),
-      .aw_ready_o(axi_aw_ready),
-      .w_valid_i (axi_w_valid),
-      .w_i       (axi_w),
-      .w_ready_o (axi_w_ready),
-      .b_valid_o (axi_b_valid),
-      .b_o       (axi_b),
-      .b_ready_i (axi_b_ready),
-      .ar_valid_i(axi_ar_valid),
-      .ar_i      (axi_ar),
-      .ar_ready_o(axi_ar_ready),
-      .r_valid_o (axi_r_valid),
-      .r_o       (axi_r),
-      .r_ready_i (axi_r_ready)
-  );
-
-  alp_chk_port_model u_chk (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(chk_req_valid),
-      .req_i      (chk_req),
-      .req_ready_o(chk_req_ready),
-      .rsp_valid_o(chk_rsp_valid),
-      .rsp_o      (chk_rsp)
+      .tag_rsp_o       (tag_rsp)
   );
 
   // Environment
@@ -659,11 +587,11 @@ module tb;
     chk_knobs = new();
     table_pool = new(TablePoolBase, TablePoolPages);
     board = new(model, Slices);
-    u_axi.store = store;
-    u_axi.rules = rules;
-    u_axi.knobs = axi_knobs;
-    u_chk.rules = rules;
-    u_chk.knobs = chk_knobs;
+    memory.u_axi.store = store;
+    memory.u_axi.rules = rules;
+    memory.u_axi.knobs = axi_knobs;
+    memory.u_chk.rules = rules;
+    memory.u_chk.knobs = chk_knobs;
     default_knobs();
     check_traffic = 1'b1;
     release_pending = 1'b0;
@@ -688,7 +616,7 @@ module tb;
              fault_kinds[FAULT_PAGE], fault_kinds[FAULT_GUEST], fault_kinds[FAULT_ACCESS],
              store_faults);
     $display("summary: AXI reads %0d, atomics %0d (%0d swapped), errors %0d, races %0d",
-             u_axi.reads, u_axi.atomics, u_axi.swaps, u_axi.errors, store.races_fired);
+             memory.u_axi.reads, memory.u_axi.atomics, memory.u_axi.swaps, memory.u_axi.errors, store.races_fired);
     $display("summary: longest walk %0d cycles, most busy contexts %0d, longest ack %0d cycles",
              max_latency, max_busy, max_ack_cycles);
     $display("summary: %0d guest-walk reads beyond the model's list", extra_reads);

@@ -287,16 +287,16 @@ task automatic ad_cases(atp_mode_t mode);
       space.map(va, data_page(SIZE_4K), SIZE_4K, flags(ACC_FLAGS)); \
       addr = space.pte_addr(va, 0); \
       pte_before = mem.read64(addr); \
-      atomics = u_axi.atomics;
+      atomics = memory.u_axi.atomics;
 
   `define AD_EXPECT(WHAT, A_BIT, D_BIT, UPDATES) \
       after = mem.read64(addr); \
       if (after.a !== A_BIT || after.d !== D_BIT || after.ppn !== pte_before.ppn) \
         fail($sformatf("%s %s: PTE %h after the walk, expected A %0d D %0d", tag, WHAT, after, \
                        A_BIT, D_BIT)); \
-      if (u_axi.atomics - atomics != UPDATES) \
+      if (memory.u_axi.atomics - atomics != UPDATES) \
         fail($sformatf("%s %s: %0d AtomicCompares, expected %0d", tag, WHAT, \
-                       u_axi.atomics - atomics, UPDATES));
+                       memory.u_axi.atomics - atomics, UPDATES));
 
   // Svadu sets A, and D on store walks only
   `AD_FRESH("VRW")
@@ -382,7 +382,7 @@ task automatic race_cases();
       default: raced.a = 1'b1;
     endcase
     store.race(addr, raced);
-    atomics = u_axi.atomics;
+    atomics = memory.u_axi.atomics;
     races   = store.races_fired;
     @(negedge clk);
     if (!queue_walk($sformatf("race %0d", variant), ctx, va, ACC_LOAD)) fail("race not queued");
@@ -400,28 +400,28 @@ task automatic race_cases();
       fail($sformatf("race %0d: the race write never fired", variant));
     case (variant)
       0: begin
-        if (u_axi.atomics - atomics != 2 || after != (raced | 64'h40))
+        if (memory.u_axi.atomics - atomics != 2 || after != (raced | 64'h40))
           fail($sformatf(
                "race 0: %0d AtomicCompares, PTE %h, expected 2 and %h",
-               u_axi.atomics - atomics,
+               memory.u_axi.atomics - atomics,
                after,
                raced | 64'h40
                ));
       end
       1: begin
-        if (u_axi.atomics - atomics != 1 || after != raced)
+        if (memory.u_axi.atomics - atomics != 1 || after != raced)
           fail($sformatf(
                "race 1: %0d AtomicCompares, PTE %h, expected 1 and %h",
-               u_axi.atomics - atomics,
+               memory.u_axi.atomics - atomics,
                after,
                raced
                ));
       end
       default: begin
-        if (u_axi.atomics - atomics != 1 || after != raced)
+        if (memory.u_axi.atomics - atomics != 1 || after != raced)
           fail($sformatf(
                "race 2: %0d AtomicCompares, PTE %h, expected 1 and %h",
-               u_axi.atomics - atomics,
+               memory.u_axi.atomics - atomics,
                after,
                raced
                ));
@@ -459,7 +459,7 @@ task automatic error_cases();
   end
   repeat (200) @(posedge clk);
   $display("  %0d walks held, %0d busy contexts, %0d AXI accesses outstanding", held_walks(), busy,
-           u_axi.outstanding);
+           memory.u_axi.outstanding);
   if (int'(busy) != walks) fail($sformatf("%0d busy contexts, expected %0d", busy, walks));
 
   // An unrelated fence stays pending while the error returns
@@ -500,13 +500,13 @@ task automatic exhaustion_cases();
   end
   repeat (300) @(posedge clk);
   $display("  %0d walks offered, %0d held, %0d busy contexts, %0d AXI accesses outstanding", walks,
-           held_walks(), busy, u_axi.outstanding);
+           held_walks(), busy, memory.u_axi.outstanding);
   if (int'(busy) != Walkers) fail($sformatf("%0d busy contexts, expected %0d", busy, Walkers));
-  if (u_axi.outstanding > AxiIds || u_axi.outstanding > Walkers)
-    fail($sformatf("%0d AXI accesses outstanding", u_axi.outstanding));
-  if (AxiIds < Walkers && u_axi.outstanding != AxiIds)
+  if (memory.u_axi.outstanding > AxiIds || memory.u_axi.outstanding > Walkers)
+    fail($sformatf("%0d AXI accesses outstanding", memory.u_axi.outstanding));
+  if (AxiIds < Walkers && memory.u_axi.outstanding != AxiIds)
     fail($sformatf(
-         "%0d AXI accesses outstanding, expected every ID (%0d)", u_axi.outstanding, AxiIds));
+         "%0d AXI accesses outstanding, expected every ID (%0d)", memory.u_axi.outstanding, AxiIds));
   axi_knobs.hold_responses = 1'b0;
   wait_idle("exhaustion");
   default_knobs();
@@ -696,7 +696,7 @@ task automatic reset_cases();
     end
     repeat ($urandom % 8) @(posedge clk);
     $display("    %0d answered, %0d held, %0d AXI accesses open at reset",
-             walks_done - done_before, held_walks(), u_axi.outstanding);
+             walks_done - done_before, held_walks(), memory.u_axi.outstanding);
     if (held_walks() == 0) fail("reset: no walk in flight");
     apply_reset(urange(1, 4));
     wait_idle("after reset");
@@ -728,13 +728,13 @@ endtask
 task automatic bare_cases();
   xlate_ctx_t  machine = ctx_single(AtpSv39, 44'h12345, 16'h1, PRIV_M);
   xlate_ctx_t  bare = ctx_single(AtpBare, '0, '0, PRIV_S);
-  int unsigned reads = u_axi.reads;
+  int unsigned reads = memory.u_axi.reads;
   expect_walk("bare M-mode", machine, 64'h0000_1234_5678_9000, ACC_LOAD, FAULT_NONE);
   expect_walk("bare M-mode top of PA", machine, 64'h00ff_ffff_ffff_f000, ACC_FETCH, FAULT_NONE);
   expect_walk("bare M-mode past PA", machine, 64'h0100_0000_0000_0000, ACC_LOAD, FAULT_ACCESS);
   expect_walk("bare satp", bare, 64'h0000_0000_8000_0000, ACC_STORE, FAULT_NONE);
   expect_walk("bare satp past PA", bare, 64'hff00_0000_0000_0000, ACC_STORE, FAULT_ACCESS);
-  if (u_axi.reads != reads) fail("a Bare walk read memory");
+  if (memory.u_axi.reads != reads) fail("a Bare walk read memory");
 endtask
 
 // Random walks over many spaces, sizes, bits and refusals

@@ -212,13 +212,13 @@ task automatic cache_fill_cases();
   // Walk once more in each region, expecting the leaf read alone
   $display("  one more walk in each region, expecting one read each");
   for (int unsigned region = 0; region < Regions; region++) begin
-    reads = u_axi.reads;
+    reads = memory.u_axi.reads;
     solo_walk($sformatf("region %0d after the bursts", region), ctx,
               base + vaddr_t'(region) * 64'h20_0000 + vaddr_t'(Burst) * 64'h1000, ACC_LOAD);
-    if (u_axi.reads - reads != 1) begin
+    if (memory.u_axi.reads - reads != 1) begin
       misses++;
       fail($sformatf(
-           "region %0d: %0d PTE reads, expected the leaf alone", region, u_axi.reads - reads));
+           "region %0d: %0d PTE reads, expected the leaf alone", region, memory.u_axi.reads - reads));
     end
   end
   $display("    %0d of %0d regions walked from a cached pointer", Regions - misses, Regions);
