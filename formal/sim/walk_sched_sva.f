@@ -13,6 +13,7 @@ dv/model/alp_ref_pkg.sv
 dv/unit/mem_port/alp_mem_tb_pkg.sv
 dv/unit/mem_port/alp_axi_sub_model.sv
 dv/unit/mem_port/alp_chk_port_model.sv
+dv/tb/alp_reset_check.sv
 dv/unit/mem_port/alp_mem_harness.sv
 dv/unit/walk/alp_walk_tb_pkg.sv
 dv/unit/walk/tb_walk.sv

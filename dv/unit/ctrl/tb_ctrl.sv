@@ -1000,4 +1000,22 @@ module tb;
     $finish;
   end
 
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  always_comb begin
+    outputs_quiet = {apb_rsp.pready, cmd_valid} === 2'b00;
+    outputs_known = !$isunknown({apb_rsp.pready, apb_rsp.pslverr, cmd_valid, ctrl});
+  end
+
+  alp_reset_check #(
+      .Name("control block")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule

@@ -11,5 +11,6 @@ rtl/alp_resp_check.sv
 rtl/alp_resp.sv
 rtl/alp_core_front.sv
 +incdir+dv/unit/l1
+dv/tb/alp_reset_check.sv
 dv/unit/l1/l1_tb_pkg.sv
 dv/unit/l1/tb_l1.sv

@@ -1013,4 +1013,34 @@ module tb_l1;
 
   `include "tb_l1_tests.svh"
 
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  always_comb begin
+    outputs_quiet = inv_ack === 1'b0;
+    outputs_known = !$isunknown(inv_ack);
+    for (int port = 0; port < DtlbLookupPorts; port++) begin
+      outputs_quiet &= dtlb_rsp_valid[port] === 1'b0;
+      outputs_known &= !$isunknown({dtlb_req_ready[port], dtlb_rsp_valid[port]});
+    end
+    for (int port = 0; port < ItlbLookupPorts; port++) begin
+      outputs_quiet &= itlb_rsp_valid[port] === 1'b0;
+      outputs_known &= !$isunknown({itlb_req_ready[port], itlb_rsp_valid[port]});
+    end
+    for (int slice = 0; slice < Slices; slice++) begin
+      outputs_quiet &= {miss_valid[slice], fill_pop[slice]} === 2'b00;
+      outputs_known &= !$isunknown({miss_valid[slice], fill_pop[slice]});
+    end
+  end
+
+  alp_reset_check #(
+      .Name("core front end")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule

@@ -113,4 +113,24 @@ module alp_mem_harness
       .rsp_o      (chk_rsp)
   );
 
+  // Reset rule of the memory port outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  assign outputs_quiet = {walk_rsp_valid_o, tag_rsp_valid_o, chk_req_valid, axi_aw_valid,
+                          axi_w_valid, axi_ar_valid, axi_b_ready, axi_r_ready} === '0;
+  assign outputs_known = !$isunknown(
+      {walk_req_ready_o, walk_rsp_valid_o, tag_req_ready_o, tag_rsp_valid_o, chk_req_valid,
+       axi_aw_valid, axi_w_valid, axi_ar_valid, axi_b_ready, axi_r_ready}
+  );
+
+  alp_reset_check #(
+      .Name("memory port")
+  ) u_reset_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule

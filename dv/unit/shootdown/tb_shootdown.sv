@@ -49,7 +49,7 @@ module tb;
     ppn_t last;
   } command_t;
 
-  logic                      clk;
+  logic                      clk = 1'b0;
   logic                      rst_n;
   int unsigned               cycle;
   int unsigned               errors;
@@ -157,8 +157,9 @@ module tb;
   assign tag_ack  = target_ack[Cores+Slices+1];
 
   // Clock and watchdog
+  // The clock starts low from its declaration, so no falling edge at time zero
+  // samples the outputs before a random start state has been reset.
   initial begin
-    clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
@@ -972,7 +973,11 @@ module tb;
     // Reset with a fence already waiting on every core
     idle_sources();
     model_reset();
+
+    // Pulse the reset before the first clock edge, because a random start state sees no falling edge at time zero
     rst_n = 1'b0;
+    #1 rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     for (int unsigned core = 0; core < Cores; core++) begin
       push_fence(core, make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, 64'h0000_0000_1234_5000));
     end
@@ -1003,5 +1008,30 @@ module tb;
     $display("PASS %s", test_name);
     $finish;
   end
+
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  always_comb begin
+    outputs_quiet = {ctrl_inv_valid, inv_valid, cmd_done, start_event, done_event} === 5'b00000;
+    outputs_known = !$isunknown({ctrl_inv_valid, inv_valid, cmd_ready, cmd_done, start_event,
+                                 done_event, ctrl_ack});
+    for (int core = 0; core < Cores; core++) begin
+      outputs_quiet &= {ctrl_fence_pop[core], ctrl_fence_ack_valid[core], fence_ack_valid[core]} === 3'b000;
+      outputs_known &= !$isunknown({ctrl_fence_pop[core], ctrl_fence_ack_valid[core],
+                                    fence_ack_valid[core], fence_req_ready[core],
+                                    ctrl_fence_valid[core]});
+    end
+  end
+
+  alp_reset_check #(
+      .Name("shootdown controller")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
 
 endmodule

@@ -10,5 +10,6 @@ rtl/alp_l2_fill.sv
 rtl/alp_l2_fill_queue.sv
 rtl/alp_l2_slice.sv
 +incdir+dv/unit/slice
+dv/tb/alp_reset_check.sv
 dv/unit/slice/slice_tb_pkg.sv
 dv/unit/slice/tb_slice.sv

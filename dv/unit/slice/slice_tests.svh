@@ -971,7 +971,11 @@ initial begin
   any_tlb = 1'b0;
   first_cycle_check = 1'b0;
   set_defaults();
+
+  // Pulse the reset before the first clock edge, because a random start state sees no falling edge at time zero
   rst_n = 1'b0;
+  #1 rst_n = 1'b1;
+  #1 rst_n = 1'b0;
   drive_idle();
   models_reset();
   clocks(3);

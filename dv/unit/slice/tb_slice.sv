@@ -1069,4 +1069,26 @@ module tb;
 
   `include "slice_tests.svh"
 
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  always_comb begin
+    outputs_quiet = {walk_valid, inv_ack, hit_event, miss_event} === 4'b0000;
+    outputs_known = !$isunknown({walk_valid, wfill_ready, inv_ack, hit_event, miss_event});
+    for (int core = 0; core < Cores; core++) begin
+      outputs_quiet &= {req_pop[core], fill_valid[core]} === 2'b00;
+      outputs_known &= !$isunknown({req_pop[core], fill_valid[core]});
+    end
+  end
+
+  alp_reset_check #(
+      .Name("L2 slice")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule

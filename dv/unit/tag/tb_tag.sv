@@ -1404,4 +1404,22 @@ module tb;
     $finish;
   end
 
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  always_comb begin
+    outputs_quiet = {fill_valid, mem_req_valid, inv_ack} === 3'b000;
+    outputs_known = !$isunknown({walk_ready, fill_valid, mem_req_valid, inv_ack});
+  end
+
+  alp_reset_check #(
+      .Name("tag-attribute engine")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule

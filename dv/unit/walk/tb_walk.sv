@@ -633,4 +633,23 @@ module tb;
     $finish;
   end
 
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  always_comb begin
+    outputs_quiet = {result_valid, mem_req_valid, inv_ack} === 3'b000;
+    outputs_known = !$isunknown({result_valid, mem_req_valid, inv_ack, busy, walk_starving});
+    for (int slice = 0; slice < Slices; slice++) outputs_known &= !$isunknown(walk_ready[slice]);
+  end
+
+  alp_reset_check #(
+      .Name("walk scheduler")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule
