@@ -15,11 +15,11 @@ include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
 include $(TOP_DIR)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test mutants model formal synth synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit clean
 
 all: lint elab test
 
-ci: lint elab formal mutants test
+ci: lint elab formal mutants test coverage
 
 lint: lint-verilator lint-slang
 
@@ -54,6 +54,10 @@ test:
 	    SIM=$(SIM) dv/isa/run_images.sh $(ISA_LIST) $(BUILD_DIR)/isa $(JOBS) || status=1; \
 	  fi; \
 	  exit $$status
+
+coverage:
+	@echo "coverage: line, branch and cover-point coverage of the RTL under Verilator"
+	cd $(TOP_DIR) && python3 dv/coverage/run.py --build $(BUILD_DIR)/coverage --jobs $(JOBS)
 
 mutants:
 	@echo "mutants: deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy"

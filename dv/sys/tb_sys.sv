@@ -784,30 +784,33 @@ module tb_sys;
   `include "sys_tests_reset.svh"
 
   // Dispatch a test by name
+  // Each test runs in a process of its own, so a simulator that inlines tasks
+  // compiles it as a separate function instead of one function for all tests.
   task automatic run_test(string name);
     case (name)
-      "fence_random": test_fence_random();
-      "r1_gstage_fracture": test_r1_gstage_fracture();
-      "r1_tag_fracture": test_r1_tag_fracture();
-      "r1_1g_pieces": test_r1_1g_pieces();
-      "r2_stale_fill": test_r2_stale_fill();
-      "r7_table_end": test_r7_table_end();
-      "s2_gstage_dirty": test_s2_gstage_dirty();
-      "s3_remap_d0": test_s3_remap_d0();
-      "s3_superpage_over_pieces": test_s3_superpage_over_pieces();
-      "s4_private_ids": test_s4_private_ids();
-      "s6_cow_store": test_s6_cow_store();
-      "tag_policy": test_tag_policy();
-      "regs": test_regs();
-      "bench_shootdown": test_bench_shootdown();
-      "bench_tag_policy": test_bench_tag_policy();
-      "bench_walks": test_bench_walks();
-      "reset": test_reset();
+      "fence_random": fork test_fence_random(); join_none
+      "r1_gstage_fracture": fork test_r1_gstage_fracture(); join_none
+      "r1_tag_fracture": fork test_r1_tag_fracture(); join_none
+      "r1_1g_pieces": fork test_r1_1g_pieces(); join_none
+      "r2_stale_fill": fork test_r2_stale_fill(); join_none
+      "r7_table_end": fork test_r7_table_end(); join_none
+      "s2_gstage_dirty": fork test_s2_gstage_dirty(); join_none
+      "s3_remap_d0": fork test_s3_remap_d0(); join_none
+      "s3_superpage_over_pieces": fork test_s3_superpage_over_pieces(); join_none
+      "s4_private_ids": fork test_s4_private_ids(); join_none
+      "s6_cow_store": fork test_s6_cow_store(); join_none
+      "tag_policy": fork test_tag_policy(); join_none
+      "regs": fork test_regs(); join_none
+      "bench_shootdown": fork test_bench_shootdown(); join_none
+      "bench_tag_policy": fork test_bench_tag_policy(); join_none
+      "bench_walks": fork test_bench_walks(); join_none
+      "reset": fork test_reset(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
       end
     endcase
+    wait fork;
   endtask
 
   // Build the environment and run the chosen test

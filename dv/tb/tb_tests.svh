@@ -104,27 +104,30 @@ endtask
 `include "tb_tests_bench.svh"
 
 // Dispatch a test by name
+// Each test runs in a process of its own, so a simulator that inlines tasks
+// compiles it as a separate function instead of one function for all tests.
 task automatic run_test(string name);
   case (name)
-    "smoke": test_smoke();
-    "pte_faults": test_pte_faults();
-    "perms": test_perms();
-    "guest_faults": test_guest_faults();
-    "superpages": test_superpages();
-    "merges": test_merges();
-    "exhaustion": test_exhaustion();
-    "axi_error": test_axi_error();
-    "ad_race": test_ad_race();
-    "svadu_svade": test_svadu_svade();
-    "guest_write_protect": test_guest_write_protect();
-    "merged_outcomes": test_merged_outcomes();
-    "asids": test_asids();
-    "random": test_random();
-    "reset": test_reset();
-    "bench_l2hit": test_bench_l2hit();
+    "smoke": fork test_smoke(); join_none
+    "pte_faults": fork test_pte_faults(); join_none
+    "perms": fork test_perms(); join_none
+    "guest_faults": fork test_guest_faults(); join_none
+    "superpages": fork test_superpages(); join_none
+    "merges": fork test_merges(); join_none
+    "exhaustion": fork test_exhaustion(); join_none
+    "axi_error": fork test_axi_error(); join_none
+    "ad_race": fork test_ad_race(); join_none
+    "svadu_svade": fork test_svadu_svade(); join_none
+    "guest_write_protect": fork test_guest_write_protect(); join_none
+    "merged_outcomes": fork test_merged_outcomes(); join_none
+    "asids": fork test_asids(); join_none
+    "random": fork test_random(); join_none
+    "reset": fork test_reset(); join_none
+    "bench_l2hit": fork test_bench_l2hit(); join_none
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test %s", name);
     end
   endcase
+  wait fork;
 endtask

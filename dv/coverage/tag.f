@@ -1,0 +1,2 @@
+-f dv/unit/tag/tag.f
+dv/coverage/alp_cover_tag.sv

@@ -1,0 +1,3 @@
+-f dv/unit/walk/walk.f
+dv/coverage/alp_cover_walk.sv
+dv/coverage/alp_cover_mem.sv
