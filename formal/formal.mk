@@ -8,6 +8,9 @@ FORMAL_BUILD := $(BUILD_DIR)/formal
 # Proofs as unit-task pairs
 FORMAL_PROOFS := mem_port-ids mem_port-responses mem_port-bound walk_sched-safety
 
+# Invalidation and merged-miss proofs
+FORMAL_PROOFS += l1_epoch-receipt l1_cam-clear
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
