@@ -9,7 +9,9 @@ FORMAL_BUILD := $(BUILD_DIR)/formal
 FORMAL_PROOFS := mem_port-ids mem_port-responses mem_port-bound walk_sched-safety
 
 # Invalidation and merged-miss proofs
-FORMAL_PROOFS += l1_epoch-receipt l1_cam-clear
+FORMAL_PROOFS += l1_epoch-receipt l1_cam-clear l1_front-glue l1_front-merge
+FORMAL_PROOFS += walk_cache-vs_nonleaf walk_cache-g_nonleaf walk_cache-g_leaf walk_inv-closed
+FORMAL_PROOFS += tag_cache-clear tag_engine-clear
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
