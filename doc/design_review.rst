@@ -32,7 +32,8 @@ test or run that covers the case, or says that none exists yet.
        (address fences over 2 MiB, 64 KiB and 1 GiB leaves held as pieces, with
        another piece looked up after the acknowledgment). At the top level,
        ``sys_r1_gstage_fracture``, ``sys_r1_tag_fracture`` and
-       ``sys_r1_1g_pieces``.
+       ``sys_r1_1g_pieces``. For the L1 CAM, the proof ``l1_cam-clear``
+       (leaf-size match of every address fence).
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting
@@ -42,7 +43,11 @@ test or run that covers the case, or says that none exists yet.
        back to the parked queue and send the miss again.
      - L1 unit case ``r2_stale_fill`` (a fill older than a completed fence, one
        more than the history behind, one during the operation and one in its
-       first cycle). At the top level, ``sys_r2_stale_fill``.
+       first cycle). At the top level, ``sys_r2_stale_fill``. Proofs
+       ``l1_epoch-receipt`` (an older overlapping fill is refused, however
+       many operations later), ``l1_front-glue`` (only a fill that passed the
+       check installs) and ``l1_front-merge`` (a refused fill answers no
+       waiter, 8 cycles deep).
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -83,7 +88,10 @@ test or run that covers the case, or says that none exists yet.
        until the acknowledgment.
      - ``slice_inv_race`` (a fill presented at each offset around the start of
        every operation kind, and at each sweep position), slice pipeline model
-       (``make model``)
+       (``make model``). The same rule in the L1 is proved by
+       ``l1_epoch-receipt`` and ``l1_front-glue`` (no fill taken or installed
+       in the first cycle, the operation in the check from the next). The
+       slice sweep itself is not proved yet.
    * - R7
      - With tagging on, a 1 GiB leaf straddles the end of the tag table. The
        first access falls outside the table and the whole 1 GiB is cached

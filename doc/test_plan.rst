@@ -1086,6 +1086,9 @@ concurrent SVA for simulation. The proof tools read the RTL with
 ``SYNTHESIS`` defined, so the assertions inside the units are not part of
 the proofs.
 
+The invalidation and merged-miss proofs, and how their units fit together,
+are described in ``doc/formal.rst``.
+
 Run every proof with ``make formal``, or without the top Makefile::
 
    make -f formal/formal.mk -j4 formal
@@ -1204,8 +1207,8 @@ The following properties have no proof yet:
 
 * the L2 slice answers every popped miss exactly once, and merged misses
   sent to several cores in one cycle carry the same fill,
-* after an acknowledged invalidation the L1 holds no entry it covers until
-  a fill newer than the operation is installed,
+* the slice's clear and receipt check around an invalidation, and the other
+  parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
 * the walk scheduler properties beyond 20 cycles, and the bound on a whole
