@@ -72,9 +72,11 @@ the operation in its history. The five proofs compose as follows.
      - The channel and fill rules below
    * - ``l1_front-merge``
      - A fill that fails the receipt check answers no waiter, which is the
-       L1 side of review finding R2. Also the merge properties below, and
-       that every operation that covers an installed entry touches the item
-       that the receipt check compared.
+       L1 side of review finding R2. From the second cycle of an operation,
+       every fill copy written before it whose item the operation touches is
+       marked stale, so a waiter replayed from it misses again. Every
+       operation that covers an installed entry touches the item that the
+       receipt check compared. Also the merge properties below.
      - The channel and fill rules below
    * - ``l1_cam-clear`` and ``l1_epoch-receipt`` together
      - After the acknowledgment, a covered entry can be valid only if it was
@@ -186,7 +188,9 @@ Results
 -------
 
 The times below were measured with three proofs in parallel on a shared
-machine, and they move by a factor of two or more with its load.
+machine under heavy load (a load average near 100 on eight cores), so they
+are upper figures. Most of the time of the two ``l1_front`` proofs goes into
+reading and flattening the front end.
 
 .. list-table::
    :header-rows: 1
@@ -199,41 +203,41 @@ machine, and they move by a factor of two or more with its load.
    * - ``l1_epoch-receipt``
      - k-induction (Yices)
      - unbounded
-     - 10 s
+     - 43 s
    * - ``l1_cam-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 5 s
+     - 37 s
    * - ``l1_front-glue``
      - k-induction (Bitwuzla)
      - unbounded
-     - 90 s
+     - 116 s
    * - ``l1_front-merge``
      - BMC (ABC ``bmc3``)
      - 8 cycles
-     - 150 s
+     - 221 s
    * - ``walk_cache-vs_nonleaf``, ``-g_nonleaf``, ``-g_leaf``
      - k-induction (Bitwuzla)
      - unbounded
-     - 5 to 7 s each
+     - 9 to 14 s each
    * - ``walk_inv-closed``
      - k-induction (Bitwuzla)
      - unbounded
-     - 30 s
+     - 52 s
    * - ``tag_cache-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 4 s
+     - 7 s
    * - ``tag_engine-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 7 s
+     - 11 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
-refuses the fill. Each step past eight roughly triples the solver time, and
-nine steps took over five minutes. A fill that fails the check and still
-answers its waiters is found at step 5.
+refuses the fill or marks its copy. Each step past eight roughly triples the
+solver time. A fill that fails the check and still answers its waiters is
+found at step 5. The proof has a limit of 600 seconds, the others 300.
 
 Properties in simulation
 ------------------------

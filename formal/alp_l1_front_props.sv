@@ -214,6 +214,41 @@ module alp_l1_front_props
     end
   end
 
+  // Copies written before an operation that touches their item are marked stale from its
+  // second cycle, so a replay from them misses again
+  logic [CopySlots-1:0] older_q[NumTlbs];
+  logic [CopySlots-1:0] copy_stale[NumTlbs];
+  logic [NumTlbs-1:0] copy_unmarked;
+
+  assign copy_stale[0] = alp_core_front.u_dtlb.u_miss.copy_stale_q;
+  assign copy_stale[ItlbIndex] = alp_core_front.u_itlb.u_miss.copy_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) older_q[tlb] <= '0;
+    end else begin
+      for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+        if (first) older_q[tlb] <= '1;
+        if (copy_write[tlb]) older_q[tlb][copy_slot[tlb]] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+      copy_unmarked[tlb] = 1'b0;
+      for (int unsigned slot = 0; slot < CopySlots; slot++) begin
+        l1_item_key_t item;
+        item = (tlb == 0) ? alp_core_front.u_dtlb.u_miss.copy_item_q[slot] :
+            alp_core_front.u_itlb.u_miss.copy_item_q[slot];
+        if (inv_valid_i && valid_q && reaches(inv_i) && copy_busy[tlb][slot] &&
+            older_q[tlb][slot] && touches(inv_i, item) && !copy_stale[tlb][slot]) begin
+          copy_unmarked[tlb] = 1'b1;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   l1_no_fill_in_first :
   assert property (@(posedge clk_i) !rst_ni || !fill_in_first);
@@ -235,6 +270,8 @@ module alp_l1_front_props
   assert property (@(posedge clk_i) !rst_ni || copy_elsewhere == '0);
   l1_copy_not_overwritten :
   assert property (@(posedge clk_i) !rst_ni || copy_overwritten == '0);
+  l1_copy_marked :
+  assert property (@(posedge clk_i) !rst_ni || copy_unmarked == '0);
 `else
   // The receipt check counts an operation from its first cycle
   alp_l1_no_fill_in_first :
@@ -268,6 +305,8 @@ module alp_l1_front_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_elsewhere == '0);
   alp_l1_copy_not_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_overwritten == '0);
+  alp_l1_copy_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_unmarked == '0);
 `endif
 
 endmodule

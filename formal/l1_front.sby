@@ -6,8 +6,9 @@ merge
 glue: mode prove
 glue: depth 3
 merge: mode bmc
-merge: depth 9
+merge: depth 8
 timeout 300
+merge: timeout 600
 
 [engines]
 glue: smtbmc bitwuzla
@@ -19,7 +20,7 @@ prep -top alp_l1_front_fv
 flatten
 memory_map
 opt -fast
-glue: chformal -remove alp_l1_front_fv/*item_wide_enough alp_l1_front_fv/*helper_* alp_l1_front_fv/*waiters_follow_fill alp_l1_front_fv/*stale_fill_answers_none alp_l1_front_fv/*waiters_share_copy
+glue: chformal -remove alp_l1_front_fv/*copy_marked alp_l1_front_fv/*item_wide_enough alp_l1_front_fv/*helper_* alp_l1_front_fv/*waiters_follow_fill alp_l1_front_fv/*stale_fill_answers_none alp_l1_front_fv/*waiters_share_copy
 merge: chformal -remove alp_l1_front_fv/*helper_* alp_l1_front_fv/*no_fill_in_first alp_l1_front_fv/*no_install_in_clear alp_l1_front_fv/*clear_applied alp_l1_front_fv/*ack_after_clear alp_l1_front_fv/*install_checked alp_l1_front_fv/*copy_not_overwritten
 
 [files]
