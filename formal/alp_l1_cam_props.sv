@@ -20,11 +20,11 @@ module alp_l1_cam_props
   // Low page-number bits inside a page of a size
   function automatic int unsigned offset_bits(page_size_e size);
     case (size)
-      SIZE_64K: return 4;
-      SIZE_2M: return 9;
-      SIZE_1G: return 18;
+      SIZE_64K:  return 4;
+      SIZE_2M:   return 9;
+      SIZE_1G:   return 18;
       SIZE_512G: return 27;
-      default: return 0;
+      default:   return 0;
     endcase
   endfunction
 
@@ -75,15 +75,15 @@ module alp_l1_cam_props
   always_comb begin
     for (int unsigned index = 0; index < Entries; index++) begin
       remaining[index] = valid_i[index] && covers(
-          op_q,
-          alp_l1_cam.entry_q[index].regime,
-          alp_l1_cam.entry_q[index].global_page,
-          alp_l1_cam.entry_q[index].asid,
-          alp_l1_cam.entry_q[index].vmid,
-          alp_l1_cam.entry_q[index].key_page,
-          alp_l1_cam.entry_q[index].size,
-          alp_l1_cam.entry_q[index].leaf_size,
-          alp_l1_cam.entry_q[index].ppn
+        op_q,
+        alp_l1_cam.entry_q[index].regime,
+        alp_l1_cam.entry_q[index].global_page,
+        alp_l1_cam.entry_q[index].asid,
+        alp_l1_cam.entry_q[index].vmid,
+        alp_l1_cam.entry_q[index].key_page,
+        alp_l1_cam.entry_q[index].size,
+        alp_l1_cam.entry_q[index].leaf_size,
+        alp_l1_cam.entry_q[index].ppn
       );
     end
   end

@@ -139,7 +139,8 @@ module alp_l1_epoch_fv
     end
   end
 
-  assign epoch_matches = !u_props.tracked_q || u_props.completed == epoch_t'(1 << (EpochWidth - 1)) ||
+  assign epoch_matches = !u_props.tracked_q ||
+      u_props.completed == epoch_t'(1 << (EpochWidth - 1)) ||
       epoch_i == u_props.op_q.epoch - 1'b1 + u_props.completed;
   always_comb begin
     if (!u_props.tracked_q) begin

@@ -61,10 +61,10 @@ module alp_l1_epoch_props
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic valid_q;
-  logic first;
+  logic   valid_q;
+  logic   first;
   epoch_t behind;
-  logic beyond_history;
+  logic   beyond_history;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= 1'b0;
@@ -118,8 +118,11 @@ module alp_l1_epoch_props
   assign lag = behind + 1'b1;
   assign item_older = lag > completed;
 
-  assign missed = tracked_q && reaches(op_q) && item_older && touches(op_q, check_item_i) &&
-      check_current_i;
+  assign missed = tracked_q && reaches(
+      op_q
+  ) && item_older && touches(
+      op_q, check_item_i
+  ) && check_current_i;
   assign too_old_taken = beyond_history && check_current_i;
 
   l1_stale_item_dropped :
@@ -146,15 +149,15 @@ module alp_l1_epoch_props
   always_ff @(posedge clk_i) begin
     if (first) begin
       shadow_q[0] <= inv_i;
-      for (int unsigned index = 1; index < ShadowDepth; index++) shadow_q[index] <= shadow_q[index-1];
+      for (int unsigned index = 1; index < ShadowDepth; index++)
+      shadow_q[index] <= shadow_q[index-1];
     end
   end
 
   always_comb begin
     for (int unsigned index = 0; index < ShadowDepth; index++) begin
-      shadow_hit[index] = shadow_valid_q[index] && reaches(shadow_q[index]) &&
-          alp_epoch_after(shadow_q[index].epoch, check_epoch_i) &&
-          touches(shadow_q[index], check_item_i);
+      shadow_hit[index] = shadow_valid_q[index] && reaches(shadow_q[index]) && alp_epoch_after(
+          shadow_q[index].epoch, check_epoch_i) && touches(shadow_q[index], check_item_i);
     end
   end
 

@@ -246,7 +246,8 @@ module alp_l1_front_fv
         fill_i.fill.entry.size <= fill_i.fill.entry.leaf_size &&
         fill_i.fill.entry.leaf_size <= SIZE_1G &&
         ((first_regime == REGIME_BARE) ?
-         ((fill_i.fill.entry.ppn ^ ppn_t'(first_key.vpn)) & alp_l1_ppn_mask(fill_i.fill.entry.size)) == '0 :
+         ((fill_i.fill.entry.ppn ^ ppn_t'(first_key.vpn)) &
+          alp_l1_ppn_mask(fill_i.fill.entry.size)) == '0 :
          ((fill_i.fill.entry.vpn ^ first_key.vpn[EntryVpnWidth-1:0]) & size_mask) == '0);
   end
 

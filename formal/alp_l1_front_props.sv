@@ -34,11 +34,11 @@ module alp_l1_front_props
   // Low page-number bits inside a page of a size
   function automatic int unsigned offset_bits(page_size_e size);
     case (size)
-      SIZE_64K: return 4;
-      SIZE_2M: return 9;
-      SIZE_1G: return 18;
+      SIZE_64K:  return 4;
+      SIZE_2M:   return 9;
+      SIZE_1G:   return 18;
       SIZE_512G: return 27;
-      default: return 0;
+      default:   return 0;
     endcase
   endfunction
 
@@ -65,7 +65,8 @@ module alp_l1_front_props
     case (op.op)
       INV_SFENCE_VMA: return entry.regime == REGIME_SINGLE && asid_hit && leaf_hit;
       INV_HFENCE_VVMA: return entry.regime == REGIME_TWO && vmid_hit && asid_hit && leaf_hit;
-      INV_HFENCE_GVMA: return (entry.regime == REGIME_TWO || entry.regime == REGIME_GONLY) && vmid_hit;
+      INV_HFENCE_GVMA:
+      return (entry.regime == REGIME_TWO || entry.regime == REGIME_GONLY) && vmid_hit;
       default: return first <= op.hpa_last && last >= op.hpa_first;
     endcase
   endfunction
@@ -75,13 +76,14 @@ module alp_l1_front_props
     logic same_asid;
     logic same_vmid;
     logic same_region;
-    same_asid = !op.asid_valid || item.global_page || item.asid == op.asid;
-    same_vmid = !op.vmid_valid || item.vmid == op.vmid;
+    same_asid   = !op.asid_valid || item.global_page || item.asid == op.asid;
+    same_vmid   = !op.vmid_valid || item.vmid == op.vmid;
     same_region = !op.addr_valid || item.region == op.vpn[VpnWidth-1:RegionLsb];
     case (op.op)
       INV_SFENCE_VMA: return item.regime == REGIME_SINGLE && same_asid && same_region;
       INV_HFENCE_VVMA: return item.regime == REGIME_TWO && same_vmid && same_asid && same_region;
-      INV_HFENCE_GVMA: return (item.regime == REGIME_TWO || item.regime == REGIME_GONLY) && same_vmid;
+      INV_HFENCE_GVMA:
+      return (item.regime == REGIME_TWO || item.regime == REGIME_GONLY) && same_vmid;
       default:
       return !item.has_leaf || !(item.ppn_last < op.hpa_first || item.ppn_first > op.hpa_last);
     endcase
@@ -138,8 +140,8 @@ module alp_l1_front_props
 
   assign dtlb_install = alp_core_front.u_dtlb.u_cam.install_valid_i;
   assign itlb_install = alp_core_front.u_itlb.u_cam.install_valid_i;
-  assign dtlb_apply = alp_core_front.u_dtlb.u_cam.inv_apply_i;
-  assign itlb_apply = alp_core_front.u_itlb.u_cam.inv_apply_i;
+  assign dtlb_apply   = alp_core_front.u_dtlb.u_cam.inv_apply_i;
+  assign itlb_apply   = alp_core_front.u_itlb.u_cam.inv_apply_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) install_q <= 1'b0;
@@ -165,8 +167,11 @@ module alp_l1_front_props
   assign probe = inv_i;
 `endif
   logic item_narrow;
-  assign item_narrow = installs && covers(probe, taken.fill.entry) &&
-      !touches(probe, alp_core_front.u_epoch.check_item_i);
+  assign item_narrow = installs && covers(
+      probe, taken.fill.entry
+  ) && !touches(
+      probe, alp_core_front.u_epoch.check_item_i
+  );
 
   // Waiters: moved on by the fill of their entry, answered only by a current fill, and
   // reading the copy written for that fill
@@ -241,8 +246,11 @@ module alp_l1_front_props
         l1_item_key_t item;
         item = (tlb == 0) ? alp_core_front.u_dtlb.u_miss.copy_item_q[slot] :
             alp_core_front.u_itlb.u_miss.copy_item_q[slot];
-        if (inv_valid_i && valid_q && reaches(inv_i) && copy_busy[tlb][slot] &&
-            older_q[tlb][slot] && touches(inv_i, item) && !copy_stale[tlb][slot]) begin
+        if (inv_valid_i && valid_q && reaches(
+                inv_i
+            ) && copy_busy[tlb][slot] && older_q[tlb][slot] && touches(
+                inv_i, item
+            ) && !copy_stale[tlb][slot]) begin
           copy_unmarked[tlb] = 1'b1;
         end
       end
@@ -281,20 +289,24 @@ module alp_l1_front_props
 
   // Every operation that reaches the core clears both TLBs and is acknowledged a cycle later
   alp_l1_clear_applied :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first && reaches(inv_i) |-> dtlb_apply && itlb_apply);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first && reaches(
+      inv_i
+  ) |-> dtlb_apply && itlb_apply);
   alp_l1_ack_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ack_i == $past(first));
 
   // Only a fill that passed the receipt check installs, and the check is at least as wide
   // as the clear of the running operation
   alp_l1_install_checked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dtlb_install || itlb_install |-> $past(installs));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dtlb_install || itlb_install |-> $past(
+      installs
+  ));
   alp_l1_item_wide_enough :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      installs && inv_valid_i && covers(inv_i, taken.fill.entry) |->
-      touches(inv_i, alp_core_front.u_epoch.check_item_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) installs && inv_valid_i && covers(
+      inv_i, taken.fill.entry
+  ) |-> touches(
+      inv_i, alp_core_front.u_epoch.check_item_i
+  ));
 
   // Merged waiters move on with their entry's fill and read one unchanged copy of it
   alp_l1_waiters_follow_fill :

@@ -41,8 +41,8 @@ module alp_walk_cache_props
     logic page_hit;
     asid_hit = !op.asid_valid || (!global_page && asid == op.asid);
     vmid_hit = !op.vmid_valid || vmid == op.vmid;
-    page_hit = !op.addr_valid ||
-        (vpn >> offset_bits(level, napot)) == (op.vpn[EntryVpnWidth-1:0] >> offset_bits(level, napot));
+    page_hit = !op.addr_valid || (vpn >> offset_bits(level, napot)) ==
+        (op.vpn[EntryVpnWidth-1:0] >> offset_bits(level, napot));
     if (Kind == WC_G_LEAF) return op.op == INV_HFENCE_GVMA && vmid_hit && page_hit;
     if (op.addr_valid) return 1'b0;
     if (Kind == WC_G_NONLEAF) return op.op == INV_HFENCE_GVMA && vmid_hit;
@@ -73,14 +73,14 @@ module alp_walk_cache_props
   always_comb begin
     for (int unsigned index = 0; index < Entries; index++) begin
       remaining[index] = valid_i[index] && covers(
-          op_q,
-          alp_walk_cache.keys_q[index].regime,
-          alp_walk_cache.keys_q[index].global_page,
-          alp_walk_cache.keys_q[index].asid,
-          alp_walk_cache.keys_q[index].vmid,
-          alp_walk_cache.keys_q[index].level,
-          alp_walk_cache.keys_q[index].napot,
-          alp_walk_cache.keys_q[index].vpn
+        op_q,
+        alp_walk_cache.keys_q[index].regime,
+        alp_walk_cache.keys_q[index].global_page,
+        alp_walk_cache.keys_q[index].asid,
+        alp_walk_cache.keys_q[index].vmid,
+        alp_walk_cache.keys_q[index].level,
+        alp_walk_cache.keys_q[index].napot,
+        alp_walk_cache.keys_q[index].vpn
       );
     end
   end
