@@ -59,8 +59,9 @@ the operation in its history. The five proofs compose as follows.
    * - ``l1_epoch-receipt``
      - From the cycle after its first cycle, the receipt check refuses every
        item older than an operation that reaches the core and touches the
-       item (same address space and 1 GiB region, same VMID for a GVMA, or a
-       host-physical overlap for a tag-policy range), however many operations
+       item (same address space and 1 GiB region, or 512 GiB region for a
+       leaf of that size, same VMID for a GVMA, or a host-physical overlap
+       for a tag-policy range), however many operations
        later, and every item more than four epochs behind.
      - The channel rules below
    * - ``l1_front-glue``
@@ -165,8 +166,7 @@ these rules at the ports.
    * - fill receive buffer
      - a fill is held until popped and names only miss entries that were
        sent. Its waiters share one page and walk context, and its entry
-       belongs to that page and context, with a size no larger than its leaf
-       and a leaf of 1 GiB or less.
+       belongs to that page and context, with a size no larger than its leaf.
 
 Merged misses
 -------------
@@ -264,9 +264,6 @@ Not covered
 * Tag contexts holding attributes read before a tag-policy operation, and the
   items in transit through the tag engine, are not proved. Review case S1 is
   covered by simulation only.
-* Leaves of 512 GiB. The L1 harness allows leaves up to 1 GiB, because the
-  item compare uses 1 GiB regions and an address fence on another 1 GiB of a
-  512 GiB leaf would not touch an item in transit for it.
 * The slice's and walker's side of the fill rules above: that a fill answers
   only misses that were sent, merges one page and context, and carries that
   page's translation.

@@ -40,8 +40,8 @@ module alp_l1_epoch_props
     return op.op == INV_TAG_POLICY || op.global_op || op.core == CoreId;
   endfunction
 
-  // Item that an operation may have changed: same 1 GiB region and address space, or a
-  // host-physical overlap for a tag-policy operation
+  // Item that an operation may have changed: same address space and 1 GiB region (512 GiB
+  // for a leaf of that size), or a host-physical overlap for a tag-policy operation
   function automatic logic touches(inv_t op, l1_item_key_t item);
     logic same_asid;
     logic same_vmid;
@@ -49,7 +49,8 @@ module alp_l1_epoch_props
     logic guest;
     same_asid = !op.asid_valid || item.global_page || item.asid == op.asid;
     same_vmid = !op.vmid_valid || item.vmid == op.vmid;
-    same_region = !op.addr_valid || item.region == op.vpn[VpnWidth-1:RegionLsb];
+    same_region = !op.addr_valid ||
+        ((item.region ^ op.vpn[VpnWidth-1:RegionLsb]) >> (item.wide_leaf ? 9 : 0)) == '0;
     guest = item.regime == REGIME_TWO || item.regime == REGIME_GONLY;
     if (op.op == INV_SFENCE_VMA) return item.regime == REGIME_SINGLE && same_asid && same_region;
     if (op.op == INV_HFENCE_VVMA) begin

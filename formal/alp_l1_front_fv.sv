@@ -244,7 +244,7 @@ module alp_l1_front_fv
         (!alp_l1_has_asid(first_regime) || fill_i.fill.entry.asid == alp_asid(first_ctx)) &&
         (!alp_l1_has_vmid(first_regime) || fill_i.fill.entry.vmid == first_ctx.hgatp_vmid) &&
         fill_i.fill.entry.size <= fill_i.fill.entry.leaf_size &&
-        fill_i.fill.entry.leaf_size <= SIZE_1G &&
+        fill_i.fill.entry.leaf_size <= SIZE_512G &&
         ((first_regime == REGIME_BARE) ?
          ((fill_i.fill.entry.ppn ^ ppn_t'(first_key.vpn)) &
           alp_l1_ppn_mask(fill_i.fill.entry.size)) == '0 :

@@ -78,7 +78,8 @@ module alp_l1_front_props
     logic same_region;
     same_asid   = !op.asid_valid || item.global_page || item.asid == op.asid;
     same_vmid   = !op.vmid_valid || item.vmid == op.vmid;
-    same_region = !op.addr_valid || item.region == op.vpn[VpnWidth-1:RegionLsb];
+    same_region = !op.addr_valid ||
+        ((item.region ^ op.vpn[VpnWidth-1:RegionLsb]) >> (item.wide_leaf ? 9 : 0)) == '0;
     case (op.op)
       INV_SFENCE_VMA: return item.regime == REGIME_SINGLE && same_asid && same_region;
       INV_HFENCE_VVMA: return item.regime == REGIME_TWO && same_vmid && same_asid && same_region;
