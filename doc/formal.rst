@@ -40,7 +40,7 @@ The L1 of a core clears both CAMs in the first cycle of every operation that
 reaches the core and acknowledges in the next cycle. Fills are not taken in
 that first cycle, and a fill taken in the cycle before it, which would
 install in it, is dropped. From the second cycle on, the receipt check holds
-the operation in its history. The five proofs compose as follows.
+the operation in its history. The four proofs compose as follows.
 
 .. list-table::
    :header-rows: 1
@@ -61,8 +61,8 @@ the operation in its history. The five proofs compose as follows.
        item older than an operation that reaches the core and touches the
        item (same address space and 1 GiB region, or 512 GiB region for a
        leaf of that size, same VMID for a GVMA, or a host-physical overlap
-       for a tag-policy range), however many operations
-       later, and every item more than four epochs behind.
+       for a tag-policy range), however many operations later, and every
+       item more than four epochs behind.
      - The channel rules below
    * - ``l1_front-glue``
      - No fill is taken in the first cycle of an operation. No CAM installs
@@ -203,27 +203,27 @@ reading and flattening the front end.
    * - ``l1_epoch-receipt``
      - k-induction (Yices)
      - unbounded
-     - 43 s
+     - 49 s
    * - ``l1_cam-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 37 s
+     - 27 s
    * - ``l1_front-glue``
      - k-induction (Bitwuzla)
      - unbounded
-     - 116 s
+     - 112 s
    * - ``l1_front-merge``
      - BMC (ABC ``bmc3``)
      - 8 cycles
-     - 221 s
+     - 121 s
    * - ``walk_cache-vs_nonleaf``, ``-g_nonleaf``, ``-g_leaf``
      - k-induction (Bitwuzla)
      - unbounded
-     - 9 to 14 s each
+     - 10 to 15 s each
    * - ``walk_inv-closed``
      - k-induction (Bitwuzla)
      - unbounded
-     - 52 s
+     - 57 s
    * - ``tag_cache-clear``
      - k-induction (Bitwuzla)
      - unbounded
@@ -231,7 +231,7 @@ reading and flattening the front end.
    * - ``tag_engine-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 11 s
+     - 7 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
