@@ -136,6 +136,20 @@ Tag cache
        cycle, and acknowledges in the next.
      - An operation is stable while it is valid
 
+Slice superpage array
+~~~~~~~~~~~~~~~~~~~~~
+
+``l2_super-clear`` shows that in the cycle after a flash clear no valid entry
+of the superpage array is covered by the operation. Address fences are
+matched at the leaf size, up to 512 GiB, a GVMA with an address takes the
+entries of its VMID whose guest 1 GiB region hash it names (and G-stage-only
+entries of the page it names), and a tag-policy range takes every entry whose
+pages it overlaps. The proof assumes that the slice installs no superpage in
+the flash cycle that the operation covers. The slice's fill unit aborts such
+an install because its receipt check compares the operation in progress, but
+that is not proved. The assumption runs as an assertion in the simulation
+tests below.
+
 Environment
 ~~~~~~~~~~~
 
@@ -232,6 +246,10 @@ reading and flattening the front end.
      - k-induction (Bitwuzla)
      - unbounded
      - 7 s
+   * - ``l2_super-clear``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 133 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
@@ -253,11 +271,10 @@ progress.
 Not covered
 -----------
 
-* The L2 slice: its way array with the filter bits and the set reads, the
-  superpage CAM, its receipt check and the sweep of review finding R6, and
-  the merging of misses from several cores in its miss entries, with the
-  parked requests. These proofs wait for the set count to become a
-  configuration parameter.
+* The rest of the L2 slice: its way array with the filter bits and the set
+  reads, its receipt check and the sweep of review finding R6, the abort of
+  an install that an operation in progress covers, and the merging of misses
+  from several cores in its miss entries, with the parked requests.
 * The L1 receipt check and CAM clear are proved for the L1 of one core. The
   shootdown controller's side, that an operation reaches every target and
   completes only after all of them acknowledge, is not proved.

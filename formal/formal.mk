@@ -11,7 +11,7 @@ FORMAL_PROOFS := mem_port-ids mem_port-responses mem_port-bound walk_sched-safet
 # Invalidation and merged-miss proofs
 FORMAL_PROOFS += l1_epoch-receipt l1_cam-clear l1_front-glue l1_front-merge
 FORMAL_PROOFS += walk_cache-vs_nonleaf walk_cache-g_nonleaf walk_cache-g_leaf walk_inv-closed
-FORMAL_PROOFS += tag_cache-clear tag_engine-clear
+FORMAL_PROOFS += tag_cache-clear tag_engine-clear l2_super-clear
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -13,3 +13,5 @@ formal/alp_tag_cache_props.sv
 formal/alp_tag_cache_bind.sv
 formal/alp_tag_inv_props.sv
 formal/alp_tag_inv_bind.sv
+formal/alp_l2_super_props.sv
+formal/alp_l2_super_bind.sv
