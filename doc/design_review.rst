@@ -32,8 +32,9 @@ test or run that covers the case, or says that none exists yet.
        (address fences over 2 MiB, 64 KiB and 1 GiB leaves held as pieces, with
        another piece looked up after the acknowledgment). At the top level,
        ``sys_r1_gstage_fracture``, ``sys_r1_tag_fracture`` and
-       ``sys_r1_1g_pieces``. For the L1 CAM, the proof ``l1_cam-clear``
-       (leaf-size match of every address fence).
+       ``sys_r1_1g_pieces``. For the L1 CAM and the slice superpage array,
+       the proofs ``l1_cam-clear`` and ``l2_super-clear`` (leaf-size match of
+       every address fence). The way array's filter bits are not proved.
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting
