@@ -158,7 +158,10 @@ module alp_walk_step
   ppn_t         leaf_page;
   paddr_t       g_addr;
   logic         chain;
+  // The G-stage lookup reads only some fields of the context it works on
+  // verilator lint_off UNUSEDSIGNAL
   walk_ctx_t    gctx;
+  // verilator lint_on UNUSEDSIGNAL
   pte_t         g_vs_leaf;
   entry_vpn_t   g_gpa_vpn;
   logic         g_sf_clear;
