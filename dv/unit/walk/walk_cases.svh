@@ -971,21 +971,21 @@ task automatic terapage_cases();
   svade = ctx_single(AtpSv48, space.root(), asid, PRIV_S, 1'b0);
   space.map_level(VsBase, VsLeaf, 3, flags("VRW"));
   addr = space.pte_addr(VsBase, 3);
-  atomics = u_axi.atomics;
+  atomics = memory.u_axi.atomics;
   expect_walk("sv48 512 GiB Svade A=0", svade, VsBase + Offset, ACC_LOAD, FAULT_PAGE);
   expect_walk("sv48 512 GiB A=0 load", ctx, VsBase + Offset, ACC_LOAD, FAULT_NONE);
   after = mem.read64(addr);
-  if (!after.a || after.d || u_axi.atomics - atomics != 1)
+  if (!after.a || after.d || memory.u_axi.atomics - atomics != 1)
     fail($sformatf("sv48 512 GiB A=0 load: PTE %h after %0d AtomicCompares", after,
-                   u_axi.atomics - atomics));
+                   memory.u_axi.atomics - atomics));
   expect_walk("sv48 512 GiB Svade D=0 store", svade, VsBase + Offset, ACC_STORE, FAULT_NONE);
   if (last_store_fault != FAULT_PAGE)
     fail("sv48 512 GiB Svade D=0 store: expected a store-only page fault");
   expect_walk("sv48 512 GiB D=0 store", ctx, VsBase + Offset, ACC_STORE, FAULT_NONE);
   after = mem.read64(addr);
-  if (!after.a || !after.d || u_axi.atomics - atomics != 2)
+  if (!after.a || !after.d || memory.u_axi.atomics - atomics != 2)
     fail($sformatf("sv48 512 GiB D=0 store: PTE %h after %0d AtomicCompares", after,
-                   u_axi.atomics - atomics));
+                   memory.u_axi.atomics - atomics));
   expect_entry("sv48 512 GiB D=0 store", VsLeaf + offset_pages, SIZE_1G, SIZE_512G);
 
   // G stage: alone, under a 4 KiB first-stage page, and under a first-stage 512 GiB leaf
@@ -1018,13 +1018,13 @@ task automatic terapage_cases();
               FAULT_GUEST);
   gstage.map_level(GuestBase + 64'h180_0000_0000, GLeaf, 3, flags("VRWXU"));
   addr = gstage.pte_addr(GuestBase + 64'h180_0000_0000, 3);
-  atomics = u_axi.atomics;
+  atomics = memory.u_axi.atomics;
   expect_walk("sv48x4 512 GiB A=0 D=0 store", gonly, GuestBase + 64'h180_0000_0000 + Offset,
               ACC_STORE, FAULT_NONE);
   after = mem.read64(addr);
-  if (!after.a || !after.d || u_axi.atomics - atomics != 1)
+  if (!after.a || !after.d || memory.u_axi.atomics - atomics != 1)
     fail($sformatf("sv48x4 512 GiB A=0 D=0 store: PTE %h after %0d AtomicCompares", after,
-                   u_axi.atomics - atomics));
+                   memory.u_axi.atomics - atomics));
   expect_entry("sv48x4 512 GiB A=0 D=0 store", GLeaf + offset_pages, SIZE_1G, SIZE_512G);
 
   // Guest tables behind one G-stage 512 GiB leaf: the G leaf cache keeps it as a leaf, so the
@@ -1041,13 +1041,13 @@ task automatic terapage_cases();
   flat_vs.map(64'h0000_0000_7000_1000, data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
   expect_walk("guest tables in a G-stage 512 GiB leaf, first", ctx, 64'h0000_0000_7000_0000,
               ACC_LOAD, FAULT_NONE);
-  reads = u_axi.reads;
+  reads = memory.u_axi.reads;
   expect_walk("guest tables in a G-stage 512 GiB leaf, second", ctx, 64'h0000_0000_7000_1000,
               ACC_LOAD, FAULT_NONE);
   expect_entry("guest tables in a G-stage 512 GiB leaf, second", next_data - 1, SIZE_4K, SIZE_4K);
-  if (u_axi.reads - reads != 1)
+  if (memory.u_axi.reads - reads != 1)
     fail($sformatf("guest tables in a G-stage 512 GiB leaf: second walk read %0d PTEs, expected 1",
-                   u_axi.reads - reads));
+                   memory.u_axi.reads - reads));
 endtask
 
 task automatic run_test(string test);
