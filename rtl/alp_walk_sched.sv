@@ -506,7 +506,7 @@ module alp_walk_sched
       .walk_rsp_t(walk_rsp_t),
       .mem_req_t (mem_req_t)
   ) u_step (
-      .valid_i                 (p3_valid_q),
+      .valid_i                 (p3_valid_q && rst_ni),
       .op_i                    (p3_op_q),
       .index_i                 (p3_index_q),
       .ctx_i                   (p3_ctx_q),

@@ -11,7 +11,8 @@ module alp_walk_step
     parameter type wc_data_t = alp_walk_pkg::wc_data_t,
     localparam int unsigned ContextWidth = (Cfg.NumWalkers > 1) ? $clog2(Cfg.NumWalkers) : 1
 ) (
-    // Step and its context, valid_i qualifying the assertions only
+    // Step and its context, valid_i qualifying the assertions only (low in reset, because
+    // a random start state holds before the first clock edge)
     input logic                          valid_i,
     input step_op_e                      op_i,
     input logic       [ContextWidth-1:0] index_i,
