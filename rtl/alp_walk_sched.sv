@@ -319,8 +319,6 @@ module alp_walk_sched
   end
 
   // P1: chosen step
-  // The context copies in the step pipeline load every cycle without reset, because the
-  // stage valid bits qualify every use and a hold multiplexer per bit would cost more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
@@ -335,10 +333,17 @@ module alp_walk_sched
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    p1_ctx_q <= step_ctx;
-    p2_ctx_q <= p1_ctx_q;
-    p3_ctx_q <= p2_ctx_q;
+  // Load the context copies only with a valid step, and reset them like the contexts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_ctx_q <= '0;
+      p2_ctx_q <= '0;
+      p3_ctx_q <= '0;
+    end else begin
+      if (step_grant) p1_ctx_q <= step_ctx;
+      if (p1_valid_q) p2_ctx_q <= p1_ctx_q;
+      if (p2_valid_q) p3_ctx_q <= p2_ctx_q;
+    end
   end
 
   // P2: cache compares and PTE checks; a decode compares too, so that its install can
@@ -553,7 +558,9 @@ module alp_walk_sched
   // Contexts: allocation, step write-back and memory answers
   assign rsp_index = context_t'(mem_rsp_i.src);
 
-  // Only the phase is reset: every other field is written when the context is allocated
+  // Keep the phase in flops of its own beside the rest of the context. The context data is
+  // reset too, because unreset data costs the bounded proof of the scheduler far more
+  // solver time, although every field is written when the context is allocated.
   always_comb begin
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
       ctx_q[walker] = ctx_data_q[walker];
@@ -585,9 +592,13 @@ module alp_walk_sched
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned walker = 0; walker < Walkers; walker++) begin
-      if (ctx_write[walker]) ctx_data_q[walker] <= ctx_d[walker];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) ctx_data_q[walker] <= '0;
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (ctx_write[walker]) ctx_data_q[walker] <= ctx_d[walker];
+      end
     end
   end
 
