@@ -58,7 +58,7 @@ default values.
      - ``alp_l2_slice``, ``alp_l2_ways``, ``alp_l2_super``, ``alp_l2_miss``,
        ``alp_l2_fill``, ``alp_l2_fill_queue``, ``alp_l2_inv``
      - ``NumSlices`` (4)
-     - four way RAMs of 128 x 127 bits, valid, PLRU and filter flops, a
+     - four way RAMs of 128 x 125 bits, valid, PLRU and filter flops, a
        32-entry superpage CAM, eight miss entries, an eight-entry park
        buffer, a three-entry output queue per core
    * - walk scheduler
@@ -261,9 +261,9 @@ A slice holds a 4-way array of 128 sets for 4 KiB and 64 KiB entries and a
 32-entry fully associative CAM for 2 MiB and 1 GiB entries. The set index is
 VA[18:12] XOR VMID[6:0], with the VMID taken as 0 for V = 0. A 64 KiB entry,
 and any 4 KiB piece of a larger leaf, lives in the set of the 4 KiB page that
-missed. A way entry is 127 bits. It holds the key without the page bits that
-the set index implies, and the entry's size and leaf size sit in the filter
-flops beside the valid bit.
+missed. A way entry is 125 bits. It holds the key without the regime and the
+page bits that the set index implies. The regime, the size (4 KiB or
+64 KiB) and the leaf size sit in the filter flops beside the valid bit.
 
 The set count is ``L2Sets`` in the configuration struct, a power of two from
 2 to 128. With fewer than 128 sets the index is the low log2(``L2Sets``) bits
@@ -274,13 +274,13 @@ and bit 7, which the way entry no longer implies. The
 Way RAMs
 ~~~~~~~~
 
-Each way is one ``alp_ram_sp`` of 128 words of 127 bits. The wrapper picks
+Each way is one ``alp_ram_sp`` of 128 words of 125 bits. The wrapper picks
 its form from the array size. An array of more than 4,096 bits is built from
 ``fakeram7_128x64`` macros, one per 64-bit column, so a way takes two macros
-and a slice eight. The top bit of the second macro is written as zero and
-never read. A smaller array, as in a slice with a reduced ``L2Sets``, stays
+and a slice eight. The top three bits of the second macro are written as zero
+and never read. A smaller array, as in a slice with a reduced ``L2Sets``, stays
 in flops. The parameter ``FlopArray`` forces the flop form, and the RAM
-wrapper test (``ram_sp_127`` and ``ram_sp_128``) uses it to run both forms
+wrapper test (``ram_sp_125`` and ``ram_sp_128``) uses it to run both forms
 side by side.
 
 .. list-table::
@@ -357,8 +357,11 @@ A hit is used unless the request is walk-required or is a store that meets
 D = 0. Its answer carries the looked-up 4 KiB page, the entry's size and
 attributes, the one miss bit of the request and the slice's
 completed-operation count as its epoch. Each core has an output queue of
-three entries whose first slot is the fill-link register. A hit is pushed
-ahead of a walk answer in the same cycle.
+three entries whose first slot is the fill-link register. The two slots
+behind it hold hits only, without the fault and guest-address fields, so a
+walk answer waits until the queue is empty and no hit enters it in that
+cycle. New lookups of that core wait meanwhile, so the queue drains in a
+few cycles.
 
 Miss entries and the park buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -757,7 +760,9 @@ address at 512 GiB, so an address fence anywhere in the leaf reaches every
 piece. A G-stage-only entry holds the guest-physical page as its page
 number, and an HFENCE.GVMA with an address also clears such entries whose
 leaf region matches. An install of a superpage piece clears the way pieces
-whose filter bits name the same leaf. The slice's receipt check compares a
+whose filter bits name the same leaf. That clear and the flash clear share one
+leaf-region compare per way entry, so an operation that arrives in the write
+cycle of an install starts a cycle later. The slice's receipt check compares a
 walk result from a 512 GiB leaf, and a fault, by 512 GiB region instead of
 1 GiB.
 

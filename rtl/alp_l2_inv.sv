@@ -16,8 +16,9 @@ module alp_l2_inv
     output logic   inv_ack_o,
     input  epoch_t epoch_i,
 
-    // Flash clear in the first cycle of an operation
+    // Flash clear in the first cycle of an operation, never in an install's write cycle
     output logic flash_o,
+    input  logic start_hold_i,
 
     // Set reads through S1
     output logic       read_valid_o,
@@ -52,7 +53,7 @@ module alp_l2_inv
   logic want;
   logic last_read;
 
-  assign start = inv_valid_i && !busy_q && !acked_q;
+  assign start = inv_valid_i && !busy_q && !acked_q && !start_hold_i;
   assign start_read = inv_read_of(inv_i);
   assign sweep = start ? start_read == INV_READ_SWEEP : sweep_q;
   assign want = start ? start_read != INV_READ_NONE : busy_q && reads_left_q;

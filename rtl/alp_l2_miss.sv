@@ -20,13 +20,12 @@ module alp_l2_miss
     output logic        [Entries-1:0] s3_match_o,
 
     // Merge, allocate or park in S4
-    input logic                             s4_valid_i,
-    input miss_req_t                        s4_req_i,
-    input lookup_key_t                      s4_key_i,
-    input logic        [       Entries-1:0] s4_match_i,
-    input logic                             s4_same_as_last_i,
-    input logic                             s4_retry_i,
-    input logic        [ParkCountWidth-1:0] retries_in_flight_i,
+    input logic                           s4_valid_i,
+    input miss_req_t                      s4_req_i,
+    input logic      [       Entries-1:0] s4_match_i,
+    input logic                           s4_same_as_last_i,
+    input logic                           s4_retry_i,
+    input logic      [ParkCountWidth-1:0] retries_in_flight_i,
 
     // Parked misses back to S1
     output logic                           park_valid_o,
@@ -67,7 +66,6 @@ module alp_l2_miss
   logic [Entries-1:0] open_q;
   logic [Entries-1:0] pending_q;
   logic [Entries-1:0] store_q;
-  lookup_key_t key_q[Entries];
   miss_req_t req_q[Entries];
   l1_miss_mask_t waiters_q[Entries][NumCores];
 
@@ -81,12 +79,20 @@ module alp_l2_miss
   park_count_t retry_credit_q;
 
   logic walk_valid_q;
-  walk_req_t walk_q;
+  slice_miss_id_t walk_index_q;
+  epoch_t walk_epoch_q;
+
+  // Form each entry's key from its stored miss
+  lookup_key_t key[Entries];
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_key
+    assign key[entry] = key_of(req_q[entry].core, req_q[entry].vpn, req_q[entry].ctx);
+  end
 
   // Compare against open entries
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_compare
     logic key_match;
-    assign key_match = same_key(key_q[entry], s3_key_i, shared_ids_i);
+    assign key_match = same_key(key[entry], s3_key_i, shared_ids_i);
     assign s3_match_o[entry] = valid_q[entry] && open_q[entry] && key_match &&
         (!s3_store_i || store_q[entry]);
   end
@@ -205,7 +211,6 @@ module alp_l2_miss
   // Capture entry contents
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      key_q[free_index] <= s4_key_i;
       req_q[free_index] <= s4_req_i;
     end
   end
@@ -264,27 +269,29 @@ module alp_l2_miss
   assign park_req_o   = park_q[park_head_q];
   assign park_count_o = park_count_q;
 
-  // Hold the walk request
+  // Hold the walk request as an entry index, the entry keeping the miss meanwhile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_valid_q <= 1'b0;
+      walk_index_q <= '0;
     end else if (walk_free) begin
       walk_valid_q <= load_pending || load_s4;
+      if (load_pending) walk_index_q <= pending_index;
+      else if (load_s4) walk_index_q <= free_index;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_pending) walk_q <= walk_of(req_q[pending_index], pending_index, epoch_i);
-    else if (load_s4) walk_q <= walk_of(s4_req_i, free_index, epoch_i);
+    if (load_pending || load_s4) walk_epoch_q <= epoch_i;
   end
 
   assign walk_valid_o = walk_valid_q;
-  assign walk_o = walk_q;
+  assign walk_o = walk_of(req_q[walk_index_q], walk_index_q, walk_epoch_q);
 
   // Expose entries to the walk fill
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry_out
     assign entry_valid_o[entry] = valid_q[entry];
-    assign entry_key_o[entry]   = key_q[entry];
+    assign entry_key_o[entry]   = key[entry];
     for (genvar core = 0; core < NumCores; core++) begin : gen_core
       assign waiters_o[entry][core] = waiters_q[entry][core];
     end
@@ -309,7 +316,7 @@ module alp_l2_miss
       logic same_page;
       logic same;
       assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
-      assign same_page = same_key(key_q[first], key_q[second], shared_ids_i);
+      assign same_page = same_key(key[first], key[second], shared_ids_i);
       assign same = same_page && store_q[first] == store_q[second];
 
       alp_l2_miss_open_unique :

@@ -57,10 +57,10 @@ package alp_l2_pkg;
     page_size_e leaf_size;
   } transit_item_t;
 
-  // Way attributes kept in flops beside the valid bit
+  // Way attributes kept in flops beside the valid bit, a way holding 4 KiB or 64 KiB
   typedef struct packed {
     regime_e regime;
-    page_size_e size;
+    logic size_64k;
     page_size_e leaf_size;
     filter_hash_t leaf_hash;
     filter_hash_t vmid_hash;
@@ -218,16 +218,17 @@ package alp_l2_pkg;
     return filter.leaf_size != SIZE_4K && filter.leaf_hash == leaf_hash_of(vpn, filter.leaf_size);
   endfunction
 
-  // Flash clear of a way entry by its filter bits alone
-  function automatic logic inv_flash_way(inv_t op, way_filter_t filter);
+  // Flash clear of a way entry by its filter bits alone, given the entry's leaf-region and
+  // VMID-hash compares against the operation
+  function automatic logic inv_flash_way(inv_t op, way_filter_t filter, logic region_match,
+                                         logic vmid_hash_match);
     logic by_address;
     logic vmid_match;
     logic guest_match;
-    by_address = op.addr_valid ? leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]) :
-        !op.asid_valid;
-    vmid_match = !op.vmid_valid || filter.vmid_hash == vmid_hash_of(op.vmid);
+    by_address = op.addr_valid ? region_match : !op.asid_valid;
+    vmid_match = !op.vmid_valid || vmid_hash_match;
     guest_match = !op.addr_valid || filter.guest_hash == guest_hash_of(op.vpn) ||
-        (filter.regime == REGIME_GONLY && leaf_region_match(filter, op.vpn[EntryVpnWidth-1:0]));
+        (filter.regime == REGIME_GONLY && region_match);
     case (op.op)
       INV_SFENCE_VMA: return filter.regime == REGIME_SINGLE && by_address;
       INV_HFENCE_VVMA: return filter.regime == REGIME_TWO && vmid_match && by_address;
@@ -237,10 +238,12 @@ package alp_l2_pkg;
     endcase
   endfunction
 
-  // Piece of a larger leaf that a superpage install overlaps, by filter bits alone
-  function automatic logic leaf_piece_of(way_filter_t piece, way_filter_t leaf, entry_vpn_t vpn);
-    return leaf_region_match(piece, vpn) && piece.regime == leaf.regime &&
-        (!regime_virtual(leaf.regime) || piece.vmid_hash == leaf.vmid_hash);
+  // Piece of a larger leaf that a superpage install overlaps, given the same compares
+  // against the install
+  function automatic logic leaf_piece_of(way_filter_t piece, way_filter_t leaf, logic region_match,
+                                         logic vmid_hash_match);
+    return region_match && piece.regime == leaf.regime &&
+        (!regime_virtual(leaf.regime) || vmid_hash_match);
   endfunction
 
   // Set reads that the flash clear leaves to do
@@ -294,14 +297,14 @@ package alp_l2_pkg;
     set_index_t index_vmid;
     set_index_t mask;
     mask = set_index_t'((1 << set_bits) - 1);
-    index_vmid = regime_virtual(way.regime) ? way.vmid[L2SetIndexWidth-1:0] : '0;
-    entry.regime = way.regime;
+    index_vmid = regime_virtual(filter.regime) ? way.vmid[L2SetIndexWidth-1:0] : '0;
+    entry.regime = filter.regime;
     entry.global_page = way.global_page;
     entry.asid = way.asid;
     entry.vmid = way.vmid;
     entry.core = way.core;
     entry.vpn = {way.vpn_high, ((set ^ index_vmid) & mask) | (stored_low & ~mask)};
-    entry.size = filter.size;
+    entry.size = filter.size_64k ? SIZE_64K : SIZE_4K;
     entry.leaf_size = filter.leaf_size;
     entry.ppn = way.ppn;
     entry.vs_perm = way.vs_perm;
@@ -313,7 +316,6 @@ package alp_l2_pkg;
 
   function automatic way_entry_t way_of(entry_t entry);
     way_entry_t way;
-    way.regime = entry.regime;
     way.global_page = entry.global_page;
     way.asid = entry.asid;
     way.vmid = entry.vmid;
@@ -330,7 +332,7 @@ package alp_l2_pkg;
   function automatic way_filter_t filter_of(entry_t entry, vpn_t gpa_vpn);
     way_filter_t filter;
     filter.regime = entry.regime;
-    filter.size = entry.size;
+    filter.size_64k = entry.size == SIZE_64K;
     filter.leaf_size = entry.leaf_size;
     filter.leaf_hash = leaf_hash_of(entry.vpn, entry.leaf_size);
     filter.vmid_hash = vmid_hash_of(entry.vmid);

@@ -96,7 +96,6 @@ module alp_l2_slice
   logic s3_forward_super_q;
   way_index_t s3_forward_way_q;
   slot_t s3_forward_slot_q;
-  entry_t s3_forward_entry_q;
 
   logic s4_valid_q;
   miss_req_t s4_req_q;
@@ -189,6 +188,7 @@ module alp_l2_slice
   logic hit_push[NumCores];
   l1_fill_t hit_fill;
   fill_count_t queue_count[NumCores];
+  logic queue_walk_ready[NumCores];
 
   // S1: reservations and operation select
 
@@ -347,8 +347,8 @@ module alp_l2_slice
         hit_way = way_index_t'(way);
       end
     end
-    forward_hit = s3_forward_valid_q && entry_hits(s3_forward_entry_q, s3_key_q, 1'b0, shared_ids);
-    if (forward_hit) hit_entry = s3_forward_entry_q;
+    forward_hit = s3_forward_valid_q && entry_hits(install_entry, s3_key_q, 1'b0, shared_ids);
+    if (forward_hit) hit_entry = install_entry;
     else if (super_live) hit_entry = s3_super_entry_q;
     else hit_entry = way_entry[hit_way];
     s3_hit = forward_hit || super_live || any_way_hit;
@@ -494,7 +494,6 @@ module alp_l2_slice
     s3_forward_super_q <= install_super;
     s3_forward_way_q <= target_way;
     s3_forward_slot_q <= target_slot;
-    s3_forward_entry_q <= install_entry;
 
     s4_req_q <= s3_req_q;
     s4_key_q <= s3_key_q;
@@ -516,6 +515,7 @@ module alp_l2_slice
       .inv_ack_o        (inv_ack_o),
       .epoch_i          (epoch_i),
       .flash_o          (inv_flash),
+      .start_hold_i     (write_slot),
       .read_valid_o     (inv_read_valid),
       .read_set_o       (inv_read_set),
       .read_grant_i     (inv_read_grant),
@@ -605,7 +605,6 @@ module alp_l2_slice
       .s3_match_o         (s3_miss_match),
       .s4_valid_i         (s4_valid_q),
       .s4_req_i           (s4_req_q),
-      .s4_key_i           (s4_key_q),
       .s4_match_i         (s4_match_q),
       .s4_same_as_last_i  (s4_same_as_last_q),
       .s4_retry_i         (s4_retry_q),
@@ -674,24 +673,25 @@ module alp_l2_slice
       .send_fill_o         (send_fill)
   );
 
-  // Fill-link queues, a walk answer waits for its link's space
+  // Fill-link queues, a walk answer waiting for an empty link register
   for (genvar core = 0; core < NumCores; core++) begin : gen_queue
-    assign send_push[core] = send_want[core] && fill_space[core];
+    assign send_push[core] = send_want[core] && fill_space[core] && queue_walk_ready[core];
 
     alp_l2_fill_queue #(
         .Cfg      (Cfg),
         .l1_fill_t(l1_fill_t)
     ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .hit_push_i (hit_push[core]),
-        .hit_fill_i (hit_fill),
-        .walk_push_i(send_push[core]),
-        .walk_fill_i(send_fill[core]),
-        .valid_o    (fill_valid_o[core]),
-        .fill_o     (fill_o[core]),
-        .ready_i    (fill_ready_i[core]),
-        .count_o    (queue_count[core])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .hit_push_i  (hit_push[core]),
+        .hit_fill_i  (hit_fill),
+        .walk_push_i (send_push[core]),
+        .walk_fill_i (send_fill[core]),
+        .valid_o     (fill_valid_o[core]),
+        .fill_o      (fill_o[core]),
+        .ready_i     (fill_ready_i[core]),
+        .count_o     (queue_count[core]),
+        .walk_ready_o(queue_walk_ready[core])
     );
   end
 
@@ -771,6 +771,11 @@ module alp_l2_slice
 
   alp_l2_slice_read_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> way_rvalid[0]);
+
+  // The forwarded entry is read from the fill's holding register, which keeps it a cycle
+  alp_l2_slice_forward_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward_capture |=> $stable(install_entry));
 
   alp_l2_slice_fill_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot |-> !s1_valid);

@@ -106,6 +106,15 @@ module alp_l2_super
     end
   end
 
+  // Clear the page bits below 2 MiB, which no compare of a superpage entry reads
+  entry_t fill_entry;
+
+  always_comb begin
+    fill_entry = s3_fill_entry_i;
+    fill_entry.vpn[Shift2M-1:0] = '0;
+    fill_entry.ppn[Shift2M-1:0] = '0;
+  end
+
   // Store entries, reset so that they stay flops rather than a memory
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,7 +123,7 @@ module alp_l2_super
         guest_hash_q[slot] <= '0;
       end
     end else if (s3_fill_i) begin
-      entry_q[s3_fill_slot_i] <= s3_fill_entry_i;
+      entry_q[s3_fill_slot_i] <= fill_entry;
       guest_hash_q[s3_fill_slot_i] <= s3_fill_guest_hash_i;
     end
   end

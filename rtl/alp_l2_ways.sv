@@ -120,6 +120,25 @@ module alp_l2_ways
 
   assign s3_victim_o = plru4_victim(plru_q[s3_row]);
 
+  // Share one leaf-region and VMID-hash compare per entry between the flash clear and the
+  // install clear. The slice never starts an operation in an install's write cycle.
+  entry_vpn_t match_vpn;
+  filter_hash_t match_vmid_hash;
+  logic region_match[Sets][Ways];
+  logic vmid_hash_match[Sets][Ways];
+
+  assign match_vpn = flash_i ? inv_i.vpn[EntryVpnWidth-1:0] : leaf_vpn_i;
+  assign match_vmid_hash = flash_i ? vmid_hash_of(inv_i.vmid) : leaf_filter_i.vmid_hash;
+
+  always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        region_match[set][way] = leaf_region_match(filter_q[set][way], match_vpn);
+        vmid_hash_match[set][way] = filter_q[set][way].vmid_hash == match_vmid_hash;
+      end
+    end
+  end
+
   // Update valid bits, a fill winning over clears decided on older data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,8 +146,17 @@ module alp_l2_ways
     end else begin
       for (int unsigned set = 0; set < Sets; set++) begin
         for (int unsigned way = 0; way < Ways; way++) begin
-          if (flash_i && inv_flash_way(inv_i, filter_q[set][way])) valid_q[set][way] <= 1'b0;
-          if (leaf_clear_i && leaf_piece_of(filter_q[set][way], leaf_filter_i, leaf_vpn_i)) begin
+          if (flash_i && inv_flash_way(
+                  inv_i, filter_q[set][way], region_match[set][way], vmid_hash_match[set][way]
+              )) begin
+            valid_q[set][way] <= 1'b0;
+          end
+          if (leaf_clear_i && leaf_piece_of(
+                  filter_q[set][way],
+                  leaf_filter_i,
+                  region_match[set][way],
+                  vmid_hash_match[set][way]
+              )) begin
             valid_q[set][way] <= 1'b0;
           end
         end
@@ -169,7 +197,7 @@ module alp_l2_ways
       s3_fill_i |-> ram_write_i && ram_set_i == s3_set_i && ram_way_i == s3_fill_way_i);
 
   alp_l2_ways_leaf_clear_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_clear_i |-> !s3_fill_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_clear_i |-> !s3_fill_i && !flash_i);
 
   alp_l2_ways_fill_not_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_fill_i |-> !s3_clear_i[s3_fill_way_i]);

@@ -348,11 +348,10 @@ package alp_pkg;
     tag_attr_t tag_attr;
   } entry_t;
 
-  // L2 way entry, stored in two 64-bit RAM halves
+  // L2 way entry, stored in two 64-bit RAM halves, its regime kept in flops beside it
   localparam int unsigned L2SetIndexWidth = 7;
   localparam int unsigned WayVpnWidth = EntryVpnWidth - L2SetIndexWidth;
   typedef struct packed {
-    regime_e regime;
     logic global_page;
     asid_t asid;
     vmid_t vmid;

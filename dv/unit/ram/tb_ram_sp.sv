@@ -4,7 +4,7 @@ module tb;
 `ifdef RAM_TB_WIDTH
   localparam int unsigned Width = `RAM_TB_WIDTH;
 `else
-  localparam int unsigned Width = 127;
+  localparam int unsigned Width = 125;
 `endif
   localparam int unsigned Depth = 128;
   localparam int unsigned AddrWidth = $clog2(Depth);
