@@ -80,12 +80,13 @@ module alp_l2_fill
   logic [NumCores-1:0] sent_q;
 
   slice_miss_id_t index;
+  lookup_key_t key_q;
   lookup_key_t key;
   logic fault;
   transit_item_t item;
 
   assign index = rsp_q.miss_id;
-  assign key = entry_key_i[index];
+  assign key = key_q;
   assign fault = rsp_q.fill.fault.kind != FAULT_NONE;
   assign item.key = key;
   assign item.global_page = fault || rsp_q.fill.entry.global_page;
@@ -186,8 +187,12 @@ module alp_l2_fill
     end
   end
 
+  // Take the result and its miss entry's key, which stays the same while the entry waits
   always_ff @(posedge clk_i) begin
-    if (state_q == HoldIdle && wfill_valid_i) rsp_q <= wfill_i;
+    if (state_q == HoldIdle && wfill_valid_i) begin
+      rsp_q <= wfill_i;
+      key_q <= entry_key_i[wfill_i.miss_id];
+    end
   end
 
   assign wfill_ready_o = rst_ni && state_q == HoldIdle;
@@ -218,6 +223,10 @@ module alp_l2_fill
   alp_l2_fill_for_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q != HoldIdle |-> entry_valid_i[index] && 32'(index) < Entries);
+
+  alp_l2_fill_key_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != HoldIdle |-> key_q == entry_key_i[index]);
 
   alp_l2_fill_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -67,7 +67,7 @@ module alp_l2_fill_queue
   assign base = count_q - count_t'(pop);
 
   // Take a walk fill only into an empty head, so that its fault fields need no tail slots
-  assign walk_ready_o = base == '0 && !hit_push_i;
+  assign walk_ready_o = base == '0;
 
   // Shift on pop, then append behind the kept entries
   always_ff @(posedge clk_i) begin
@@ -98,7 +98,7 @@ module alp_l2_fill_queue
       32'(base) + 32'(hit_push_i) + 32'(walk_push_i) <= FillQueueDepth);
 
   alp_l2_fill_queue_walk_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_push_i |-> walk_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_push_i |-> walk_ready_o && !hit_push_i);
 
   alp_l2_fill_queue_hit_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_push_i |-> hit_fill_i == fill_of(

@@ -287,16 +287,19 @@ module alp_l2_slice
   assign s1_op = inv_read_grant ? OP_INV : (install_grant ? OP_INSTALL : OP_LOOKUP);
   assign s1_req = retry_grant ? park_req : req_i[pick];
 
+  // Select the key and set by the requests rather than the grants, to keep the grants off
+  // the CAM compare. Only an invalidation read can take S1 from an install request.
   always_comb begin
-    if (install_grant) begin
+    if (install_req) begin
       s1_key = install_key;
       s1_any_asid = install_global;
-      s1_set = install_set;
     end else begin
       s1_key = key_of(s1_req.core, s1_req.vpn, s1_req.ctx);
       s1_any_asid = 1'b0;
-      s1_set = inv_read_grant ? inv_read_set : set_of(s1_key.vpn, s1_key.vmid);
     end
+    if (inv_read_valid) s1_set = inv_read_set;
+    else if (install_req) s1_set = install_set;
+    else s1_set = set_of(s1_key.vpn, s1_key.vmid);
   end
 
   // Keep the index bits of the configured set count
@@ -413,12 +416,14 @@ module alp_l2_slice
   // Update the arrays
   always_comb begin
     logic inv_read;
+    logic overwritten;
     inv_read = s3_valid_q && s3_op_q == OP_INV;
     for (int unsigned way = 0; way < Ways; way++) begin
+      overwritten = ram_write && install_abort && target_way == way_index_t'(way);
       way_clear[way] = (inv_read && way_live[way] &&
                         inv_covers_entry(inv_i, way_entry[way], way_filter[way].guest_hash)) ||
           (install_commit && duplicate_way[way] &&
-           (install_super || target_way != way_index_t'(way)));
+           (install_super || target_way != way_index_t'(way))) || overwritten;
     end
     for (int unsigned slot = 0; slot < SuperEntries; slot++) begin
       super_clear[slot] = install_commit && duplicate_super[slot] &&
@@ -435,15 +440,23 @@ module alp_l2_slice
     super_touch_slot = super_fill ? target_slot : s3_super_slot_q;
   end
 
-  // RAM port: reads in S1, the install write in its reserved slot
-  assign ram_read = s1_valid;
-  assign ram_write = way_fill;
-  assign ram_set = way_fill ? s3_set_q : s1_row;
-  assign ram_way = target_way;
+  // RAM port: reads in S1, the install write in its reserved slot. The write does not wait
+  // for the abort decision, and an aborted write clears the valid bit of the way it hit.
+  assign ram_read  = s1_valid;
+  assign ram_write = write_slot && !install_super;
+  assign ram_set   = ram_write ? s3_set_q : s1_row;
+  assign ram_way   = target_way;
 
-  // Report events
-  assign hit_o = s3_usable;
-  assign miss_o = s3_lookup && !s3_usable && !s3_retry_q;
+  // Report events a cycle late, from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o  <= 1'b0;
+      miss_o <= 1'b0;
+    end else begin
+      hit_o  <= s3_usable;
+      miss_o <= s3_lookup && !s3_usable && !s3_retry_q;
+    end
+  end
 
   // Advance the stages
 
@@ -480,7 +493,8 @@ module alp_l2_slice
     s2_req_q <= s1_req;
     s2_key_q <= s1_key;
     s2_retry_q <= retry_grant;
-    s2_match_q <= inv_read_grant ? '0 : s1_match;
+    // S3 ignores the CAM match of an invalidation read, so it is not cleared
+    s2_match_q <= s1_match;
 
     s3_op_q <= s2_op_q;
     s3_set_q <= s2_set_q;
@@ -675,7 +689,11 @@ module alp_l2_slice
 
   // Fill-link queues, a walk answer waiting for an empty link register
   for (genvar core = 0; core < NumCores; core++) begin : gen_queue
-    assign send_push[core] = send_want[core] && fill_space[core] && queue_walk_ready[core];
+    // Wait for no lookup of the core in S3 rather than for its hit decision
+    logic lookup_in_s3;
+    assign lookup_in_s3 = s3_lookup && s3_req_q.core == core_id_t'(core);
+    assign send_push[core] = send_want[core] && fill_space[core] && queue_walk_ready[core] &&
+        !lookup_in_s3;
 
     alp_l2_fill_queue #(
         .Cfg      (Cfg),
@@ -774,8 +792,9 @@ module alp_l2_slice
 
   // The forwarded entry is read from the fill's holding register, which keeps it a cycle
   alp_l2_slice_forward_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      forward_capture |=> $stable(install_entry));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) forward_capture |=> $stable(
+      install_entry
+  ));
 
   alp_l2_slice_fill_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot |-> !s1_valid);
