@@ -356,7 +356,8 @@ cycle.
 A hit is used unless the request is walk-required or is a store that meets
 D = 0. Its answer carries the looked-up 4 KiB page, the entry's size and
 attributes, the one miss bit of the request and the slice's
-completed-operation count as its epoch. Each core has an output queue of
+completed-operation count as its epoch. The slice's hit and miss events come
+from registers, a cycle after S3. Each core has an output queue of
 three entries whose first slot is the fill-link register. The two slots
 behind it hold hits only, without the fault and guest-address fields, so a
 walk answer waits until the queue is empty and no hit enters it in that
@@ -392,8 +393,11 @@ the superpage CAM for duplicates. In S3 it removes the duplicates and picks
 the place (a duplicate, else the lowest-numbered invalid way or slot, else the PLRU victim),
 and it writes the RAM in the S1 slot of that cycle, which was kept free for
 it. A lookup that read the RAM in the cycle before the write takes the
-installed entry from a forwarding register in S3. An operation that overlaps
-the fill before the write aborts it, and the miss entry walks again.
+installed entry from the fill's holding register in S3. An operation that
+overlaps the fill before the write aborts it, and the miss entry walks again.
+The RAM write does not wait for that decision, to keep it off the path to the
+macro's write enable. An aborted write still lands, and the valid bit of the
+way it wrote is cleared instead.
 
 The miss entry stops taking merges in the write cycle, and its answers go out
 two cycles later. A miss that compared against the entry in the write cycle is
