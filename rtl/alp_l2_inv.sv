@@ -56,7 +56,8 @@ module alp_l2_inv
   assign start = inv_valid_i && !busy_q && !acked_q && !start_hold_i;
   assign start_read = inv_read_of(inv_i);
   assign sweep = start ? start_read == INV_READ_SWEEP : sweep_q;
-  assign want = start ? start_read != INV_READ_NONE : busy_q && reads_left_q;
+  // Read sets from the cycle after the start, to keep the channel off the S1 grants
+  assign want = busy_q && reads_left_q;
 
   // Limit the sweep's share of S1 while other work waits
   assign throttle_ok = unsigned'($countones(sweep_slots_q)) < SweepSlotsPerWindow;

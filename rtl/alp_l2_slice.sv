@@ -285,7 +285,9 @@ module alp_l2_slice
 
   assign s1_valid = inv_read_grant || install_grant || retry_grant || lookup_grant;
   assign s1_op = inv_read_grant ? OP_INV : (install_grant ? OP_INSTALL : OP_LOOKUP);
-  assign s1_req = retry_grant ? park_req : req_i[pick];
+  // Select the request by the parked miss's readiness, which a grant to an invalidation
+  // or install can only override when S1 holds no lookup
+  assign s1_req = retry_ok ? park_req : req_i[pick];
 
   // Select the key and set by the requests rather than the grants, to keep the grants off
   // the CAM compare. Only an invalidation read can take S1 from an install request.
