@@ -771,7 +771,8 @@ walk result from a 512 GiB leaf, and a fault, by 512 GiB region instead of
 1 GiB.
 
 A set read clears, in S3, the valid ways that the operation covers
-exactly. A sweep starts at set 0 in the first cycle and takes every S1 slot
+exactly. Set reads start in the cycle after the flash clear, so that the
+channel stays off the S1 grants. A sweep starts at set 0 and takes every S1 slot
 while nothing else waits, but at most two of any five slots while other work
 waits. The slice's receipt check counts the operation in progress from its
 first cycle. A hit during the operation carries the epoch before it until
