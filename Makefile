@@ -68,7 +68,7 @@ mutants:
 SYNTH_DIR = $(BUILD_DIR)/synth
 SYNTH_UNITS ?= alp_core_front alp_xbar alp_l2_slice alp_walk_sched alp_mem_port alp_tag_engine \
   alp_shootdown alp_ctrl alp_inv_net
-SYNTH_TOP_MODE ?= elab
+SYNTH_TOP_MODE ?= synth
 SYNTH_DEFINES ?=
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
