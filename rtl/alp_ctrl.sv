@@ -84,6 +84,13 @@ module alp_ctrl
   typedef logic [StatusDoneWidth-1:0] done_count_t;
   typedef logic [PpnWidth:0] span_t;
 
+  // The last page is added in two halves, the low one a cycle ahead
+  localparam int unsigned SpanLowWidth = PpnWidth / 2;
+  localparam int unsigned SpanHighWidth = PpnWidth - SpanLowWidth;
+
+  typedef logic signed [SpanLowWidth+1:0] span_low_t;
+  typedef logic [SpanHighWidth:0] span_high_t;
+
   typedef struct packed {
     ppn_t first;
     ppn_t last;
@@ -155,7 +162,10 @@ module alp_ctrl
   logic                         push;
   logic                         pop;
   level_t                       write_index;
-  span_t                        span;
+  span_low_t                    span_low;
+  span_low_t                    span_low_q;
+  span_high_t                   span_carry;
+  span_high_t                   span_high;
   command_t                     new_command;
 
   // Open the port once out of reset
@@ -248,8 +258,10 @@ module alp_ctrl
   // Merge the written bytes into the register
   assign write_word = (read_view & ~strobe_mask) | (apb_req_i.pwdata & strobe_mask);
 
-  // Refuse a push into a full queue or of an empty range
-  assign push_request = word_addr == AddrCmdPush && write_word[CmdPushBit];
+  // Refuse a push into a full queue or of an empty range. The push bit reads
+  // as zero, so the push is decoded from the written byte alone.
+  assign push_request = word_addr == AddrCmdPush && strobe_mask[CmdPushBit] &&
+      apb_req_i.pwdata[CmdPushBit];
   assign push_refused = level_q == QueueFull || cmd_pages_q == '0;
 
   assign error = !mapped || (apb_req_i.pwrite && (!writable || (push_request && push_refused)));
@@ -298,10 +310,30 @@ module alp_ctrl
   assign ctrl_o.tag_regions = tag_regions_q;
   assign ctrl_o.shared_ids = shared_ids_q;
 
-  // Compute the last page, saturating at the top of the physical space
-  assign span = {1'b0, cmd_base_q} + {1'b0, cmd_pages_q} - span_t'(1);
+  // Add the low halves less one, and keep the signed carry for the next cycle
+  assign span_low = span_low_t'({2'b00, cmd_base_q[SpanLowWidth-1:0]}) +
+      span_low_t'({2'b00, cmd_pages_q[SpanLowWidth-1:0]}) - span_low_t'(1);
+
+  // Register the low half. A push comes no earlier than the second cycle after
+  // the last write to the base or page count, because every APB access has a
+  // setup cycle, so the register is current whenever a push reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_low_q <= '0;
+    end else begin
+      span_low_q <= span_low;
+    end
+  end
+
+  // Add the high halves with the carry of the low half, which is -1, 0 or 1
+  assign span_carry = span_high_t'(signed'(span_low_q[SpanLowWidth+1:SpanLowWidth]));
+  assign span_high = {1'b0, cmd_base_q[PpnWidth-1:SpanLowWidth]} +
+      {1'b0, cmd_pages_q[PpnWidth-1:SpanLowWidth]} + span_carry;
+
+  // Saturate the last page at the top of the physical space
   assign new_command.first = cmd_base_q;
-  assign new_command.last = span[PpnWidth] ? '1 : span[PpnWidth-1:0];
+  assign new_command.last =
+      span_high[SpanHighWidth] ? '1 : {span_high[SpanHighWidth-1:0], span_low_q[SpanLowWidth-1:0]};
 
   assign push = write_enable && push_request;
   assign pop = cmd_valid_o && cmd_ready_i;
@@ -422,6 +454,14 @@ module alp_ctrl
       cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(
       {cmd_hpa_first_o, cmd_hpa_last_o}
   ));
+
+  span_t span;
+
+  assign span = {1'b0, cmd_base_q} + {1'b0, cmd_pages_q} - span_t'(1);
+
+  alp_ctrl_last_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> new_command.last == (span[PpnWidth] ? '1 : span[PpnWidth-1:0]));
 
   alp_ctrl_command_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
