@@ -44,13 +44,14 @@ read_sdc $sdc
 synthesize
 puts "synth: $top built"
 
-# Write the netlist and reports
-write_verilog $out_dir/$top.v
+# Write the cheap reports first, then the ideal-clock paths and the netlist
 report_results > $out_dir/results.txt
-report_worst_slack -max > $out_dir/worst_slack.txt
-report_checks -path_count 20 -format end > $out_dir/endpoints.txt
-report_checks -path_count 3 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
-puts "synth: $top reports in $out_dir"
+report_worst_slack -max > $out_dir/worst_slack.txt
+puts "synth: $top figures in $out_dir"
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 3 > $out_dir/paths.txt
+write_verilog $out_dir/$top.v
+puts "synth: $top reports and netlist in $out_dir"
