@@ -782,6 +782,7 @@ module tb_sys;
   `include "sys_tests_tag.svh"
   `include "sys_tests_bench.svh"
   `include "sys_tests_reset.svh"
+  `include "sys_tests_closure.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -805,6 +806,12 @@ module tb_sys;
       "bench_tag_policy": fork test_bench_tag_policy(); join_none
       "bench_walks": fork test_bench_walks(); join_none
       "reset": fork test_reset(); join_none
+      "axi_error_walks": fork test_axi_error_walks(); join_none
+      "leaf_tag_window": fork test_leaf_tag_window(); join_none
+      "s5_gvma_stream": fork test_s5_gvma_stream(); join_none
+      "terapage_vs": fork test_terapage_vs(); join_none
+      "terapage_g": fork test_terapage_g(); join_none
+      "global_asid_fence": fork test_global_asid_fence(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
