@@ -7,8 +7,10 @@ localparam int ClosureLatency = 80;
 // A walk restarts at most four times before the controller holds the next
 // operation, each restart costing at most one outstanding read and one
 // operation. The hold lasts until the walk fills or StarveHoldCycles pass.
+// Another walk's hold can have used up most of the limit when this one starts
+// to starve, so the bound allows two full holds.
 localparam int StarvedWalkBound = StarveRestarts * (2 * ClosureLatency + ShootdownTarget) +
-    StarveHoldCycles + 2 * ClosureLatency;
+    2 * StarveHoldCycles + 2 * ClosureLatency;
 
 // Most walk contexts seen busy in one cycle
 int busy_peak;
@@ -325,6 +327,8 @@ task automatic test_s5_gvma_stream();
   int per_core;
   int sent[$];
   bit walks_done = 0;
+  bit walks_gave_up = 0;
+  int stuck_walks = 0;
   longint stream_end = -1;
   int worst = 0;
   int fences_during = 0;
@@ -368,14 +372,18 @@ task automatic test_s5_gvma_stream();
   stream_start = cycle;
   fork
     begin
+      longint limit = longint'((walk_count / 4 + 1) * StarvedWalkBound);
       foreach (walk_pages[i]) begin
-        while (scoreboard.pending(walker) >= 4) @(posedge clk);
+        while (scoreboard.pending(walker) >= 4 && cycle - stream_start < limit) @(posedge clk);
         walks.push_back(probe(walker, walk_pages[i], ACC_LOAD, 0, "walk under the stream",
                               int'(i % 2)));
         @(posedge clk);
       end
-      while ((queued() > 0 || scoreboard.pending(walker) > 0) &&
-             cycle - stream_start < longint'(walk_count * StarvedWalkBound)) @(posedge clk);
+      while ((queued() > 0 || scoreboard.pending(walker) > 0) && cycle - stream_start < limit) begin
+        @(posedge clk);
+      end
+      stuck_walks = scoreboard.pending(walker);
+      walks_gave_up = queued() > 0 || stuck_walks > 0;
       walks_done = 1;
     end
     begin
@@ -407,14 +415,19 @@ task automatic test_s5_gvma_stream();
   // Every walk finished while the stream was still running, each within the bound
   foreach (walks[i]) begin
     int latency = int'(walks[i].answer_cycle - walks[i].accept_cycle);
+    paddr_t leaf = guest.vs.host_addr(guest.vs.pte_addr(walk_pages[i].va, 0));
     if (walks[i].answered && latency > worst) worst = latency;
+    phase($sformatf("walk %0d: answered after %0d cycles, VS leaf read %0d times", i, latency,
+                    reads_of(leaf)));
     check(walks[i].answered && latency <= StarvedWalkBound,
           $sformatf("walk %0d of core %0d (va %h) answered %0d after %0d cycles, bound %0d", i,
                     walker, walks[i].req.vaddr, walks[i].answered, latency, StarvedWalkBound));
     check(walks[i].answered && !walks[i].seen.fault,
           $sformatf("walk %0d of core %0d answered %s", i, walker, model.rsp_string(walks[i].seen)));
   end
-  check(walks_done && stream_end >= 0 && sent[0] < per_core,
+  check(!walks_gave_up, $sformatf("%0d walks of core %0d still unanswered after %0d cycles of the stream",
+                                  stuck_walks, walker, stream_end - stream_start));
+  check(stream_end >= 0 && sent[0] < per_core,
         $sformatf("the stream of %0d fences ended before the walks finished", sent[0]));
   phase($sformatf("%0d walks answered within %0d cycles, %0d and %0d fences sent, %0d acknowledged during the walks",
                   walks.size(), worst, sent[0], (sent.size() > 1) ? sent[1] : 0, fences_during));
