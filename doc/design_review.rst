@@ -32,9 +32,11 @@ test or run that covers the case, or says that none exists yet.
        (address fences over 2 MiB, 64 KiB and 1 GiB leaves held as pieces, with
        another piece looked up after the acknowledgment). At the top level,
        ``sys_r1_gstage_fracture``, ``sys_r1_tag_fracture`` and
-       ``sys_r1_1g_pieces``. For the L1 CAM and the slice superpage array,
-       the proofs ``l1_cam-clear`` and ``l2_super-clear`` (leaf-size match of
-       every address fence). The way array's filter bits are not proved.
+       ``sys_r1_1g_pieces``, and for 512 GiB leaves in either stage
+       ``sys_terapage_vs`` and ``sys_terapage_g``. For the L1 CAM and the
+       slice superpage array, the proofs ``l1_cam-clear`` and
+       ``l2_super-clear`` (leaf-size match of every address fence). The way
+       array's filter bits are not proved.
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting
@@ -44,11 +46,12 @@ test or run that covers the case, or says that none exists yet.
        back to the parked queue and send the miss again.
      - L1 unit case ``r2_stale_fill`` (a fill older than a completed fence, one
        more than the history behind, one during the operation and one in its
-       first cycle). At the top level, ``sys_r2_stale_fill``. Proofs
-       ``l1_epoch-receipt`` (an older overlapping fill is refused, however
-       many operations later), ``l1_front-glue`` (only a fill that passed the
-       check installs) and ``l1_front-merge`` (a refused fill answers no
-       waiter, 8 cycles deep).
+       first cycle). At the top level, ``sys_r2_stale_fill`` and
+       ``sys_leaf_tag_window`` (a global fence in every cycle from the leaf
+       read until the fill reaches the core). Proofs ``l1_epoch-receipt`` (an
+       older overlapping fill is refused, however many operations later),
+       ``l1_front-glue`` (only a fill that passed the check installs) and
+       ``l1_front-merge`` (a refused fill answers no waiter, 8 cycles deep).
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -203,7 +206,9 @@ test or run that covers the case, or says that none exists yet.
      - ``shootdown_starve``, ``shootdown_starve_c2s4q1`` (hold, release, the
        cycle limit, a barrier and a reset during a hold, with the flag driven
        by the testbench), ``walk_starving`` (the walk scheduler's flag after
-       four restarts). No top-level test streams single-page fences yet.
+       four restarts), and at the top level ``sys_s5_gvma_stream`` (two cores
+       stream single-page HFENCE.GVMA operations while a third core walks in
+       the same VMID).
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.

@@ -503,6 +503,42 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
      - reset in the middle of fences, commands and lookups, at a clock edge
        or mid-cycle, then a lookup, a fence and an APB access in the first
        cycle, and no cached translation surviving
+   * - ``sys_axi_error_walks``, ``sys_axi_error_walks_c2s2w4d16``
+     - every walk context busy, one leaf read answered with SLVERR and in a
+       second round with DECERR, a global single-page SFENCE.VMA over the
+       region of every walk while that read is outstanding. The failing
+       page's merged load, fetch, store and AMO take access faults with causes
+       5, 1, 7 and 7, every other walk fills, and the fence is acknowledged
+       within 48 cycles
+   * - ``sys_leaf_tag_window``, ``sys_leaf_tag_window_c2s2w4d16``
+     - tagging on and the region's summary missing in the tag cache. From
+       the R beat of the leaf read to the cycle the fill reaches the core,
+       one iteration for each cycle sends a global SFENCE.VMA of the page
+       with its PTE changed, and as many iterations push a tag-policy command
+       over the region with its summary changed. Lookups accepted from the
+       acknowledgment (for a command, from the status read that counts it)
+       must see the new translation and attributes
+   * - ``sys_s5_gvma_stream``, ``sys_s5_gvma_stream_c2s2w4d16``
+     - two cores unmap guest pages with one global HFENCE.GVMA per 4 KiB
+       page, back to back, while a third core walks other pages of the same
+       VMID under Sv48x4 with 80-cycle memory. Every walk must be answered
+       while the stream runs, each within the bound for starved walks (four
+       restarts, each at most one memory read and one operation, two holds of
+       4,096 cycles and the fill). The unmapped pages then fault (S5)
+   * - ``sys_terapage_vs``, ``sys_terapage_vs_c2s2w4d16``
+     - two pieces 297 GiB apart of a VS-stage 512 GiB leaf, single-stage Sv48
+       and two-stage Sv48 over Sv48x4, then the leaf remapped, an SFENCE.VMA
+       or HFENCE.VVMA at its base, and both pieces after the acknowledgment
+       (R1 for 512 GiB leaves)
+   * - ``sys_terapage_g``, ``sys_terapage_g_c2s2w4d16``
+     - the same for a G-stage 512 GiB leaf with HFENCE.GVMA at its base,
+       G-stage only and under two 1 GiB VS-stage pages 300 GiB apart inside
+       the G leaf
+   * - ``sys_global_asid_fence``, ``sys_global_asid_fence_c2s2w4d16``
+     - a global page made invalid, made readable from execute-only and made
+       writable from read-only. After an SFENCE.VMA that names the ASID (with
+       and without an address) either translation is accepted by the tracker,
+       and after an SFENCE.VMA without an ASID only the new one
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -855,7 +891,7 @@ Merges, resources and errors
    * - AXI error on one walk among many
      - ``top_axi_error``, ``top_random_errors``, ``walk_error``
    * - AXI error on one walk while a shootdown is pending
-     - ``walk_error`` (unit). The top-level test is not yet written.
+     - ``walk_error`` (unit), ``sys_axi_error_walks``
    * - APB register map, queue full, refused accesses
      - ``ctrl``, ``ctrl_count_wrap``, ``sys_regs``
 
@@ -939,10 +975,11 @@ The cases are described in ``doc/design_review.rst``.
    * - R1
      - ``inv_kinds`` (fractured superpage in the L1), ``slice_inv_race``
        (leaves held as pieces), ``sys_r1_gstage_fracture``,
-       ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``
+       ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``, ``sys_terapage_vs``,
+       ``sys_terapage_g`` (512 GiB leaves)
      - none
    * - R2
-     - ``r2_stale_fill``, ``sys_r2_stale_fill``
+     - ``r2_stale_fill``, ``sys_r2_stale_fill``, ``sys_leaf_tag_window``
      - none
    * - R3
      - ``top_guest_write_protect``, ``walk_required``, ``slice_random``
@@ -990,8 +1027,9 @@ The cases are described in ``doc/design_review.rst``.
      - none
    * - S5
      - ``shootdown_starve`` (flag driven by the testbench),
-       ``walk_starving`` (flag after four restarts)
-     - top-level test with a stream of single-page HFENCE.GVMA operations
+       ``walk_starving`` (flag after four restarts), ``sys_s5_gvma_stream``
+       (a stream of single-page HFENCE.GVMA operations against walks)
+     - none
    * - S6
      - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
      - none
@@ -1006,14 +1044,15 @@ Requirement corner cases
    * - Case
      - Covered by
    * - an invalidation between a leaf read and its tag join
-     - ``tag_epoch``, ``tag_random`` (random), ``sys_tag_policy`` (random)
+     - ``tag_epoch``, ``tag_random`` (random), ``sys_tag_policy`` (random),
+       ``sys_leaf_tag_window`` (every cycle of the window)
    * - a policy change over part of a cached 2 MiB entry
      - ``sys_tag_policy``, ``sys_r1_tag_fracture``
    * - a guest page-table address that faults in the G stage
      - ``top_guest_faults``, ``walk_two_stage``
    * - an AXI error on one walk while fifteen others and a shootdown are
        pending
-     - ``walk_error`` (unit). The top-level test is not yet written.
+     - ``walk_error`` (unit), ``sys_axi_error_walks``
    * - an AtomicCompare A update that loses to a software PTE write
      - ``top_ad_race``, ``walk_race``
 
