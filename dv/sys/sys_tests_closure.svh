@@ -448,7 +448,8 @@ endtask
 
 // Two pieces of a 512 GiB leaf, a fence at its base, then both pieces again
 // Odd rounds follow a local fence from core 0, which leaves core 1's L1
-// alone, so their first loads are judged by the tracker.
+// alone, so their first loads are judged by the tracker. The leaf moves
+// through three targets, so a piece left from any earlier round is caught.
 task automatic terapage_round(int round, sys_page page, int pieces[$], fence_req_t local_req,
                               ppn_t next_ppn, bit g_leaf);
   sys_space space = spaces[page.space];
@@ -475,33 +476,36 @@ task automatic test_terapage_vs();
   sys_space two;
   sys_page single_page;
   sys_page guest_page;
-  ppn_t host_a = ppn_t'(44'h800_0000);
-  ppn_t host_b = ppn_t'(44'h1000_0000);
-  ppn_t gppn_a;
-  ppn_t gppn_b;
+  ppn_t hosts[$] = '{ppn_t'(44'h800_0000), ppn_t'(44'h1000_0000), ppn_t'(44'h1800_0000)};
+  ppn_t gppns[$];
   int pieces[$] = '{3 * PagesPer1G + 5, 300 * PagesPer1G + 7};
   start_test();
   set_ctrl_reg(1'b0, 1'b1);
   sv48 = new_single(AtpSv48, asid_t'(16'h0E40));
   two = new_guest(AtpSv48, asid_t'(16'h0E41), AtpSv48, vmid_t'(14'h0E4));
   single_page = sv48.map(vaddr_t'(64'h0000_0080_0000_0000), SIZE_512G, alp_pte_flags("VRWXAD"),
-                         host_a);
+                         hosts[0]);
   guest_page = two.map(vaddr_t'(64'h0000_0080_0000_0000), SIZE_512G, alp_pte_flags("VRWXAD"),
-                       host_a, SIZE_1G);
-  gppn_a = guest_page.ppn;
-  gppn_b = two.take_gppn(alp_size_pages(SIZE_512G));
-  two.g.map(vaddr_t'(gppn_b) << PageOffsetWidth, host_b, SIZE_512G, alp_pte_flags("VRWXUAD"));
+                       hosts[0], SIZE_1G);
+
+  // Further guest ranges, each one 512 GiB G leaf, to remap the VS leaf to
+  gppns.push_back(guest_page.ppn);
+  for (int i = 1; i < hosts.size(); i++) begin
+    gppns.push_back(two.take_gppn(alp_size_pages(SIZE_512G)));
+    two.g.map(vaddr_t'(gppns[i]) << PageOffsetWidth, hosts[i], SIZE_512G,
+              alp_pte_flags("VRWXUAD"));
+  end
   scoreboard.forget_history();
   for (int round = 0; round < 4; round++) begin
     terapage_round(round, single_page, pieces,
                    make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, single_page.va, 1'b1,
-                              sv48.ctx.satp_asid), (round % 2 == 0) ? host_b : host_a, 1'b0);
+                              sv48.ctx.satp_asid), hosts[(round + 1) % 3], 1'b0);
   end
   for (int round = 0; round < 4; round++) begin
     terapage_round(round, guest_page, pieces,
                    make_fence(FENCE_HFENCE_VVMA, 1'b0, 1'b1, guest_page.va, 1'b1,
                               two.ctx.vsatp_asid, 1'b1, two.ctx.hgatp_vmid),
-                   (round % 2 == 0) ? gppn_b : gppn_a, 1'b0);
+                   gppns[(round + 1) % 3], 1'b0);
   end
 endtask
 
@@ -512,8 +516,7 @@ task automatic test_terapage_g();
   sys_page gonly_page;
   sys_page low;
   sys_page high;
-  ppn_t host_a = ppn_t'(44'h800_0000);
-  ppn_t host_b = ppn_t'(44'h1000_0000);
+  ppn_t hosts[$] = '{ppn_t'(44'h800_0000), ppn_t'(44'h1000_0000), ppn_t'(44'h1800_0000)};
   vaddr_t high_va = vaddr_t'(64'h0000_0001_4000_0000);
   int pieces[$] = '{3 * PagesPer1G + 5, 300 * PagesPer1G + 7};
   start_test();
@@ -521,10 +524,10 @@ task automatic test_terapage_g();
   gonly = new_guest(AtpBare, '0, AtpSv48, vmid_t'(14'h0E5));
   two = new_guest(AtpSv48, asid_t'(16'h0E51), AtpSv48, vmid_t'(14'h0E6));
   gonly_page = gonly.map(vaddr_t'(64'h0000_0100_0000_0000), SIZE_512G, alp_pte_flags("VRWXUAD"),
-                         host_a);
+                         hosts[0]);
 
   // Two 1 GiB VS pages over one G leaf, 300 GiB apart inside it
-  low = two.map(vaddr_t'(64'h0000_0000_4000_0000), SIZE_1G, alp_pte_flags("VRWXAD"), host_a,
+  low = two.map(vaddr_t'(64'h0000_0000_4000_0000), SIZE_1G, alp_pte_flags("VRWXAD"), hosts[0],
                 SIZE_512G);
   two.vs.map(high_va, low.ppn + ppn_t'(300 * PagesPer1G), SIZE_1G, alp_pte_flags("VRWXAD"));
   high = new();
@@ -543,11 +546,11 @@ task automatic test_terapage_g();
   for (int round = 0; round < 4; round++) begin
     terapage_round(round, gonly_page, pieces,
                    make_fence(FENCE_HFENCE_GVMA, 1'b0, 1'b1, gonly_page.gpa, 1'b0, '0, 1'b1,
-                              gonly.ctx.hgatp_vmid), (round % 2 == 0) ? host_b : host_a, 1'b1);
+                              gonly.ctx.hgatp_vmid), hosts[(round + 1) % 3], 1'b1);
   end
   for (int round = 0; round < 4; round++) begin
     sys_fence fence;
-    ppn_t next = (round % 2 == 0) ? host_b : host_a;
+    ppn_t next = hosts[(round + 1) % 3];
     bit current = (round % 2 == 0);
     phase($sformatf("round %0d: VS 1 GiB pages at %h and %h over one 512 GiB G leaf at gpa %h",
                     round, low.va, high.va, low.gpa));
@@ -563,6 +566,9 @@ task automatic test_terapage_g();
                                  two.ctx.hgatp_vmid), fence);
     probe_pieces(fence, high, '{7, 9}, "VS page 300 GiB into the G leaf after the fence");
     probe_pieces(fence, low, '{5}, "VS page at the G leaf base after the fence");
+
+    // A core whose L1 never held the page reads it from the slice after a local fence
+    if (round == 0 && NumCores > 2) load_pieces(2, high, '{7, 9}, 1'b1, "slice copy after the fence");
     drain();
   end
 endtask
