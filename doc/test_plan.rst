@@ -938,7 +938,7 @@ top level the fences come through the fence ports and the APB command queue.
        reached at the top level.
    * - starvation guard after four restarts
      - ``walk_starving``, ``shootdown_starve``
-     - not yet written
+     - ``sys_s5_gvma_stream``
 
 Reset
 ~~~~~
