@@ -763,7 +763,10 @@ Page sizes and regimes
    * - Sv48x4 512 GiB G-stage leaf
      - final and implicit accesses, misaligned, A/D
      - ``walk_two_stage`` (G-stage only), ``ref_selftest``, ``isa_mix_*``
-       (random)
+       (random), ``sys_terapage_g`` (G-stage only and under VS 1 GiB pages)
+   * - Sv48 over Sv48x4, VS 512 GiB leaf
+     - VS 512 GiB over G 1 GiB and 512 GiB
+     - ``sys_terapage_vs``
 
 Fault causes
 ~~~~~~~~~~~~
@@ -911,7 +914,8 @@ top level the fences come through the fence ports and the APB command queue.
    * - SFENCE.VMA by address and ASID, by ASID, all
      - ``inv_kinds``, ``slice_inv_race``, ``walk_inv``,
        ``shootdown_random``
-     - ``sys_fence_random``, ``top_smoke_unit``, ``sys_bench_shootdown``
+     - ``sys_fence_random``, ``top_smoke_unit``, ``sys_bench_shootdown``,
+       ``sys_global_asid_fence`` (global pages)
    * - HFENCE.VVMA by address, by ASID
      - ``inv_kinds``, ``slice_inv_race``, ``shootdown_random``
      - ``sys_fence_random``, ``sys_bench_shootdown``
