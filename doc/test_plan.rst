@@ -506,7 +506,8 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
    * - ``sys_axi_error_walks``, ``sys_axi_error_walks_c2s2w4d16``
      - every walk context busy, one leaf read answered with SLVERR and in a
        second round with DECERR, a global single-page SFENCE.VMA over the
-       region of every walk while that read is outstanding. The failing
+       region of every walk while that read is outstanding, and a third round
+       of two-stage walks (Sv39 over Sv39x4) fenced by HFENCE.VVMA. The failing
        page's merged load, fetch, store and AMO take access faults with causes
        5, 1, 7 and 7, every other walk fills, and the fence is acknowledged
        within 48 cycles

@@ -72,18 +72,19 @@ endfunction
 task automatic test_axi_error_walks();
   start_test();
   set_ctrl_reg(1'b0, 1'b1);
-  axi_error_round(0, AxiRespSlverr);
-  axi_error_round(1, AxiRespDecerr);
+  axi_error_round(0, AxiRespSlverr, 1'b0);
+  axi_error_round(1, AxiRespDecerr, 1'b0);
+  axi_error_round(2, AxiRespSlverr, 1'b1);
 endtask
 
-task automatic axi_error_round(int round, logic [1:0] response);
+task automatic axi_error_round(int round, logic [1:0] response, bit guest);
   string name = (response == AxiRespSlverr) ? "SLVERR" : "DECERR";
   int walks = int'(Cfg.NumWalkers);
   int victim_index = walks / 2;
   int owner = victim_index % NumCores;
   int second = (owner + 1) % NumCores;
   int third = (owner + 2) % NumCores;
-  sys_space sv39;
+  sys_space space;
   sys_page pages[$];
   sys_lookup victims[$];
   sys_lookup others[$];
@@ -96,12 +97,14 @@ task automatic axi_error_round(int round, logic [1:0] response);
   vaddr_t base = vaddr_t'(64'h4000_0000) + vaddr_t'(round) * 64'h4000_0000;
 
   // Map one page per walk context, each in its own 2 MiB region
-  sv39 = new_single(AtpSv39, asid_t'(16'h0E10 + round));
+  if (guest) space = new_guest(AtpSv39, asid_t'(16'h0E10 + round), AtpSv39, vmid_t'(14'h0E1));
+  else space = new_single(AtpSv39, asid_t'(16'h0E10 + round));
   for (int i = 0; i < walks; i++) begin
-    pages.push_back(sv39.map(base + vaddr_t'(i) * 64'h20_0000 + vaddr_t'(i) * 64'h1000, SIZE_4K,
-                             alp_pte_flags("VRWXAD"), host_page(SIZE_4K)));
+    pages.push_back(space.map(base + vaddr_t'(i) * 64'h20_0000 + vaddr_t'(i) * 64'h1000, SIZE_4K,
+                             alp_pte_flags("VRWXAD"), host_page(SIZE_4K), SIZE_4K));
   end
-  leaf = sv39.vs.pte_addr(pages[victim_index].va, 0);
+  leaf = space.vs.pte_addr(pages[victim_index].va, 0);
+  if (guest) leaf = space.vs.host_addr(leaf);
   axi_knobs.error_rules.push_back(alp_rule(leaf, leaf + 7, response));
   model.deny(leaf, leaf + 7, 1'b1, 1'b0);
   axi_knobs.read_latency_min = 120;
@@ -110,26 +113,31 @@ task automatic axi_error_round(int round, logic [1:0] response);
   busy_peak = 0;
 
   // Send the failing page first so that its leaf read goes out while all walks run
-  phase($sformatf("round %0d: %0d walks from %0d cores, leaf read of %h answered with %s", round,
-                  walks, NumCores, pages[victim_index].va, name));
-  victims.push_back(push(owner, 0, sv39.piece_va(pages[victim_index]), ACC_LOAD, sv39.ctx));
-  victims.push_back(push(second, 1, sv39.piece_va(pages[victim_index]), ACC_LOAD, sv39.ctx));
-  victims.push_back(push(third, ItlbPort, sv39.piece_va(pages[victim_index]), ACC_FETCH,
-                         sv39.ctx));
-  victims.push_back(push(second, 0, sv39.piece_va(pages[victim_index]), ACC_STORE, sv39.ctx));
-  victims.push_back(push(second, 0, sv39.piece_va(pages[victim_index]), ACC_AMO, sv39.ctx));
+  phase($sformatf("round %0d: %0d %s walks from %0d cores, leaf read of %h answered with %s",
+                  round, walks, space.name, NumCores, pages[victim_index].va, name));
+  victims.push_back(push(owner, 0, space.piece_va(pages[victim_index]), ACC_LOAD, space.ctx));
+  victims.push_back(push(second, 1, space.piece_va(pages[victim_index]), ACC_LOAD, space.ctx));
+  victims.push_back(push(third, ItlbPort, space.piece_va(pages[victim_index]), ACC_FETCH,
+                         space.ctx));
+  victims.push_back(push(second, 0, space.piece_va(pages[victim_index]), ACC_STORE, space.ctx));
+  victims.push_back(push(second, 0, space.piece_va(pages[victim_index]), ACC_AMO, space.ctx));
   for (int i = 0; i < walks; i++) begin
     if (i == victim_index) continue;
-    others.push_back(push(i % NumCores, (i / NumCores) % DtlbLookupPorts, sv39.piece_va(pages[i]),
-                          ACC_LOAD, sv39.ctx));
+    others.push_back(push(i % NumCores, (i / NumCores) % DtlbLookupPorts, space.piece_va(pages[i]),
+                          ACC_LOAD, space.ctx));
   end
 
   // Fence the region of every walk while the failing read is outstanding
   wait_read_issue(leaf, 4000, leaf_id, leaf_issue);
   check(leaf_issue >= 0, $sformatf("round %0d: the failing leaf was never read", round));
   busy_at_fence = int'(events.walks_busy);
-  fence = send_fence(NumCores - 1, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, pages[0].va, 1'b1,
-                                              sv39.ctx.satp_asid));
+  if (guest) begin
+    fence = send_fence(NumCores - 1, make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b1, pages[0].va, 1'b1,
+                                                space.ctx.vsatp_asid, 1'b1, space.ctx.hgatp_vmid));
+  end else begin
+    fence = send_fence(NumCores - 1, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, pages[0].va, 1'b1,
+                                                space.ctx.satp_asid));
+  end
   wait_fence(fence);
   phase($sformatf("round %0d: leaf read id %0d issued in cycle %0d, %0d walks busy, fence acknowledged in %0d cycles",
                   round, leaf_id, leaf_issue, busy_at_fence, fence_latency(fence)));
