@@ -201,6 +201,8 @@ module alp_cover_walk
   cp_vs_update_sets_g_d : cover property (@(posedge clk_i) disable iff (!rst_ni) table_write);
   cp_update_refused : cover property (@(posedge clk_i) disable iff (!rst_ni) amo_error);
   cp_amo_lost_race : cover property (@(posedge clk_i) disable iff (!rst_ni) amo_lost);
+  cp_s6_store_leaf_without_w : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    decode && p3_ctx_i.store && pte.v && leaf && !pte.w && !pte.d);
 
   // Walk resources and invalidations
   cp_all_contexts_busy : cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,3 +7,6 @@ coverage_off -file "*dv/unit/*"
 coverage_off -file "*dv/model/*"
 coverage_off -file "*formal/*"
 
+
+// The macro models stand in for the PDK's RAM macros in simulation and are not taped out as RTL
+coverage_off -file "*rtl/macros/*"
