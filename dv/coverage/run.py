@@ -158,17 +158,20 @@ def main():
     parser.add_argument("--list", default=os.path.join(TOP_DIR, "dv/coverage/coverage.list"))
     parser.add_argument("--build", default=os.path.join(TOP_DIR, "build/coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=1)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--keep", action="store_true",
+                        help="add to the coverage data of earlier runs instead of starting afresh")
     args = parser.parse_args()
     os.chdir(TOP_DIR)
 
     for folder in ("logs", "data", "obj"):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
-    for old in os.listdir(os.path.join(args.build, "data")):
-        os.remove(os.path.join(args.build, "data", old))
+    if not args.keep:
+        for old in os.listdir(os.path.join(args.build, "data")):
+            os.remove(os.path.join(args.build, "data", old))
     tests = read_list(args.list)
     builds = {}
     for test in tests:
@@ -176,7 +179,7 @@ def main():
     report = []
     failed = []
 
-    # Build every testbench, the largest first
+    # Build every testbench in list order, so the list names the largest first
     print(f"coverage: {len(builds)} builds, {len(tests)} runs", flush=True)
     workers = max(1, args.jobs // args.build_jobs)
     report.append("Builds")
