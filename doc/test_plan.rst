@@ -45,7 +45,73 @@ the RISC-V compiler (``header_compile``) and runs the ISA agreement images of
 ``PASS`` or ``FAIL`` for each image. Set ``ISA_LIST=`` to leave the images out
 of a narrowed run. The results of the last run are kept in
 ``doc/known_issues.rst`` and the README, not in this plan. The testbenches
-also build under Verilator with ``--binary --timing --assert``.
+also build under Verilator with ``--binary --timing --assert``, which
+``make coverage`` uses.
+
+Random start state
+~~~~~~~~~~~~~~~~~~
+
+A list line can start every flop of the design from a random value instead
+of an unknown one. The token ``+random_start=MODULE[,MODULE]:N`` names the
+design modules, whose whole subtrees start random, and the seed ``N`` of the
+values, so a failure repeats. The wrapper turns it into the simulator's
+options and does not pass it on as a plusarg. Each testbench's random test
+has such a line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Random test it repeats
+     - Modules started random
+   * - ``top_reset_initreg``, ``top_random_initreg``,
+       ``top_random_start_errors``, ``top_random_start_c2s2w4d64``
+     - ``top_reset``, ``top_random_*``, ``top_random_errors``
+     - ``alp_top``
+   * - ``sys_fence_random_start``, ``sys_reset_random_start``
+     - ``sys_fence_random_s1``, ``sys_reset``
+     - ``alp_top``
+   * - ``top_smoke_unit_random_start``
+     - ``top_smoke_unit``
+     - ``alp_top``
+   * - ``l1_random_start``
+     - ``l1_seed1`` (every case)
+     - ``alp_core_front``
+   * - ``slice_random_start``
+     - ``slice_random``
+     - ``alp_l2_slice``
+   * - ``walk_random_start``
+     - ``walk_random``
+     - ``alp_walk_sched``, ``alp_mem_port``
+   * - ``mem_port_random_start``
+     - ``mem_port``
+     - ``alp_mem_port``
+   * - ``ctrl_random_start``
+     - ``ctrl``
+     - ``alp_ctrl``
+   * - ``shootdown_random_start``
+     - ``shootdown_random``
+     - ``alp_shootdown``, ``alp_inv_net``
+   * - ``tag_random_start``
+     - ``tag_random``
+     - ``alp_tag_engine``
+
+Every testbench checks its design's outputs around reset, in the top-level
+harness ``alp_top_harness`` and with ``alp_reset_check`` in the unit
+testbenches and the memory harness. From the first rising edge that finds
+reset asserted until reset is released, every valid output (and at the top
+level every ready output and the shootdown events) must be low, on both clock
+edges. From the first clock edge on, every valid, ready and acknowledgment
+output must be known, and at the top level every payload whose valid is set.
+A violation fails the test. The first rising edge is skipped because a random
+start state sees no falling reset edge at time zero, so the flops clear only
+at that edge. For the same reason the slice and shootdown testbenches pulse
+their first reset before the first clock edge.
+
+A failure that appears only from a random start state is a design fault
+(something relies on an initial value). It is listed in
+``dv/known_failing.txt`` and ``doc/known_issues.rst``.
 
 Reference model
 ---------------
@@ -441,9 +507,10 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
    * - ``top_reset``
      - four resets in mid-traffic, each followed by a lookup in the first
        cycle
-   * - ``top_reset_initreg``, ``top_random_initreg``
-     - reset and random traffic with every register starting from a random
-       value
+   * - ``top_reset_initreg``, ``top_random_initreg``,
+       ``top_random_start_errors``, ``top_random_start_c2s2w4d64``
+     - reset and random traffic with every flop of ``alp_top`` starting from
+       a random value
    * - ``top_bench_l2hit``
      - the L2-hit target and the unloaded 5-cycle latency
 
@@ -1109,11 +1176,150 @@ counts as caught when its test fails. M23 carries a waiver, because
 equivalence checking shows it equal to the design. The target reports the
 mutants caught, waived and missed.
 
-Not yet part of the runs
-------------------------
+Coverage
+--------
 
-Formal proofs and line and branch coverage are not part of the runs this plan
-describes. Their state is given in ``doc/known_issues.rst``.
+``make coverage`` measures line, branch and cover-point coverage of the RTL
+under Verilator. It reads ``dv/coverage/coverage.list``, which has the same
+format as a test list. Lines with the same file list, top and defines share
+one build, and every test of a build runs from its one binary with its own
+seed and plusargs. The file lists in ``dv/coverage`` add the cover-point
+modules to a testbench's own list. The target then merges the data of every
+run and writes ``build/coverage/report.txt``.
+
+To keep the builds short, every test of the top-level and system testbenches
+runs in a process of its own, so the C++ of each test is a function of its
+own, and the C++ is compiled at ``-O0`` in split files. Up to ``JOBS``
+builds run at once with one compile job each, and then up to ``JOBS`` runs.
+
+Only the files under ``rtl/`` count. A line is hit when any coverage point on
+it was reached, and the branches are Verilator's ``if``, ``else``, ``elsif``,
+``case`` and ``?:`` arms. Every exclusion stands in
+``dv/coverage/coverage.vlt`` with its reason above it, and the report lists
+them. The target is 90% of the lines and 90% of the branches over the whole
+RTL. The report gives each figure with ``MET`` or ``MISSED``. The target fails
+when a build or a run fails, when no data or no cover point is written, or
+when a section of the report is missing. A figure under 90% does not fail it
+and is listed in ``doc/known_issues.rst``.
+
+The report has these sections:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Section
+     - Contents
+   * - Builds
+     - each build with its time, or its failure
+   * - Runs
+     - each run with ``PASS`` or ``FAIL`` and its time
+   * - Lines and branches
+     - hit and total lines and branches of every RTL file
+   * - Total
+     - the totals against the target
+   * - Cover points
+     - every cover property, hit or ``MISSED``, with its count summed over
+       all instances and runs
+   * - Exclusions
+     - every exclusion with its reason
+
+Cover properties
+~~~~~~~~~~~~~~~~
+
+The cover points of the tables above are written as cover properties in
+``dv/coverage/alp_cover_*.sv``, one module per unit, each bound into its unit.
+They watch the unit's ports and pipeline registers, so a point counts in the
+unit testbench and at the top level alike. The report names a point by its
+module and label, for example ``alp_cover_walk.cp_sv48_2m``. Verilator does
+not write covergroup bins into its coverage data, so no covergroups are used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Table
+     - Cover properties
+   * - Page sizes and regimes
+     - ``alp_cover_walk``: ``cp_bare_1g``, ``cp_bare_beyond_pa``,
+       ``cp_sv39_{4k,64k,2m,1g}``, ``cp_sv48_{4k,64k,2m,1g}``,
+       ``cp_two_vs4k``, ``cp_two_vs2m_g4k``, ``cp_two_vs2m_g2m``,
+       ``cp_two_vs64k``, ``cp_two_vs1g``, ``cp_two_sv39_over_sv48x4``,
+       ``cp_two_sv48_over_sv48x4``, ``cp_gonly_{4k,64k,2m,1g}``,
+       ``cp_g_beyond_range``, ``cp_g_leaf_512g``
+   * - Fault causes
+     - ``alp_cover_front``: ``cp_{fetch,load,store}_access``,
+       ``cp_{fetch,load,store}_page``, ``cp_{fetch,load,store}_guest``,
+       ``cp_guest_implicit_read``, ``cp_guest_implicit_write``,
+       ``cp_staged_fault_fill``. ``alp_cover_tag``: ``cp_tag_table_fault``
+   * - PTE checks
+     - ``alp_cover_walk``, with ``vs`` for the single stage and the VS stage
+       and ``g`` for the G stage: ``cp_{vs,g}_pte_v0``,
+       ``cp_{vs,g}_pte_w_no_r``, ``cp_{vs,g}_pte_reserved``,
+       ``cp_{vs,g}_pte_pbmt``, ``cp_{vs,g}_pte_napot``,
+       ``cp_{vs,g}_pte_pointer_adu``, ``cp_{vs,g}_pte_misaligned``,
+       ``cp_{vs,g}_pte_pointer_level0``, ``cp_vs_noncanonical``,
+       ``cp_g_beyond_range``, ``cp_g_leaf_no_u``, ``cp_vs_leaf_512g``,
+       ``cp_g_leaf_512g``
+   * - Accessed and dirty bits
+     - ``alp_cover_walk``: ``cp_svadu_a_update``, ``cp_svadu_d_update``,
+       ``cp_svade_a_clear``, ``cp_svade_d_clear``, ``cp_svade_a_clear_g``,
+       ``cp_vs_update_sets_g_d``, ``cp_update_refused``,
+       ``cp_s6_store_leaf_without_w``, ``cp_amo_lost_race``.
+       ``alp_cover_mem``: ``cp_update_check``, ``cp_atomic_refused``
+   * - Merges, resources and errors
+     - ``alp_cover_front``: ``cp_l1_merge``, ``cp_l1_miss_entries_full``,
+       ``cp_l1_port_stalled``. ``alp_cover_slice``: ``cp_slice_merge``,
+       ``cp_slice_merge_private_ids``, ``cp_slice_miss_entries_full``,
+       ``cp_slice_park``, ``cp_slice_fill_link_stalled``,
+       ``cp_slice_walk_port_stalled``, ``cp_slice_super_replace``.
+       ``alp_cover_walk``: ``cp_all_contexts_busy``,
+       ``cp_error_among_fifteen``. ``alp_cover_mem``: ``cp_all_ids_out``,
+       ``cp_check_denied``, ``cp_slverr``, ``cp_decerr``,
+       ``cp_error_among_many``, ``cp_r_and_b_together``. ``alp_cover_top``:
+       ``cp_axi_error_during_shootdown``, ``cp_apb_refused``
+   * - Invalidations
+     - ``alp_cover_shootdown``: ``cp_sfence_address_asid``,
+       ``cp_sfence_asid``, ``cp_sfence_all``, ``cp_hfence_vvma_address``,
+       ``cp_hfence_vvma_asid``, ``cp_hfence_gvma_address``,
+       ``cp_hfence_gvma_vmid``, ``cp_hfence_gvma_all``,
+       ``cp_global_operation``, ``cp_local_operation``,
+       ``cp_inval_ir_barrier``, ``cp_tag_policy_command``,
+       ``cp_starvation_hold``. ``alp_cover_front``: ``cp_l1_sfence``,
+       ``cp_l1_hfence_vvma``, ``cp_l1_hfence_gvma``, ``cp_l1_tag_policy``,
+       ``cp_l1_local_operation``. ``alp_cover_slice``: ``cp_slice_sfence``,
+       ``cp_slice_hfence_vvma``, ``cp_slice_hfence_gvma``,
+       ``cp_slice_tag_policy``, ``cp_slice_flash_clear``.
+       ``alp_cover_walk``: ``cp_fence_no_address``,
+       ``cp_stale_walk_restart``, ``cp_walk_starving``
+   * - Reset
+     - ``alp_cover_front``: ``cp_reset_mid_traffic``,
+       ``cp_lookup_first_cycle``
+   * - Design review cases
+     - R1 ``cp_r1_piece_fill``, R2 ``cp_r2_stale_fill_dropped``, R3
+       ``cp_r3_walk_required``, R4 ``cp_r4_store_only_failure``, R5
+       ``cp_r5_store_after_load`` (``alp_cover_front``), R6
+       ``cp_r6_fill_during_operation``, R8 ``cp_r8_l2_hit``, R9
+       ``cp_r9_gvma_address``, R11 ``cp_r11_sweep_with_hits``
+       (``alp_cover_slice``), R7 ``cp_r7_1g_as_2m``, S1
+       ``cp_s1_policy_during_read`` (``alp_cover_tag``), R10
+       ``cp_all_contexts_busy``, S2 ``cp_vs_update_sets_g_d``, S5
+       ``cp_walk_starving`` and ``cp_starvation_hold``, S6
+       ``cp_s6_store_leaf_without_w``, S4 ``cp_slice_merge_private_ids``
+   * - Requirement corner cases
+     - ``cp_inv_between_leaf_and_join``, ``cp_policy_part_of_region``
+       (``alp_cover_tag``), ``cp_guest_implicit_read``,
+       ``cp_error_among_fifteen``, ``cp_axi_error_during_shootdown``,
+       ``cp_amo_lost_race``
+
+Some cover points are not events of the design and have no cover property:
+R12 and the targets are figures of synthesis and of the benchmarks, the
+far-behind epoch at the top level and the S3 duplicate install are checked
+by the unit testbenches' own counters and assertions, and the cases that only
+the reference model reaches (``ref_selftest``, ``ref_consistency``) are not
+design events. The tag-table cover points stand in for the reserved encodings
+too, because a tag-table fault and a refused G-stage A update of the final
+leaf look the same at the engine's output.
 
 Formal proofs
 -------------
