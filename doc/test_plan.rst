@@ -1189,8 +1189,9 @@ run and writes ``build/coverage/report.txt``.
 
 To keep the builds short, every test of the top-level and system testbenches
 runs in a process of its own, so the C++ of each test is a function of its
-own, and the C++ is compiled at ``-O0`` in split files. Up to ``JOBS``
-builds run at once with one compile job each, and then up to ``JOBS`` runs.
+own, and the C++ is compiled at ``-O0`` in split files. Each build compiles
+with a quarter of ``JOBS`` (at least one), as many builds run at once as
+``JOBS`` allows, and then up to ``JOBS`` runs.
 
 Only the files under ``rtl/`` count. A line is hit when any coverage point on
 it was reached, and the branches are Verilator's ``if``, ``else``, ``elsif``,

@@ -158,7 +158,8 @@ def main():
     parser.add_argument("--list", default=os.path.join(TOP_DIR, "dv/coverage/coverage.list"))
     parser.add_argument("--build", default=os.path.join(TOP_DIR, "build/coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--build-jobs", type=int, default=1)
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compile jobs of one build, by default a quarter of --jobs")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--target", type=float, default=90.0)
@@ -166,6 +167,8 @@ def main():
                         help="add to the coverage data of earlier runs instead of starting afresh")
     args = parser.parse_args()
     os.chdir(TOP_DIR)
+    if args.build_jobs <= 0:
+        args.build_jobs = max(1, args.jobs // 4)
 
     for folder in ("logs", "data", "obj"):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
