@@ -96,6 +96,9 @@ has such a line:
    * - ``tag_random_start``
      - ``tag_random``
      - ``alp_tag_engine``
+   * - ``ram_sp_125_random_start``
+     - ``ram_sp_125``
+     - ``alp_ram_sp``
 
 Every testbench checks its design's outputs around reset, in the top-level
 harness ``alp_top_harness`` and with ``alp_reset_check`` in the unit

@@ -179,4 +179,20 @@ module tb;
     $fatal(1, "errors");
   end
 
+  // Reset rule of the outputs
+  logic outputs_quiet;
+  logic outputs_known;
+
+  assign outputs_quiet = {macro_rvalid, flop_rvalid} === 2'b00;
+  assign outputs_known = !$isunknown({macro_rvalid, flop_rvalid});
+
+  alp_reset_check #(
+      .Name("RAM wrapper")
+  ) u_reset_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .quiet_i(outputs_quiet),
+      .known_i(outputs_known)
+  );
+
 endmodule
