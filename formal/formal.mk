@@ -13,6 +13,9 @@ FORMAL_PROOFS += l1_epoch-receipt l1_cam-clear l1_front-glue l1_front-merge
 FORMAL_PROOFS += walk_cache-vs_nonleaf walk_cache-g_nonleaf walk_cache-g_leaf walk_inv-closed
 FORMAL_PROOFS += tag_cache-clear tag_engine-clear l2_super-clear
 
+# Response and walk-bound proofs
+FORMAL_PROOFS += resp-safety
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
