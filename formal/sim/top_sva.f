@@ -1,0 +1,5 @@
+-f dv/tb/tb.f
+formal/alp_core_front_props.sv
+formal/alp_core_front_bind.sv
+formal/alp_walk_sched_props.sv
+formal/alp_walk_sched_bind.sv
