@@ -2,6 +2,9 @@
 `ifndef ALP_WALK_RESULT_BOUND
 `define ALP_WALK_RESULT_BOUND 65535
 `endif
+`ifndef ALP_WALK_CONTEXT_BOUND
+`define ALP_WALK_CONTEXT_BOUND 65535
+`endif
 `ifndef ALP_WALK_STEP_WAIT_BOUND
 `define ALP_WALK_STEP_WAIT_BOUND 255
 `endif
@@ -9,7 +12,8 @@
 bind alp_walk_sched alp_walk_sched_props #(
     .Cfg          (Cfg),
     .ResultBound  (`ALP_WALK_RESULT_BOUND),
-    .StepWaitBound(`ALP_WALK_STEP_WAIT_BOUND)
+    .StepWaitBound(`ALP_WALK_STEP_WAIT_BOUND),
+    .ContextBound (`ALP_WALK_CONTEXT_BOUND)
 ) u_walk_sched_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

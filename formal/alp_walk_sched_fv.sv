@@ -11,7 +11,13 @@ module alp_walk_sched_fv
     parameter type inv_t = alp_pkg::inv_t,
     parameter int unsigned CacheEntries = 2,
     parameter int unsigned ReadyStall = 2,
-    parameter int unsigned MemLatency = 3
+    parameter int unsigned MemLatency = 3,
+    // Regime of every walk: 0 any, 1 Sv39, 2 Sv48, 3 Sv39x4 alone, 4 Sv48x4 alone
+    parameter int unsigned Regime = 0,
+    parameter bit Invalidations = 1'b1,
+    parameter int unsigned FailedCompares = 255,
+    // Keep only the request and PTE bits that steer a walk
+    parameter bit Narrow = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,9 +50,49 @@ module alp_walk_sched_fv
 
   localparam alp_cfg_t FvCfg = small_cfg();
   localparam int unsigned Walkers = FvCfg.NumWalkers;
-  localparam int unsigned StallWidth = $clog2(ReadyStall + 1);
+  localparam int unsigned StallWidth = $clog2(ReadyStall + 2);
   localparam int unsigned MemWaitWidth = $clog2(MemLatency + 1);
   localparam int unsigned Keys = 1 << SliceMissIdWidth;
+
+  // Bits of a walk request kept in the narrow proofs
+  function automatic walk_req_t walk_mask();
+    walk_req_t mask;
+    mask = '0;
+    mask.slice = '1;
+    mask.miss_id = '1;
+    mask.core = '1;
+    for (int unsigned level = 0; level < 4; level++) mask.vpn[9*level] = 1'b1;
+    mask.vpn[VpnWidth-1] = 1'b1;
+    mask.access = access_e'('1);
+    mask.hlvx = 1'b1;
+    mask.ctx = '1;
+    mask.ctx.satp_asid = asid_t'(1);
+    mask.ctx.vsatp_asid = asid_t'(1);
+    mask.ctx.hgatp_vmid = vmid_t'(1);
+    mask.ctx.satp_ppn = '0;
+    mask.ctx.vsatp_ppn = '0;
+    mask.ctx.hgatp_ppn = '0;
+    mask.epoch = '1;
+    return mask;
+  endfunction
+
+  // Bits of a PTE kept: flags, the low page-number bits, one reserved bit, PBMT and N
+  function automatic mem_rsp_t rsp_mask();
+    mem_rsp_t mask;
+    mask = '0;
+    mask.src = '1;
+    mask.fault = 1'b1;
+    mask.data[13:0] = '1;
+    mask.data[54] = 1'b1;
+    mask.data[63:61] = '1;
+    return mask;
+  endfunction
+
+  walk_req_t walk_in;
+  mem_rsp_t  mem_rsp;
+
+  assign walk_in = Narrow ? (walk_i & walk_mask()) : walk_i;
+  assign mem_rsp = Narrow ? (mem_rsp_i & rsp_mask()) : mem_rsp_i;
 
   logic                             walk_valid      [1];
   walk_req_t                        walk            [1];
@@ -60,7 +106,7 @@ module alp_walk_sched_fv
   logic                             walk_starving;
 
   assign walk_valid[0] = walk_valid_i;
-  assign walk[0] = walk_i;
+  assign walk[0] = walk_in;
 
   alp_walk_sched #(
       .Cfg(FvCfg)
@@ -78,8 +124,8 @@ module alp_walk_sched_fv
       .mem_req_o      (mem_req),
       .mem_req_ready_i(mem_req_ready_i),
       .mem_rsp_valid_i(mem_rsp_valid_i),
-      .mem_rsp_i      (mem_rsp_i),
-      .inv_valid_i    (inv_valid_i),
+      .mem_rsp_i      (mem_rsp),
+      .inv_valid_i    (Invalidations && inv_valid_i),
       .inv_i          (inv_i),
       .inv_ack_o      (inv_ack),
       .epoch_i        (epoch_i),
@@ -117,17 +163,38 @@ module alp_walk_sched_fv
     end else begin
       walk_held_q <= walk_valid_i && !walk_ready[0];
       if (result_valid && result_ready_i) walk_busy_q[result.miss_id] <= 1'b0;
-      if (walk_valid_i && walk_ready[0]) walk_busy_q[walk_i.miss_id] <= 1'b1;
+      if (walk_valid_i && walk_ready[0]) walk_busy_q[walk_in.miss_id] <= 1'b1;
     end
-    walk_held_req_q <= walk_i;
+    walk_held_req_q <= walk_in;
   end
 
   assume_walk_held :
-  assume property (@(posedge clk_i) !walk_held_q || (walk_valid_i && walk_i == walk_held_req_q));
+  assume property (@(posedge clk_i) !walk_held_q || (walk_valid_i && walk_in == walk_held_req_q));
   assume_walk_entry_free :
-  assume property (@(posedge clk_i) !walk_valid_i || walk_held_q || !walk_busy_q[walk_i.miss_id]);
+  assume property (@(posedge clk_i) !walk_valid_i || walk_held_q || !walk_busy_q[walk_in.miss_id]);
   assume_walk_slice :
-  assume property (@(posedge clk_i) walk_i.slice == '0);
+  assume property (@(posedge clk_i) walk_in.slice == '0);
+
+  // Pin the regime and the table formats
+  logic regime_ok;
+
+  always_comb begin
+    case (Regime)
+      1, 2: begin
+        regime_ok = walk_in.ctx.priv != PRIV_M && !walk_in.ctx.virt &&
+            walk_in.ctx.satp_mode == ((Regime == 1) ? AtpSv39 : AtpSv48);
+      end
+      3, 4: begin
+        regime_ok = walk_in.ctx.priv != PRIV_M && walk_in.ctx.virt &&
+            walk_in.ctx.vsatp_mode == AtpBare &&
+            walk_in.ctx.hgatp_mode == ((Regime == 3) ? AtpSv39 : AtpSv48);
+      end
+      default: regime_ok = 1'b1;
+    endcase
+  end
+
+  assume_walk_regime :
+  assume property (@(posedge clk_i) !walk_valid_i || regime_ok);
 
   // Result and memory-request ready within the stall limit
   logic [StallWidth-1:0] result_stall_q;
@@ -162,7 +229,7 @@ module alp_walk_sched_fv
         if (mem_owed_q[walker] && mem_age_q[walker] != MemLatency) begin
           mem_age_q[walker] <= mem_age_q[walker] + 1'b1;
         end
-        if (mem_rsp_valid_i && int'(mem_rsp_i.src) == walker) mem_owed_q[walker] <= 1'b0;
+        if (mem_rsp_valid_i && int'(mem_rsp.src) == walker) mem_owed_q[walker] <= 1'b0;
         if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
           mem_owed_q[walker] <= 1'b1;
           mem_age_q[walker] <= '0;
@@ -178,9 +245,50 @@ module alp_walk_sched_fv
     end
   end
 
+  // Count compares that memory refuses, within the budget
+  localparam int unsigned FailWidth = $clog2(FailedCompares + 2);
+
+  logic [Walkers-1:0]       amo_owed_q;
+  logic [XlenWidth-1:0]     amo_compare_q [Walkers];
+  logic [FailWidth-1:0]     failed_q;
+  logic                     compare_failed;
+
+  always_comb begin
+    compare_failed = 1'b0;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (mem_rsp_valid_i && int'(mem_rsp.src) == walker && amo_owed_q[walker] &&
+          !mem_rsp.fault && mem_rsp.data != amo_compare_q[walker]) begin
+        compare_failed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      amo_owed_q <= '0;
+      failed_q <= '0;
+    end else begin
+      if (compare_failed && failed_q != FailedCompares) failed_q <= failed_q + 1'b1;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (mem_rsp_valid_i && int'(mem_rsp.src) == walker) amo_owed_q[walker] <= 1'b0;
+        if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
+          amo_owed_q[walker] <= mem_req.kind == MEM_PTE_AMO;
+        end
+      end
+    end
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
+        amo_compare_q[walker] <= mem_req.compare;
+      end
+    end
+  end
+
+  assume_compare_budget :
+  assume property (@(posedge clk_i) !compare_failed || failed_q < FailedCompares);
+
   assume_mem_rsp_owed :
   assume property (@(posedge clk_i)
-      !mem_rsp_valid_i || (int'(mem_rsp_i.src) < Walkers && mem_owed_q[mem_rsp_i.src]));
+      !mem_rsp_valid_i || (int'(mem_rsp.src) < Walkers && mem_owed_q[mem_rsp.src]));
   assume_mem_rsp_latency :
   assume property (@(posedge clk_i) !mem_late || mem_rsp_valid_i);
 

@@ -11,6 +11,7 @@ module alp_walk_sched_props
     parameter type walk_ctx_t = alp_walk_pkg::walk_ctx_t,
     parameter int unsigned ResultBound = 65535,
     parameter int unsigned StepWaitBound = 255,
+    parameter int unsigned ContextBound = 65535,
     localparam int unsigned Walkers = Cfg.NumWalkers,
     localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
@@ -138,6 +139,34 @@ module alp_walk_sched_props
     end
   end
 
+  // Cycles since each context took its walk
+  localparam int unsigned HoldWidth = $clog2(ContextBound + 1);
+
+  typedef logic [HoldWidth-1:0] hold_t;
+
+  hold_t              hold_q    [Walkers];
+  logic [Walkers-1:0] hold_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) hold_q[walker] <= '0;
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (alloc_valid_i && alloc_index_i == ContextWidth'(walker)) begin
+          hold_q[walker] <= '0;
+        end else if (ctx_i[walker].phase != PH_IDLE && hold_q[walker] != hold_t'(ContextBound)) begin
+          hold_q[walker] <= hold_q[walker] + hold_t'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      hold_late[walker] = ctx_i[walker].phase != PH_IDLE && hold_q[walker] >= hold_t'(ContextBound);
+    end
+  end
+
   // Conditions checked every cycle
   logic result_expected;
   logic access_single;
@@ -145,6 +174,7 @@ module alp_walk_sched_props
   logic alloc_free;
   logic within_bound;
   logic steps_in_time;
+  logic contexts_in_time;
 
   assign result_expected = !result_take || walk_pending_q[result_key];
   assign access_single = !mem_take ||
@@ -154,6 +184,7 @@ module alp_walk_sched_props
   assign alloc_free = !alloc_valid_i || ctx_i[alloc_index_i].phase == PH_IDLE;
   assign within_bound = walk_late == '0;
   assign steps_in_time = step_late == '0;
+  assign contexts_in_time = hold_late == '0;
 
 `ifdef FORMAL
   // One-expression forms for the property checker
@@ -169,6 +200,8 @@ module alp_walk_sched_props
   assert property (@(posedge clk_i) !rst_ni || within_bound);
   step_in_time :
   assert property (@(posedge clk_i) !rst_ni || steps_in_time);
+  context_in_time :
+  assert property (@(posedge clk_i) !rst_ni || contexts_in_time);
 `else
   // One result per walk
   alp_walk_sched_result_for_walk :
@@ -191,6 +224,14 @@ module alp_walk_sched_props
     alp_walk_sched_step_in_time :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         step_ready_i[walker] |-> ##[0:StepWaitBound - 1] grant_i[walker] || !step_ready_i[walker]);
+  end
+
+  // Every context ends its walk within the bound
+  for (genvar walker = 0; walker < Walkers; walker++) begin : gen_context_checks
+    alp_walk_sched_context_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_i && alloc_index_i == ContextWidth'(walker) |-> ##[1:ContextBound]
+        ctx_i[walker].phase == PH_IDLE);
   end
 
   // Every walk ends within the bound

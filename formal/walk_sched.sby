@@ -1,21 +1,40 @@
 [tasks]
 safety
+sv39 bound
+sv48 bound
+sv39x4 bound
+sv48x4 bound
 
 [options]
 safety: mode bmc
 safety: depth 20
-timeout 300
+sv39: mode bmc
+sv39: depth 55
+sv48: mode bmc
+sv48: depth 63
+sv39x4: mode bmc
+sv39x4: depth 55
+sv48x4: mode bmc
+sv48x4: depth 63
+safety: timeout 300
+bound: timeout 900
 
 [engines]
-smtbmc bitwuzla
+safety: smtbmc bitwuzla
+bound: abc bmc3
 
 [script]
-read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=14 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
+safety: read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=14 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
+sv39: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=50 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=1 -G Invalidations=0 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+sv48: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=58 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=2 -G Invalidations=0 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+sv39x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=50 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=3 -G Invalidations=0 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+sv48x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=58 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=4 -G Invalidations=0 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
 prep -top alp_walk_sched_fv
 flatten
 memory_map
 opt -fast
-chformal -remove alp_walk_sched_fv/*walk_in_time
+safety: chformal -remove alp_walk_sched_fv/*walk_in_time alp_walk_sched_fv/*context_in_time
+bound: chformal -remove alp_walk_sched_fv/*result_for_walk alp_walk_sched_fv/*one_access_per_context alp_walk_sched_fv/*answer_to_waiting_context alp_walk_sched_fv/*alloc_to_idle_context alp_walk_sched_fv/*walk_in_time alp_walk_sched_fv/*step_in_time
 
 [files]
 ../rtl/alp_pkg.sv
