@@ -14,7 +14,7 @@ FORMAL_PROOFS += walk_cache-vs_nonleaf walk_cache-g_nonleaf walk_cache-g_leaf wa
 FORMAL_PROOFS += tag_cache-clear tag_engine-clear l2_super-clear
 
 # Response and walk-bound proofs
-FORMAL_PROOFS += resp-safety walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
+FORMAL_PROOFS += resp-safety slice-safety walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
