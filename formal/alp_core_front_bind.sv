@@ -5,8 +5,6 @@
 
 bind alp_core_front alp_core_front_props #(
     .Cfg          (Cfg),
-    .lookup_req_t (lookup_req_t),
-    .lookup_rsp_t (lookup_rsp_t),
     .ResponseBound(`ALP_CORE_RESPONSE_BOUND)
 ) u_core_front_props (
     .clk_i      (clk_i),
