@@ -17,7 +17,9 @@ module alp_walk_sched_fv
     parameter bit Invalidations = 1'b1,
     parameter int unsigned FailedCompares = 255,
     // Keep only the request and PTE bits that steer a walk
-    parameter bit Narrow = 1'b0
+    parameter bit Narrow = 1'b0,
+    // Let the slice send a walk only while no other walk is in flight
+    parameter bit SingleWalk = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -174,6 +176,9 @@ module alp_walk_sched_fv
   assume property (@(posedge clk_i) !walk_valid_i || walk_held_q || !walk_busy_q[walk_in.miss_id]);
   assume_walk_slice :
   assume property (@(posedge clk_i) walk_in.slice == '0);
+  assume_walk_single :
+  assume property (@(posedge clk_i)
+      !SingleWalk || !walk_valid_i || walk_held_q || walk_busy_q == '0);
 
   // Pin the regime and the table formats
   logic regime_ok;
