@@ -7,7 +7,7 @@ reach
 safety: mode bmc
 safety: depth 20
 bound: mode bmc
-bound: depth 44
+bound: depth 46
 reach: mode cover
 reach: depth 20
 timeout 900
