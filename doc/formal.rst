@@ -284,3 +284,213 @@ Not covered
 * The slice's and walker's side of the fill rules above: that a fill answers
   only misses that were sent, merges one page and context, and carries that
   page's translation.
+
+Responses
+---------
+
+Every lookup accepted on a core port must be answered exactly once, on the
+port that took it, with its own tag. The proof splits this into two parts.
+At most one response per tag is proved at the fault and response unit
+(``alp_resp``) alone. At least one response within a bound is to be proved
+at the core front end (``alp_core_front``), which adds the L1 TLBs, the
+miss entries, the fill copies and the request link.
+
+Both harnesses follow one watched tag. The unit only carries tags, so the
+harness gives the watched request tag 0 and every other request tag 1,
+which stands for every pair of distinct tag values and keeps the proof
+small. The core never offers the watched tag on two ports in one cycle and
+offers it again only once its response has been seen.
+
+At most one response
+~~~~~~~~~~~~~~~~~~~~
+
+``resp-safety`` proves, for any behaviour of the L1 TLBs, that a response
+with the watched tag comes only while that tag is outstanding and that no
+two ports answer it in the same cycle. Every TLB input of ``alp_resp`` is
+left free in every cycle (translations, merge and park answers, fills and
+fill copies), so the result holds whatever the L1 does. The unit has four
+waiting entries. The proof is by
+induction of depth 2 (smtbmc with bitwuzla, about 45 s of CPU time), so it
+holds for every reachable state and not only to a depth. These invariants of
+the unit are proved with it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Statement
+   * - ``watch_held_once``
+     - the watched request is held in exactly one place while it is
+       outstanding (a new lookup in stage 2, a waiting entry that is not
+       free, or a response register) and in none otherwise
+   * - ``room_for_fresh``
+     - there are at least as many free waiting entries as new lookups in
+       stage 2
+   * - ``replay_owns_waiter``
+     - a replay in stage 2 carries the request of its waiting entry, which
+       is in the pipe state, belongs to that port and is replayed by no
+       other port
+   * - ``pipe_has_replay``
+     - every waiting entry in the pipe state has its replay in stage 2
+   * - ``candidate_waits``
+     - a park candidate points at a waiting entry of its own TLB that is in
+       the candidate state
+
+Bound on the response
+~~~~~~~~~~~~~~~~~~~~~
+
+``core_front-bound`` checks that the watched lookup is answered within
+``ResponseBound`` cycles of its acceptance. The slice side is modelled in
+the harness: the request link is always ready, and every miss taken on the
+link is owed one fill, which is presented to the front end one cycle later
+at the latest. A fill names only owed misses of one page, and a fill
+buffer that empties while a miss is late must take a fill that names one
+of the late misses. A fill has D set in both stages, as a walk started for
+a store sets it, because a clean fill would send a store back as a miss
+without end. Invalidations are off, because a dropped fill repeats the
+miss. Both TLBs have two entries and the unit four waiting entries.
+
+This bound is not proved yet. A bound of 16 cycles fails (a watched lookup
+that misses, waits for a miss entry and is answered after a fill takes
+longer), and runs with bounds of 28 and 40 cycles did not get past the
+frames where the bound can first be reached within ten minutes. The task is
+kept in ``formal/core_front.sby`` but is not part of ``make formal``. Its
+cover task ``core_front-reach`` shows that a watched lookup can be answered
+eight or more cycles after acceptance and that a fill can answer two misses.
+
+Walk bound
+----------
+
+A walk must finish within a bound that depends on its regime, once the
+memory port answers every access within ``N`` cycles. The bound counts from
+the cycle a walk context takes the walk to the cycle it pushes the result.
+The walk proofs (``walk_sched-sv39`` and the others) check this on the walk
+scheduler with two contexts, one walk in flight at a time. Memory answers
+every access one or two cycles after it is taken (``N`` = 2), the result and
+memory-request ports are always ready, and invalidations are off, because a
+marked walk restarts. Any PTE may come back (valid or not, leaf or pointer,
+A and D set or clear, with or without an access fault), so a walk can take
+any path, including the AtomicCompare A/D updates with Svadu on and the
+faults with it off. The memory model may refuse one compare in the whole
+run (it returns a PTE that differs from the compared value), so each bound
+also covers the re-read of the PTE and the repeated update. The walk caches
+have two entries each.
+
+To keep the proofs small, the harness passes only the bits of a request and
+of a PTE that steer a walk: the lowest bit of each table index, the top
+address bit, one bit of the ASID and VMID, all PTE flags, PBMT, N, one
+reserved bit and the low four page-number bits. The table roots are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 16 10 14 14
+
+   * - Regime
+     - Proof
+     - Bound at ``N`` = 2
+     - Depth
+     - Engine
+     - CPU time
+   * - Sv39
+     - ``walk_sched-sv39``
+     - 56 cycles
+     - 64
+     - BMC
+     - 333 s
+   * - Sv48
+     - ``walk_sched-sv48``
+     - 64 cycles
+     - 72
+     - BMC
+     - SV48_TIME
+   * - Sv39x4, G-stage only
+     - ``walk_sched-sv39x4``
+     - 56 cycles
+     - 64
+     - BMC
+     - 188 s
+   * - Sv48x4, G-stage only
+     - ``walk_sched-sv48x4``
+     - 64 cycles
+     - 72
+     - BMC
+     - 448 s
+
+The BMC engine is abc ``bmc3``. The CPU times were measured with three proofs
+in parallel on a shared machine, where wall times were three to four times
+longer.
+
+The first walk can be taken five cycles after reset. With a depth of the
+bound plus eight cycles, every walk taken in the first three cycles in which
+a walk can start is followed to its bound, so the bound is proved for walks
+that start near reset, with empty walk caches. The bounds are not tight.
+Proofs with both contexts walking did not get through their last frames in
+twelve minutes, so the delay that one walk causes the other is not part of
+these bounds. It is limited by the step
+grant bound of ``walk_sched-safety`` (a context ready to step is granted
+within 14 cycles), proved to a depth of 20 cycles.
+
+A walk of the worst path takes one access per level, the A/D update, the
+re-read and the repeated update: six dependent accesses for Sv39 and
+Sv39x4 and seven for Sv48 and Sv48x4. Each access waits for memory, so with
+a slower memory the bound grows by that count for every added cycle of
+``N``. This gives 44 + 6 x ``N`` cycles for Sv39 and Sv39x4 and 50 + 7 x
+``N`` cycles for Sv48 and Sv48x4. Only the value at ``N`` = 2 is proved.
+
+Slice fills
+-----------
+
+Every miss that a slice pops from a request link must be answered by
+exactly one fill on the fill link of that core that names its miss entry.
+The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
+entries and two superpage entries, and follows one watched miss (any core,
+any L1 miss entry). Each request-link buffer holds one miss, and an L1
+sends a miss entry again only after its fill. The walk side answers every
+walk request once, within two cycles of taking it, with a result for the
+page that was walked and D set in both stages. The fill links are always
+ready, and invalidations are off.
+
+``slice-safety`` proves that a fill names the watched miss only while the
+slice owes it one. This is a bounded proof of 20 cycles (BMC, abc
+``bmc3``, 80 s of CPU time). The cover task ``slice-reach`` shows that a
+watched miss is filled after a walk, six or more cycles after its pop.
+
+The task ``slice-bound`` checks that the watched miss is filled within 36
+cycles of its pop. It did not get past frame 42 of its 46 within ten
+minutes, so it is not part of ``make formal`` and the bound is not proved.
+
+Composition of the response and walk proofs
+-------------------------------------------
+
+The walk bounds assume that the memory port answers within ``N`` cycles.
+``mem_port-bound`` proves that the port answers every accepted request
+within 15 cycles when the AXI subordinate and the check port answer within
+one or two cycles and every ready is asserted. With that figure as ``N``,
+the formulas above give the walk bound for that memory port. The front-end
+bound assumes that every miss is answered by one fill. ``slice-safety``
+proves the at-most-one half of that on the slice, to a depth of 20 cycles.
+
+The file list ``formal/sim/top_sva.f`` binds the core front-end, walk
+scheduler and slice property modules into the top-level testbench, and
+``formal/sim/tests.list`` runs it in the random, merge and A/D race tests.
+There every tag, miss and walk is followed, and each bound is 65,535 cycles
+unless a define sets it (``ALP_CORE_RESPONSE_BOUND``,
+``ALP_SLICE_FILL_BOUND``, ``ALP_WALK_CONTEXT_BOUND``).
+
+Not covered by the response and walk proofs
+-------------------------------------------
+
+* Two-stage walks (Sv39 or Sv48 over Sv39x4 or Sv48x4) have no whole-walk
+  bound. Their worst path has about 25 dependent accesses, and no proof of
+  that depth was attempted, because the single-stage proofs with seven
+  accesses already take minutes.
+* The walk bounds exclude invalidations, which restart a marked walk, and
+  allow one refused compare per run. They cover one walk in flight, and
+  the delay from a walk in the other context is bounded only through the
+  step grant bound.
+* The bound formulas are proved at ``N`` = 2 only.
+* Every lookup answered within a bound, at the core front end, is not
+  proved (see above). In simulation the bound is 65,535 cycles.
+* The slice proof of at most one fill per miss is bounded (20 cycles), and
+  the bound on the fill of every miss is not proved.

@@ -1434,13 +1434,9 @@ slower answers the bound grows by the added check and memory latency of the
 requests queued ahead, and it is checked in simulation with a bound of 4096
 cycles.
 
-A walk takes at most ``MaxStepsPerAccess`` (4) steps between two memory
-answers, which the walker asserts in simulation. With the step grant
-bound of 14 cycles, three pipeline stages and a memory latency of N cycles,
-each access of a walk ends within 4 x (14 + 3) + 2 + N cycles, and a walk
-ends within that figure times its number of accesses. This product is
-derived and not proved, because a whole walk does not fit in the depth that
-the proof reaches in 300 seconds.
+Whole walks of the single-stage and G-stage-only regimes have proved
+bounds, which the formal proofs document gives under "Walk bound" with
+their memory latency and depth.
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1459,11 +1455,13 @@ Not yet proved
 
 The following properties have no proof yet:
 
-* the L2 slice answers every popped miss exactly once, and merged misses
-  sent to several cores in one cycle carry the same fill,
+* the L2 slice fills every popped miss within a bound (at most one fill
+  per miss is proved to 20 cycles), and merged misses sent to several
+  cores in one cycle carry the same fill,
 * the slice's clear and receipt check around an invalidation, and the other
   parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
 * the walk scheduler properties beyond 20 cycles, and the bound on a whole
-  walk.
+  two-stage walk or on a walk while the other context walks too,
+* every core lookup answered within a bound.

@@ -15,7 +15,9 @@ module alp_walk_sched_fv
     // Regime of every walk: 0 any, 1 Sv39, 2 Sv48, 3 Sv39x4 alone, 4 Sv48x4 alone
     parameter int unsigned Regime = 0,
     parameter bit Invalidations = 1'b1,
-    parameter int unsigned FailedCompares = 255,
+    // Refused compares allowed in a run, counted only when limited
+    parameter bit LimitCompares = 1'b0,
+    parameter int unsigned FailedCompares = 1,
     // Keep only the request and PTE bits that steer a walk
     parameter bit Narrow = 1'b0,
     // Let the slice send a walk only while no other walk is in flight
@@ -251,45 +253,47 @@ module alp_walk_sched_fv
   end
 
   // Count compares that memory refuses, within the budget
-  localparam int unsigned FailWidth = $clog2(FailedCompares + 2);
+  if (LimitCompares) begin : gen_compare_budget
+    localparam int unsigned FailWidth = $clog2(FailedCompares + 2);
 
-  logic [Walkers-1:0]       amo_owed_q;
-  logic [XlenWidth-1:0]     amo_compare_q [Walkers];
-  logic [FailWidth-1:0]     failed_q;
-  logic                     compare_failed;
+    logic [Walkers-1:0]   amo_owed_q;
+    logic [XlenWidth-1:0] amo_compare_q[Walkers];
+    logic [FailWidth-1:0] failed_q;
+    logic                 compare_failed;
 
-  always_comb begin
-    compare_failed = 1'b0;
-    for (int unsigned walker = 0; walker < Walkers; walker++) begin
-      if (mem_rsp_valid_i && int'(mem_rsp.src) == walker && amo_owed_q[walker] &&
-          !mem_rsp.fault && mem_rsp.data != amo_compare_q[walker]) begin
-        compare_failed = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      amo_owed_q <= '0;
-      failed_q <= '0;
-    end else begin
-      if (compare_failed && failed_q != FailedCompares) failed_q <= failed_q + 1'b1;
+    always_comb begin
+      compare_failed = 1'b0;
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        if (mem_rsp_valid_i && int'(mem_rsp.src) == walker) amo_owed_q[walker] <= 1'b0;
-        if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
-          amo_owed_q[walker] <= mem_req.kind == MEM_PTE_AMO;
+        if (mem_rsp_valid_i && int'(mem_rsp.src) == walker && amo_owed_q[walker] &&
+            !mem_rsp.fault && mem_rsp.data != amo_compare_q[walker]) begin
+          compare_failed = 1'b1;
         end
       end
     end
-    for (int unsigned walker = 0; walker < Walkers; walker++) begin
-      if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
-        amo_compare_q[walker] <= mem_req.compare;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        amo_owed_q <= '0;
+        failed_q <= '0;
+      end else begin
+        if (compare_failed && failed_q != FailedCompares) failed_q <= failed_q + 1'b1;
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (mem_rsp_valid_i && int'(mem_rsp.src) == walker) amo_owed_q[walker] <= 1'b0;
+          if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
+            amo_owed_q[walker] <= mem_req.kind == MEM_PTE_AMO;
+          end
+        end
+      end
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
+          amo_compare_q[walker] <= mem_req.compare;
+        end
       end
     end
-  end
 
-  assume_compare_budget :
-  assume property (@(posedge clk_i) !compare_failed || failed_q < FailedCompares);
+    assume_compare_budget :
+    assume property (@(posedge clk_i) !compare_failed || failed_q < FailedCompares);
+  end
 
   assume_mem_rsp_owed :
   assume property (@(posedge clk_i)
