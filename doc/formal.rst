@@ -403,7 +403,7 @@ reserved bit and the low four page-number bits. The table roots are zero.
      - 64 cycles
      - 72
      - BMC
-     - SV48_TIME
+     - 489 s
    * - Sv39x4, G-stage only
      - ``walk_sched-sv39x4``
      - 56 cycles
@@ -457,7 +457,7 @@ slice owes it one. This is a bounded proof of 20 cycles (BMC, abc
 watched miss is filled after a walk, six or more cycles after its pop.
 
 The task ``slice-bound`` checks that the watched miss is filled within 36
-cycles of its pop. It did not get past frame 42 of its 46 within ten
+cycles of its pop. It did not get past its frame 42 within ten
 minutes, so it is not part of ``make formal`` and the bound is not proved.
 
 Composition of the response and walk proofs
