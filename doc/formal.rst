@@ -142,7 +142,8 @@ Slice superpage array
 ``l2_super-clear`` shows that in the cycle after a flash clear no valid entry
 of the superpage array is covered by the operation. Address fences are
 matched at the leaf size, up to 512 GiB, a GVMA with an address takes the
-entries of its VMID whose guest 1 GiB region hash it names (and G-stage-only
+entries of its VMID whose guest region hash it names, at 1 GiB or at the
+512 GiB of the entry's G-stage leaf (and G-stage-only
 entries of the page it names), and a tag-policy range takes every entry whose
 pages it overlaps. The proof assumes that the slice installs no superpage in
 the flash cycle that the operation covers. The slice's fill unit aborts such

@@ -723,10 +723,11 @@ operation, the history alone holds the operations the check needs.
 Slices
 ~~~~~~
 
-Beside its valid bit, each way entry keeps 18 filter bits in flops: the
+Beside its valid bit, each way entry keeps 19 filter bits in flops: the
 regime, the size, the leaf size, a 4-bit hash of the leaf's address region,
-a 4-bit hash of the VMID and a 4-bit hash of the guest-physical 1 GiB
-region. In the first cycle of an operation the slice flash-clears the way
+a 4-bit hash of the VMID, a bit that marks a 512 GiB G-stage leaf and a
+4-bit hash of the guest-physical region. The guest region is 1 GiB, or
+512 GiB when that bit is set. In the first cycle of an operation the slice flash-clears the way
 entries that the filter bits may cover and the superpage entries that the
 operation covers exactly, then reads the sets that are left to check.
 
@@ -763,7 +764,14 @@ size 512 GiB and a hash of the 512 GiB region, and the CAM compares an
 address at 512 GiB, so an address fence anywhere in the leaf reaches every
 piece. A G-stage-only entry holds the guest-physical page as its page
 number, and an HFENCE.GVMA with an address also clears such entries whose
-leaf region matches. An install of a superpage piece clears the way pieces
+leaf region matches. A two-stage entry keeps the width of its G-stage leaf
+as well. The walk marks a fill whose G-stage leaf is 512 GiB
+(``g_leaf_512g``), the tag engine passes the bit on, and the slice hashes the
+guest 512 GiB region of such an entry in its way filter bits and in its
+superpage CAM slot. An HFENCE.GVMA with an address compares each entry's
+guest region at the entry's own width, so a fence anywhere in a 512 GiB
+G-stage leaf removes the two-stage entries built from every 1 GiB of it. An
+install of a superpage piece clears the way pieces
 whose filter bits name the same leaf. That clear and the flash clear share one
 leaf-region compare per way entry, so an operation that arrives in the write
 cycle of an install starts a cycle later. The slice's receipt check compares a

@@ -15,7 +15,7 @@ module alp_l2_super_props
     input inv_t         inv_i,
     input logic         fill_i,
     input entry_t       fill_entry_i,
-    input filter_hash_t fill_guest_hash_i,
+    input guest_region_t fill_guest_region_i,
 
     // Valid flops; the entries are read from the bound array
     input logic [Entries-1:0] valid_i
@@ -33,10 +33,10 @@ module alp_l2_super_props
   endfunction
 
   // Entry that an operation must remove: address fences name the leaf, a GVMA with an
-  // address the entries whose guest 1 GiB region hash it names, and a tag-policy range the
+  // address the entries whose guest region hash it names, and a tag-policy range the
   // entries whose pages it overlaps
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic covers(inv_t op, entry_t entry, filter_hash_t guest_hash);
+  function automatic logic covers(inv_t op, entry_t entry, guest_region_t guest_region);
     logic asid_hit;
     logic vmid_hit;
     logic leaf_hit;
@@ -47,7 +47,7 @@ module alp_l2_super_props
     vmid_hit = !op.vmid_valid || entry.vmid == op.vmid;
     leaf_hit = !op.addr_valid || (entry.vpn >> offset_bits(entry.leaf_size)) ==
         (op.vpn[EntryVpnWidth-1:0] >> offset_bits(entry.leaf_size));
-    guest_hit = !op.addr_valid || guest_hash == guest_hash_of(op.vpn) ||
+    guest_hit = !op.addr_valid || guest_region_hit(guest_region, op.vpn) ||
         (entry.regime == REGIME_GONLY && leaf_hit);
     first = (entry.ppn >> offset_bits(entry.size)) << offset_bits(entry.size);
     last = first | ((ppn_t'(1) << offset_bits(entry.size)) - 1'b1);
@@ -76,11 +76,11 @@ module alp_l2_super_props
   always_comb begin
     for (int unsigned slot = 0; slot < Entries; slot++) begin
       remaining[slot] = valid_i[slot] && covers(
-          op_q, alp_l2_super.entry_q[slot], alp_l2_super.guest_hash_q[slot]);
+          op_q, alp_l2_super.entry_q[slot], alp_l2_super.guest_region_q[slot]);
     end
   end
 
-  assign fill_covered = flash_i && fill_i && covers(inv_i, fill_entry_i, fill_guest_hash_i);
+  assign fill_covered = flash_i && fill_i && covers(inv_i, fill_entry_i, fill_guest_region_i);
 
 `ifdef FORMAL
   // The slice aborts an install that the operation in progress overlaps

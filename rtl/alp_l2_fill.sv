@@ -42,18 +42,18 @@ module alp_l2_fill
     input inv_t   hist_i         [History],
 
     // Install through the pipeline
-    output logic         install_req_o,
-    input  logic         install_grant_i,
-    input  logic         install_s3_i,
-    output logic         install_abort_o,
-    output lookup_key_t  install_key_o,
-    output logic         install_global_o,
-    output set_index_t   install_set_o,
-    output logic         install_super_o,
-    output entry_t       install_entry_o,
-    output way_entry_t   install_way_o,
-    output way_filter_t  install_filter_o,
-    output filter_hash_t install_guest_hash_o,
+    output logic          install_req_o,
+    input  logic          install_grant_i,
+    input  logic          install_s3_i,
+    output logic          install_abort_o,
+    output lookup_key_t   install_key_o,
+    output logic          install_global_o,
+    output set_index_t    install_set_o,
+    output logic          install_super_o,
+    output entry_t        install_entry_o,
+    output way_entry_t    install_way_o,
+    output way_filter_t   install_filter_o,
+    output guest_region_t install_guest_region_o,
 
     // Answer on the fill links
     output logic     send_want_o[NumCores],
@@ -216,8 +216,8 @@ module alp_l2_fill
   assign install_super_o = rsp_q.fill.entry.size inside {SIZE_2M, SIZE_1G};
   assign install_entry_o = rsp_q.fill.entry;
   assign install_way_o = way_of(rsp_q.fill.entry);
-  assign install_filter_o = filter_of(rsp_q.fill.entry, rsp_q.fill.gpa_vpn);
-  assign install_guest_hash_o = guest_hash_of(rsp_q.fill.gpa_vpn);
+  assign install_filter_o = filter_of(rsp_q.fill.entry, rsp_q.fill.gpa_vpn, rsp_q.fill.g_leaf_512g);
+  assign install_guest_region_o = guest_region_of(rsp_q.fill.gpa_vpn, rsp_q.fill.g_leaf_512g);
 
 `ifndef SYNTHESIS
   alp_l2_fill_for_entry :

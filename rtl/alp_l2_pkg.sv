@@ -24,6 +24,12 @@ package alp_l2_pkg;
   typedef logic [L2SetIndexWidth-1:0] set_index_t;
   typedef logic [FilterHashWidth-1:0] filter_hash_t;
 
+  // Guest-physical region that the G-stage leaf of an entry spans
+  typedef struct packed {
+    logic wide;
+    filter_hash_t hash;
+  } guest_region_t;
+
   // Operations in the slice pipeline
   typedef enum logic [1:0] {
     OP_LOOKUP  = 2'd0,
@@ -64,7 +70,7 @@ package alp_l2_pkg;
     page_size_e leaf_size;
     filter_hash_t leaf_hash;
     filter_hash_t vmid_hash;
-    filter_hash_t guest_hash;
+    guest_region_t guest_region;
   } way_filter_t;
 
   // Functions below read only the fields they need
@@ -133,9 +139,18 @@ package alp_l2_pkg;
     return fold_hash(entry_vpn_t'(vmid));
   endfunction
 
-  // Hash of the guest-physical 1 GiB region
-  function automatic filter_hash_t guest_hash_of(vpn_t gpa_vpn);
-    return fold_hash(entry_vpn_t'(gpa_vpn[EntryVpnWidth-1:RegionLow]));
+  // Guest region of a page, 512 GiB when the G-stage leaf is that wide and 1 GiB otherwise
+  function automatic guest_region_t guest_region_of(vpn_t gpa_vpn, logic wide);
+    guest_region_t region;
+    region.wide = wide;
+    region.hash = wide ? fold_hash(entry_vpn_t'(gpa_vpn[EntryVpnWidth-1:Shift512G])) :
+        fold_hash(entry_vpn_t'(gpa_vpn[EntryVpnWidth-1:RegionLow]));
+    return region;
+  endfunction
+
+  // GVMA address against an entry's guest region, at the entry's own width
+  function automatic logic guest_region_hit(guest_region_t region, vpn_t op_vpn);
+    return region.hash == guest_region_of(op_vpn, region.wide).hash;
   endfunction
 
   // Lookup compare, any_asid widens the ASID match for duplicate removal
@@ -193,7 +208,7 @@ package alp_l2_pkg;
   endfunction
 
   // Exact cover of a cached entry, GVMA by guest region hash
-  function automatic logic inv_covers_entry(inv_t op, entry_t entry, filter_hash_t guest_hash);
+  function automatic logic inv_covers_entry(inv_t op, entry_t entry, guest_region_t guest_region);
     logic asid_match;
     logic addr_match;
     logic vmid_match;
@@ -202,7 +217,7 @@ package alp_l2_pkg;
     addr_match = !op.addr_valid ||
         ((entry.vpn ^ op.vpn[EntryVpnWidth-1:0]) & alp_size_mask(entry.leaf_size)) == '0;
     vmid_match = !op.vmid_valid || entry.vmid == op.vmid;
-    guest_match = !op.addr_valid || guest_hash == guest_hash_of(op.vpn) ||
+    guest_match = !op.addr_valid || guest_region_hit(guest_region, op.vpn) ||
         (entry.regime == REGIME_GONLY && addr_match);
     case (op.op)
       INV_SFENCE_VMA: return entry.regime == REGIME_SINGLE && asid_match && addr_match;
@@ -227,7 +242,7 @@ package alp_l2_pkg;
     logic guest_match;
     by_address = op.addr_valid ? region_match : !op.asid_valid;
     vmid_match = !op.vmid_valid || vmid_hash_match;
-    guest_match = !op.addr_valid || filter.guest_hash == guest_hash_of(op.vpn) ||
+    guest_match = !op.addr_valid || guest_region_hit(filter.guest_region, op.vpn) ||
         (filter.regime == REGIME_GONLY && region_match);
     case (op.op)
       INV_SFENCE_VMA: return filter.regime == REGIME_SINGLE && by_address;
@@ -329,14 +344,14 @@ package alp_l2_pkg;
     return way;
   endfunction
 
-  function automatic way_filter_t filter_of(entry_t entry, vpn_t gpa_vpn);
+  function automatic way_filter_t filter_of(entry_t entry, vpn_t gpa_vpn, logic g_leaf_512g);
     way_filter_t filter;
     filter.regime = entry.regime;
     filter.size_64k = entry.size == SIZE_64K;
     filter.leaf_size = entry.leaf_size;
     filter.leaf_hash = leaf_hash_of(entry.vpn, entry.leaf_size);
     filter.vmid_hash = vmid_hash_of(entry.vmid);
-    filter.guest_hash = guest_hash_of(gpa_vpn);
+    filter.guest_region = guest_region_of(gpa_vpn, g_leaf_512g);
     return filter;
   endfunction
 

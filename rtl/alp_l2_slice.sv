@@ -179,7 +179,7 @@ module alp_l2_slice
   entry_t install_entry;
   way_entry_t install_way;
   way_filter_t install_filter;
-  filter_hash_t install_guest_hash;
+  guest_region_t install_guest_region;
   logic send_want[NumCores];
   logic send_push[NumCores];
   l1_fill_t send_fill[NumCores];
@@ -423,7 +423,7 @@ module alp_l2_slice
     for (int unsigned way = 0; way < Ways; way++) begin
       overwritten = ram_write && install_abort && target_way == way_index_t'(way);
       way_clear[way] = (inv_read && way_live[way] &&
-                        inv_covers_entry(inv_i, way_entry[way], way_filter[way].guest_hash)) ||
+                        inv_covers_entry(inv_i, way_entry[way], way_filter[way].guest_region)) ||
           (install_commit && duplicate_way[way] &&
            (install_super || target_way != way_index_t'(way))) || overwritten;
     end
@@ -584,27 +584,27 @@ module alp_l2_slice
       .inv_t  (inv_t),
       .entry_t(entry_t)
   ) u_super (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .shared_ids_i        (shared_ids),
-      .s1_key_i            (s1_key),
-      .s1_any_asid_i       (s1_any_asid),
-      .s1_match_o          (s1_match),
-      .s2_match_i          (s2_match_q),
-      .s2_hit_o            (s2_super_hit),
-      .s2_slot_o           (s2_super_slot),
-      .s2_entry_o          (s2_super_entry),
-      .valid_o             (super_valid),
-      .victim_o            (super_victim),
-      .s3_clear_i          (super_clear),
-      .s3_fill_i           (super_fill),
-      .s3_fill_slot_i      (super_fill_slot),
-      .s3_fill_entry_i     (install_entry),
-      .s3_fill_guest_hash_i(install_guest_hash),
-      .s3_touch_i          (super_touch),
-      .s3_touch_slot_i     (super_touch_slot),
-      .flash_i             (inv_flash),
-      .inv_i               (inv_i)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .shared_ids_i          (shared_ids),
+      .s1_key_i              (s1_key),
+      .s1_any_asid_i         (s1_any_asid),
+      .s1_match_o            (s1_match),
+      .s2_match_i            (s2_match_q),
+      .s2_hit_o              (s2_super_hit),
+      .s2_slot_o             (s2_super_slot),
+      .s2_entry_o            (s2_super_entry),
+      .valid_o               (super_valid),
+      .victim_o              (super_victim),
+      .s3_clear_i            (super_clear),
+      .s3_fill_i             (super_fill),
+      .s3_fill_slot_i        (super_fill_slot),
+      .s3_fill_entry_i       (install_entry),
+      .s3_fill_guest_region_i(install_guest_region),
+      .s3_touch_i            (super_touch),
+      .s3_touch_slot_i       (super_touch_slot),
+      .flash_i               (inv_flash),
+      .inv_i                 (inv_i)
   );
 
   alp_l2_miss #(
@@ -651,42 +651,42 @@ module alp_l2_slice
       .walk_rsp_t (walk_rsp_t),
       .way_entry_t(way_entry_t)
   ) u_fill (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .wfill_valid_i       (wfill_valid_i),
-      .wfill_i             (wfill_i),
-      .wfill_ready_o       (wfill_ready_o),
-      .entry_valid_i       (entry_valid),
-      .entry_key_i         (entry_key),
-      .waiters_i           (waiters),
-      .close_o             (close),
-      .close_index_o       (close_index),
-      .rewalk_o            (rewalk),
-      .rewalk_index_o      (rewalk_index),
-      .free_o              (free),
-      .free_index_o        (free_index),
-      .inv_valid_i         (inv_valid_i),
-      .inv_i               (inv_i),
-      .inv_ack_i           (inv_ack_o),
-      .epoch_i             (epoch_i),
-      .applied_epoch_i     (applied_epoch),
-      .hist_valid_i        (hist_valid),
-      .hist_i              (hist),
-      .install_req_o       (install_req),
-      .install_grant_i     (install_grant),
-      .install_s3_i        (install_s3),
-      .install_abort_o     (install_abort),
-      .install_key_o       (install_key),
-      .install_global_o    (install_global),
-      .install_set_o       (install_set),
-      .install_super_o     (install_super),
-      .install_entry_o     (install_entry),
-      .install_way_o       (install_way),
-      .install_filter_o    (install_filter),
-      .install_guest_hash_o(install_guest_hash),
-      .send_want_o         (send_want),
-      .send_push_i         (send_push),
-      .send_fill_o         (send_fill)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .wfill_valid_i         (wfill_valid_i),
+      .wfill_i               (wfill_i),
+      .wfill_ready_o         (wfill_ready_o),
+      .entry_valid_i         (entry_valid),
+      .entry_key_i           (entry_key),
+      .waiters_i             (waiters),
+      .close_o               (close),
+      .close_index_o         (close_index),
+      .rewalk_o              (rewalk),
+      .rewalk_index_o        (rewalk_index),
+      .free_o                (free),
+      .free_index_o          (free_index),
+      .inv_valid_i           (inv_valid_i),
+      .inv_i                 (inv_i),
+      .inv_ack_i             (inv_ack_o),
+      .epoch_i               (epoch_i),
+      .applied_epoch_i       (applied_epoch),
+      .hist_valid_i          (hist_valid),
+      .hist_i                (hist),
+      .install_req_o         (install_req),
+      .install_grant_i       (install_grant),
+      .install_s3_i          (install_s3),
+      .install_abort_o       (install_abort),
+      .install_key_o         (install_key),
+      .install_global_o      (install_global),
+      .install_set_o         (install_set),
+      .install_super_o       (install_super),
+      .install_entry_o       (install_entry),
+      .install_way_o         (install_way),
+      .install_filter_o      (install_filter),
+      .install_guest_region_o(install_guest_region),
+      .send_want_o           (send_want),
+      .send_push_i           (send_push),
+      .send_fill_o           (send_fill)
   );
 
   // Fill-link queues, a walk answer waiting for an empty link register

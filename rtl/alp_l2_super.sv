@@ -25,15 +25,15 @@ module alp_l2_super
     output entry_t                 s2_entry_o,
 
     // Valid bits now, and updates in S3
-    output logic         [  Entries-1:0] valid_o,
-    output logic         [SlotWidth-1:0] victim_o,
-    input  logic         [  Entries-1:0] s3_clear_i,
-    input  logic                         s3_fill_i,
-    input  logic         [SlotWidth-1:0] s3_fill_slot_i,
-    input  entry_t                       s3_fill_entry_i,
-    input  filter_hash_t                 s3_fill_guest_hash_i,
-    input  logic                         s3_touch_i,
-    input  logic         [SlotWidth-1:0] s3_touch_slot_i,
+    output logic          [  Entries-1:0] valid_o,
+    output logic          [SlotWidth-1:0] victim_o,
+    input  logic          [  Entries-1:0] s3_clear_i,
+    input  logic                          s3_fill_i,
+    input  logic          [SlotWidth-1:0] s3_fill_slot_i,
+    input  entry_t                        s3_fill_entry_i,
+    input  guest_region_t                 s3_fill_guest_region_i,
+    input  logic                          s3_touch_i,
+    input  logic          [SlotWidth-1:0] s3_touch_slot_i,
 
     // Flash clear
     input logic flash_i,
@@ -48,7 +48,7 @@ module alp_l2_super
 
   logic [Entries-1:0] valid_q;
   entry_t entry_q[Entries];
-  filter_hash_t guest_hash_q[Entries];
+  guest_region_t guest_region_q[Entries];
   logic [TreeNodes-1:0] tree_q;
 
   // Compare every entry
@@ -97,7 +97,7 @@ module alp_l2_super
       valid_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < Entries; slot++) begin
-        if (flash_i && inv_covers_entry(inv_i, entry_q[slot], guest_hash_q[slot])) begin
+        if (flash_i && inv_covers_entry(inv_i, entry_q[slot], guest_region_q[slot])) begin
           valid_q[slot] <= 1'b0;
         end
         if (s3_clear_i[slot]) valid_q[slot] <= 1'b0;
@@ -120,11 +120,11 @@ module alp_l2_super
     if (!rst_ni) begin
       for (int unsigned slot = 0; slot < Entries; slot++) begin
         entry_q[slot] <= '0;
-        guest_hash_q[slot] <= '0;
+        guest_region_q[slot] <= '0;
       end
     end else if (s3_fill_i) begin
       entry_q[s3_fill_slot_i] <= fill_entry;
-      guest_hash_q[s3_fill_slot_i] <= s3_fill_guest_hash_i;
+      guest_region_q[s3_fill_slot_i] <= s3_fill_guest_region_i;
     end
   end
 

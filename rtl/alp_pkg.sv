@@ -386,6 +386,7 @@ package alp_pkg;
     fault_t fault;
     fault_t store_fault;
     vpn_t gpa_vpn;
+    logic g_leaf_512g;
     epoch_t epoch;
   } fill_t;
 

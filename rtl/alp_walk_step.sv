@@ -122,6 +122,8 @@ module alp_walk_step
     result.fill.fault = fault;
     result.fill.store_fault = walk.store_fault;
     result.fill.gpa_vpn = walk.gpa_vpn;
+    result.fill.g_leaf_512g = (walk.regime == REGIME_TWO || walk.regime == REGIME_GONLY) &&
+        walk.g_size == SIZE_512G;
     result.fill.epoch = epoch;
     return result;
   endfunction
