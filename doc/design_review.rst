@@ -33,10 +33,11 @@ test or run that covers the case, or says that none exists yet.
        another piece looked up after the acknowledgment). At the top level,
        ``sys_r1_gstage_fracture``, ``sys_r1_tag_fracture`` and
        ``sys_r1_1g_pieces``, and for 512 GiB leaves in either stage
-       ``sys_terapage_vs`` and ``sys_terapage_g``. For the L1 CAM and the
-       slice superpage array, the proofs ``l1_cam-clear`` and
-       ``l2_super-clear`` (leaf-size match of every address fence). The way
-       array's filter bits are not proved.
+       ``sys_terapage_vs`` and ``sys_terapage_g``, and in the slice
+       ``slice_leaf512_guest`` (two-stage pieces of 512 GiB G-stage leaves).
+       For the L1 CAM and the slice superpage array, the proofs
+       ``l1_cam-clear`` and ``l2_super-clear`` (leaf-size match of every
+       address fence). The way array's filter bits are not proved.
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting

@@ -299,6 +299,11 @@ L2 slice
      - a fill and lookups racing each invalidation kind at every sweep
        position, address fences over leaves held as pieces, HFENCE.GVMA
        cleared by the filter bits
+   * - ``slice_leaf512_guest``
+     - two-stage pieces (1 GiB in the superpage CAM, 4 KiB in the ways) of
+       512 GiB G-stage leaves in four 1 GiB regions, HFENCE.GVMA at the base
+       of one leaf and 300 GiB into another, the pieces of a neighbouring
+       leaf and of another VMID kept
 
 Walk subsystem
 ~~~~~~~~~~~~~~
@@ -1051,7 +1056,7 @@ The cases are described in ``doc/design_review.rst``.
      - ``inv_kinds`` (fractured superpage in the L1), ``slice_inv_race``
        (leaves held as pieces), ``sys_r1_gstage_fracture``,
        ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``, ``sys_terapage_vs``,
-       ``sys_terapage_g`` (512 GiB leaves)
+       ``sys_terapage_g``, ``slice_leaf512_guest`` (512 GiB leaves)
      - none
    * - R2
      - ``r2_stale_fill``, ``sys_r2_stale_fill``, ``sys_leaf_tag_window``

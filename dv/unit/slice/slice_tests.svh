@@ -951,6 +951,57 @@ task automatic test_leaf512();
   run_phase("leaf512 random", 6000);
 endtask
 
+// Two-stage pieces of 512 GiB G-stage leaves against HFENCE.GVMA with an address
+task automatic test_leaf512_guest();
+  vpn_t   slot;
+  tb_leaf whole;
+  tb_leaf split;
+  tb_leaf other_vm;
+  inv_t   op;
+  pop_rate = 1000;
+  walk_ready_rate = 1000;
+  walk_min = 2;
+  walk_max = 6;
+  refresh_mode = 0;
+  slot = vpn_t'(2) << 27;
+  whole = add_leaf512(PoolVmA, slot, SIZE_1G);
+  split = add_leaf512(PoolVmA, slot, SIZE_4K);
+  other_vm = add_leaf512(PoolVmB, slot, SIZE_1G);
+
+  $display("leaf512_guest: install four two-stage pages of each leaf, then hit them");
+  leaf512_access(whole, CtxTwoA, 4, "install 1 GiB pieces");
+  leaf512_access(split, CtxTwoA, 4, "install 4 KiB pieces");
+  leaf512_access(other_vm, CtxTwoB, 4, "install pieces of the other VMID");
+  leaf512_access(whole, CtxTwoA, 0, "hit 1 GiB pieces");
+  leaf512_access(split, CtxTwoA, 0, "hit 4 KiB pieces");
+
+  $display("leaf512_guest: HFENCE.GVMA at the base of the G-stage leaf held as 1 GiB pieces");
+  op = '0;
+  op.op = INV_HFENCE_GVMA;
+  op.addr_valid = 1'b1;
+  op.vpn = whole.gpa_base;
+  op.vmid_valid = 1'b1;
+  op.vmid = whole.vmid;
+  leaf512_fence(whole, op, "GVMA of 1 GiB pieces");
+  leaf512_access(whole, CtxTwoA, 4, "1 GiB pieces after the fence");
+  leaf512_access(split, CtxTwoA, 0, "pieces of the next G-stage leaf kept");
+  leaf512_access(other_vm, CtxTwoB, 0, "pieces of the other VMID kept");
+
+  $display("leaf512_guest: HFENCE.GVMA 300 GiB into the G-stage leaf held as 4 KiB pieces");
+  op.vpn = split.gpa_base + (vpn_t'(300) << 18);
+  leaf512_fence(split, op, "GVMA of 4 KiB pieces");
+  leaf512_access(split, CtxTwoA, 4, "4 KiB pieces after the fence");
+  leaf512_access(whole, CtxTwoA, 0, "pieces of the previous G-stage leaf kept");
+  leaf512_access(other_vm, CtxTwoB, 0, "pieces of the other VMID still kept");
+
+  $display("leaf512_guest: random traffic and operations over the two-stage leaves");
+  world.hot = '{whole.id, split.id, other_vm.id};
+  hot_leaves = 70;
+  op_rate = 120;
+  refresh_mode = -1;
+  run_phase("leaf512_guest random", 4000);
+endtask
+
 // Test selection and result
 initial begin
   string name;
@@ -996,6 +1047,7 @@ initial begin
     "plru": test_plru();
     "park_order": test_park_order();
     "leaf512": test_leaf512();
+    "leaf512_guest": test_leaf512_guest();
     default: begin
       $display("FAIL: unknown test %s", name);
       $fatal(1, "test");

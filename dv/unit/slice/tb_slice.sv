@@ -585,8 +585,10 @@ module tb;
     result.entry.vs_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0, d: leaf.vs_d};
     result.entry.g_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, d: leaf.g_d};
     result.entry.tag_attr = leaf.tag_of(version);
+    // Map a virtual leaf through a G-stage leaf of the same size
     if (is_virtual(leaf.regime)) begin
       result.gpa_vpn[EntryVpnWidth-1:0] = leaf.gpa_of(vpn) [EntryVpnWidth-1:0];
+      result.g_leaf_512g = leaf.leaf_size == SIZE_512G;
     end
     if (leaf.fault) result.fault.kind = FAULT_PAGE;
     if (writes(item.req.access) && !adue) begin
