@@ -19,7 +19,12 @@ include $(TOP_DIR)/formal/formal.mk
 
 all: lint elab test
 
-ci: lint elab formal mutants test coverage
+FORMAL_JOBS ?= 4
+
+# Run the proofs a few at a time, each proof being single-threaded
+ci: lint elab
+	$(MAKE) -j$(FORMAL_JOBS) formal
+	$(MAKE) mutants test coverage
 
 lint: lint-verilator lint-slang
 

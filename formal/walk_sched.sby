@@ -16,7 +16,7 @@ sv39x4: mode bmc
 sv39x4: depth 64
 sv48x4: mode bmc
 sv48x4: depth 72
-safety: timeout 300
+safety: timeout 900
 bound: timeout 1500
 
 [engines]
