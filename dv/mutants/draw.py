@@ -96,7 +96,8 @@ def main():
         TABLE.write_text(HEADER)
     rows = [line for line in TABLE.read_text().splitlines()
             if line and not line.startswith(("#", "id\t"))]
-    next_id = len(rows) + 1
+    # Number after the highest id, so a row that left the table never lends its id
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     with TABLE.open("a") as table:
         for kind, name, number, text, ops in picks:
             old, new = shuf_pick(ops, 1, args.seed + number)[0]
