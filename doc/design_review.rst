@@ -148,8 +148,8 @@ test or run that covers the case, or says that none exists yet.
      - area
      - A Bare entry compares its page number against its PPN field, so the
        way entry fits in two 64-bit RAM halves.
-     - not yet written (no synthesis report exists). ``way_entry_t`` in the
-       package is 127 bits.
+     - ``make synth``: a way entry is 125 bits, held in two
+       fakeram7_128x64 macros per way, eight per slice and 32 in the top.
    * - S1
      - A tag summary read in flight returns after a tag-policy invalidation
        of another page of its region and refills the tag cache with the old

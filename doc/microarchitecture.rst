@@ -843,8 +843,8 @@ Budgets
 -------
 
 Measured figures come from the named test in ``make test``, at the seed of its
-list entry. Synthesis and layout have not been run, and no timing figure
-exists yet.
+list entry, and the clock from ``make synth``. Layout has not been run, so the
+clock figure is the synthesis tool's own estimate of the layout.
 
 .. list-table::
    :header-rows: 1
@@ -858,7 +858,8 @@ exists yet.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - not measured
+     - met by the synthesis estimate at the whole top and in every unit
+       synthesized alone at full size (``make synth``). Layout not run
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
@@ -872,25 +873,26 @@ exists yet.
        latency 8 cycles or less
      - 5 cycles unloaded (receive buffer, S1, S2, S3 into the fill-link
        register, L1 fill buffer), and a 6-cycle loop per miss entry
-     - 3.59 fills per cycle while every core sends misses, median 6 cycles,
+     - 3.63 fills per cycle while every core sends misses, median 6 cycles,
        5 cycles unloaded (``top_bench_l2hit``)
    * - walks
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
-     - not measured, benchmark not yet written
+     - one fill every 17.9 cycles with IDs shared across cores, 3.99 reads
+       per walk. With per-core IDs 27.4 cycles, and with 4 KiB pages in both
+       stages and spread tables 64.3 cycles, both reported as misses
+       (``sys_bench_walks``)
    * - single-page global shootdown
      - acknowledged within 48 cycles
      - a single set read in each slice, the other targets in one to three
        cycles
-     - 10 cycles from fence acceptance to acknowledgment on an idle block
-       with two cores and two slices (``top_smoke_unit``). A slice alone
-       acknowledged a single-page SFENCE.VMA after 4 cycles under one
-       lookup per cycle (``slice_throughput``). Not measured under the
-       L2-hit workload.
+     - 11 cycles for SFENCE.VMA and HFENCE.VVMA and 10 for HFENCE.GVMA
+       under the L2-hit workload (``sys_bench_shootdown``)
    * - 1 GiB tag-policy invalidation
      - within 400 cycles, lookups keeping half their peak rate
      - 128 set reads per slice in parallel, paced as described under
        Slices
-     - 320 cycles with 0.600 lookups per cycle in one slice
-       (``slice_throughput``). Not measured at the top level.
+     - 325 cycles with slice lookups at 0.64 of their workload rate under
+       the L2-hit workload (``sys_bench_tag_policy``), and 320 cycles with
+       0.600 lookups per cycle in one slice (``slice_throughput``)
