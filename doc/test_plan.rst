@@ -207,7 +207,7 @@ Core front end
 ~~~~~~~~~~~~~~
 
 Every ``l1_*`` entry runs all cases below in one simulation, except
-``l1_copy_stale_refill``, which runs its one case (``+TEST=name`` selects a
+``l1_copy_stale_refill`` and ``l1_leaf_512g``, which run their one case (``+TEST=name`` selects a
 case).
 
 .. list-table::
@@ -242,6 +242,10 @@ case).
      - a page fenced in the cycle after its fill while its waiters queue for
        replay, with a second fill taken while the stale copy still has
        waiters, so the page is missed again
+   * - ``leaf_512g``
+     - two 1 GiB pieces of one 512 GiB leaf, an address fence at the leaf's
+       base removes both and keeps a neighbouring leaf, and a fill of a third
+       piece begun before the fence is dropped and sent again
    * - ``miss_loop``
      - a miss entry freed by a fill carries the next miss in the following
        cycle
@@ -299,6 +303,14 @@ L2 slice
      - a fill and lookups racing each invalidation kind at every sweep
        position, address fences over leaves held as pieces, HFENCE.GVMA
        cleared by the filter bits
+   * - ``slice_smoke_4sets``, ``slice_random_8sets``,
+       ``slice_inv_race_4sets``, ``slice_plru_8sets``
+     - the same checks at 4 and 8 sets, where the way arrays stay in flops
+       and the RAM word carries the extra page bits
+   * - ``slice_leaf512``, ``slice_leaf512_seed2``
+     - 1 GiB pieces of one 512 GiB leaf in the superpage array and 4 KiB
+       pieces in the ways, an address fence at the leaf's base removes every
+       piece and keeps another leaf's entries
    * - ``slice_leaf512_guest``
      - two-stage pieces (1 GiB in the superpage CAM, 4 KiB in the ways) of
        512 GiB G-stage leaves in four 1 GiB regions, HFENCE.GVMA at the base
@@ -339,6 +351,10 @@ Walk subsystem
    * - ``walk_cache_fill``
      - thirty pointers, each installed by several walks a cycle or two apart,
        all fit the VS non-leaf cache and serve later walks
+   * - ``walk_terapage``
+     - 512 GiB leaves in the VS stage and the G stage: the 1 GiB piece and
+       leaf size of each fill, a leaf misaligned by one page, A and D under
+       Svade and Svadu, and guest tables behind one G-stage 512 GiB leaf
    * - ``walk_gpa``
      - the exact guest-physical address of G-stage faults on the final
        address, Sv39 over Sv39x4 and Sv48 over Sv48x4
