@@ -131,7 +131,10 @@ Targets
        ideal clock and wires by fan-out only, before any buffering, the top
        shows -67 ps, the core front end -80 ps (the fill path, which is the
        L2-hit loop) and the slice -118 ps. Layout must buffer these wide
-       nets, and no layout timing exists.
+       nets, and no layout timing exists. The whole-top run was made before
+       the G-stage leaf width was added to the fill. The slice, walk
+       scheduler and tag engine were synthesized again after that change and
+       still meet (+7, +115 and +68 ps).
 
 Deviations from the ISA
 -----------------------
