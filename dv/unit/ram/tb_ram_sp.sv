@@ -170,13 +170,15 @@ module tb;
     drive(1'b0, 1'b0, '0, '0);
     repeat (4) @(negedge clk);
     if (reads < RandomCycles / 3) fail($sformatf("only %0d reads made", reads));
+    // Keep the failure report in its own branch, because $finish can let the block run on
     if (errors == 0) begin
       $display("PASS: ram_sp %0d x %0d, %0d reads and %0d writes compared", Depth, Width, reads,
                writes);
       $finish;
+    end else begin
+      $display("FAIL: ram_sp, %0d errors", errors);
+      $fatal(1, "errors");
     end
-    $display("FAIL: ram_sp, %0d errors", errors);
-    $fatal(1, "errors");
   end
 
   // Reset rule of the outputs
