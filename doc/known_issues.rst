@@ -47,13 +47,13 @@ Features and checks not yet built
      - Contexts and items in transit through the tag engine, and the
        shootdown controller completing an operation only after every
        acknowledgment, are covered by simulation only.
-   * - Coverage of the unit builds
-     - The coverage figures in the README come from the top-level and system
-       runs. A run of the whole coverage list, with the unit testbenches, has
-       not finished on the shared machine. Of 129 cover points 14 were
-       missed: six G-stage PTE fault rules have no test, the top-level AXI
-       error during a shootdown is not covered, and the rest are reached only
-       by unit tests.
+   * - Missed cover points
+     - ``make coverage`` measured 97.9% of lines and 97.3% of branches, and
+       hit 119 of 129 cover points. Six G-stage PTE fault rules have no test.
+       The system tests of an AXI error among fifteen walks and during a
+       shootdown (``sys_axi_error_walks``) and of 512 GiB G-stage leaves are
+       not yet in the coverage list, so their cover points show as missed.
+       No run holds all 32 AXI IDs at once.
    * - Arrays over 4,096 bits in flops
      - The waiting requests of ``alp_resp`` (16 x 283 bits per core), the
        G-stage leaf cache data (128 x 52 bits) and the walk contexts
