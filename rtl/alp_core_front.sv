@@ -104,8 +104,11 @@ module alp_core_front
   logic fill_accept;
 
   // Invalidation state
-  logic inv_apply;
   logic inv_first;
+  logic inv_cancel;
+  logic inv_apply;
+  inv_t inv_op;
+  ppn_t inv_block;
   epoch_t stamp;
 
   // Request links
@@ -235,8 +238,10 @@ module alp_core_front
       .copy_ready_o(copy_ready[0]),
       .fill_copy_o(fill_copy[0]),
       .copy_busy_i(copy_busy[0]),
+      .inv_cancel_i(inv_cancel),
       .inv_apply_i(inv_apply),
-      .inv_i(inv_i)
+      .inv_i(inv_op),
+      .inv_block_i(inv_block)
   );
 
   // Instruction TLB
@@ -300,8 +305,10 @@ module alp_core_front
       .copy_ready_o(copy_ready[ItlbIndex]),
       .fill_copy_o(fill_copy[ItlbIndex]),
       .copy_busy_i(copy_busy[ItlbIndex]),
+      .inv_cancel_i(inv_cancel),
       .inv_apply_i(inv_apply),
-      .inv_i(inv_i)
+      .inv_i(inv_op),
+      .inv_block_i(inv_block)
   );
 
   // Take one fill per cycle, round robin over the slices, and none in the first cycle
@@ -372,8 +379,11 @@ module alp_core_front
       .inv_i(inv_i),
       .inv_ack_o(inv_ack_o),
       .epoch_i(epoch_i),
-      .inv_apply_o(inv_apply),
       .inv_first_o(inv_first),
+      .inv_cancel_o(inv_cancel),
+      .inv_apply_o(inv_apply),
+      .inv_op_o(inv_op),
+      .inv_block_o(inv_block),
       .stamp_o(stamp),
       .check_item_i(fill_item),
       .check_epoch_i(fill.fill.epoch),

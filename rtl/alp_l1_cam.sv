@@ -33,9 +33,10 @@ module alp_l1_cam
     input entry_t install_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Invalidation
+    // Invalidation, registered in its first cycle
     input logic inv_apply_i,
-    input inv_t inv_i
+    input inv_t inv_i,
+    input ppn_t inv_block_i
 );
 
   localparam int unsigned Touches = Ports + 1;
@@ -61,6 +62,7 @@ module alp_l1_cam
   logic [Entries-1:0] match[Ports];
   logic [Entries-1:0] match_q[Ports];
   logic [Entries-1:0] hit_vec[Ports];
+  logic lookup_q[Ports];
   logic early_q[Ports];
 
   logic [Entries-1:0] cover_vec;
@@ -98,10 +100,13 @@ module alp_l1_cam
     return result;
   endfunction
 
-  // Page key of a lookup: the PA page for Bare, else VA[49:12]
-  function automatic ppn_t lookup_page(regime_e regime, vaddr_t vaddr);
-    if (regime == REGIME_BARE) return vaddr[PaWidth-1:PageOffsetWidth];
-    return ppn_t'(vaddr[EntryVpnWidth+PageOffsetWidth-1:PageOffsetWidth]);
+  // Page bits an entry compares, VA[49:12] when translated and PA[55:12] when Bare. The
+  // lookup presents VA[55:12] unchanged, so its path into the CAM has no regime mux.
+  function automatic ppn_t key_mask(cam_entry_t entry);
+    ppn_t mask;
+    mask = alp_l1_ppn_mask(entry.size);
+    if (entry.regime != REGIME_BARE) mask[PpnWidth-1:EntryVpnWidth] = '0;
+    return mask;
   endfunction
 
   // Entry matches a lookup key
@@ -110,9 +115,9 @@ module alp_l1_cam
     logic page_match;
     logic asid_match;
     logic vmid_match;
-    page_match = ((entry.key_page ^ page) & alp_l1_ppn_mask(entry.size)) == '0;
-    asid_match = !alp_l1_has_asid(regime) || entry.global_page || entry.asid == asid;
-    vmid_match = !alp_l1_has_vmid(regime) || entry.vmid == vmid;
+    page_match = ((entry.key_page ^ page) & key_mask(entry)) == '0;
+    asid_match = !alp_l1_has_asid(entry.regime) || entry.global_page || entry.asid == asid;
+    vmid_match = !alp_l1_has_vmid(entry.regime) || entry.vmid == vmid;
     return entry.regime == regime && page_match && asid_match && vmid_match;
   endfunction
 
@@ -129,24 +134,24 @@ module alp_l1_cam
         asid_match && vmid_match;
   endfunction
 
-  // Entry is covered by an operation, addresses at leaf size
-  function automatic logic covered(cam_entry_t entry, inv_t op);
+  // Entry is covered by an operation, addresses at leaf size and host ranges by block
+  function automatic logic covered(cam_entry_t entry, inv_t op, ppn_t block_mask);
     logic asid_match;
     logic vmid_match;
     logic addr_match;
-    ppn_t range_mask;
     asid_match = !op.asid_valid || (!entry.global_page && entry.asid == op.asid);
     vmid_match = !op.vmid_valid || entry.vmid == op.vmid;
     addr_match = !op.addr_valid ||
         ((entry.key_page ^ ppn_t'(op.vpn[EntryVpnWidth-1:0])) &
          alp_l1_ppn_mask(entry.leaf_size)) == '0;
-    range_mask = alp_l1_ppn_mask(entry.size);
     case (op.op)
       INV_SFENCE_VMA: return entry.regime == REGIME_SINGLE && asid_match && addr_match;
       INV_HFENCE_VVMA: return entry.regime == REGIME_TWO && vmid_match && asid_match && addr_match;
       INV_HFENCE_GVMA: return alp_l1_has_vmid(entry.regime) && vmid_match;
       default:
-      return (entry.ppn & range_mask) <= op.hpa_last && (entry.ppn | ~range_mask) >= op.hpa_first;
+      return alp_l1_block_hit(
+          entry.ppn, alp_l1_ppn_mask(entry.size), op.hpa_first, op.hpa_last, block_mask
+      );
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -158,14 +163,14 @@ module alp_l1_cam
     asid_t asid;
     vmid_t vmid;
     assign regime = alp_regime(lookup_i[port].ctx);
-    assign page   = lookup_page(regime, lookup_i[port].vaddr);
+    assign page   = lookup_i[port].vaddr[PaWidth-1:PageOffsetWidth];
     assign asid   = alp_asid(lookup_i[port].ctx);
     assign vmid   = lookup_i[port].ctx.hgatp_vmid;
 
     for (genvar index = 0; index < Entries; index++) begin : gen_entry
       logic entry_match;
       assign entry_match = key_match(entry_q[index], regime, page, asid, vmid);
-      assign match[port][index] = lookup_valid_i[port] && valid_q[index] && entry_match;
+      assign match[port][index] = valid_q[index] && entry_match;
     end
 
     // Compare the fills of this cycle and the last, which the entries do not show yet
@@ -174,15 +179,17 @@ module alp_l1_cam
     assign fill_match = key_match(fill_entry, regime, page, asid, vmid);
     assign install_match = key_match(install_entry, regime, page, asid, vmid);
 
-    // Point a match at the install slot, and drop matches on rewritten entries
+    // Point a match at the install slot, and drop matches on rewritten entries. The
+    // lookup valid joins in stage 2 to keep it off the compare fan-out.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        match_q[port] <= '0;
-        early_q[port] <= 1'b0;
+        lookup_q[port] <= 1'b0;
+        match_q[port]  <= '0;
+        early_q[port]  <= 1'b0;
       end else begin
-        match_q[port] <= (match[port] & ~write_vec) |
-            ((lookup_valid_i[port] && install_match) ? write_vec : '0);
-        early_q[port] <= lookup_valid_i[port] && fill_valid_i && fill_match;
+        lookup_q[port] <= lookup_valid_i[port];
+        match_q[port]  <= (match[port] & ~write_vec) | (install_match ? write_vec : '0);
+        early_q[port]  <= fill_valid_i && fill_match;
       end
     end
   end
@@ -194,8 +201,8 @@ module alp_l1_cam
     logic [IndexWidth-1:0] hit_index;
     logic early_hit;
 
-    assign hit_vec[port] = match_q[port] & valid_q;
-    assign early_hit = early_q[port] && install_valid_i;
+    assign hit_vec[port] = lookup_q[port] ? match_q[port] & valid_q : '0;
+    assign early_hit = lookup_q[port] && early_q[port] && install_valid_i;
 
     always_comb begin
       selected  = '0;
@@ -238,7 +245,7 @@ module alp_l1_cam
   for (genvar index = 0; index < Entries; index++) begin : gen_maintain
     logic entry_covered;
     logic entry_duplicate;
-    assign entry_covered = covered(entry_q[index], inv_i);
+    assign entry_covered = covered(entry_q[index], inv_i, inv_block_i);
     assign entry_duplicate = same_page(entry_q[index], fill_entry);
     assign cover_vec[index] = inv_apply_i && valid_q[index] && entry_covered;
     assign duplicate_next[index] = write_vec[index] ? install_twin :
@@ -312,7 +319,9 @@ module alp_l1_cam
 `ifndef SYNTHESIS
   // Two entries never match one lookup
   for (genvar port = 0; port < Ports; port++) begin : gen_unique
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i[port] |-> $onehot0(
+        match[port]
+    ));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_vec[port]));
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_vec));

@@ -18,8 +18,11 @@ module alp_l1_epoch
     input  epoch_t epoch_i,
 
     // Operation state for the TLBs
-    output logic   inv_apply_o,
     output logic   inv_first_o,
+    output logic   inv_cancel_o,
+    output logic   inv_apply_o,
+    output inv_t   inv_op_o,
+    output ppn_t   inv_block_o,
     output epoch_t stamp_o,
 
     // Receipt check of an arriving fill
@@ -37,7 +40,11 @@ module alp_l1_epoch
   } history_t;
 
   logic seen_q;
+  logic apply_q;
+  logic clear_q;
   logic ack_q;
+  inv_t op_q;
+  ppn_t block_q;
   logic first_cycle;
   logic applies;
   history_t history_q[HistoryDepth];
@@ -48,19 +55,35 @@ module alp_l1_epoch
   assign applies = alp_l1_op_applies(inv_i, CoreId);
   assign first_cycle = inv_valid_i && !seen_q;
 
-  // Clear in the first cycle and acknowledge in the next
-  assign inv_apply_o = first_cycle && applies;
+  // Register the operation in its first cycle, clear in the second and acknowledge in the
+  // third. Installs are cancelled and fills held back in the first cycle, so nothing is
+  // written between the two.
   assign inv_first_o = first_cycle;
+  assign inv_cancel_o = first_cycle && applies;
+  assign inv_apply_o = apply_q;
+  assign inv_op_o = op_q;
+  assign inv_block_o = block_q;
   assign inv_ack_o = ack_q;
   assign stamp_o = (inv_valid_i && seen_q) ? inv_i.epoch : epoch_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q <= 1'b0;
-      ack_q  <= 1'b0;
+      seen_q  <= 1'b0;
+      apply_q <= 1'b0;
+      clear_q <= 1'b0;
+      ack_q   <= 1'b0;
     end else begin
-      seen_q <= inv_valid_i;
-      ack_q  <= first_cycle;
+      seen_q  <= inv_valid_i;
+      apply_q <= first_cycle && applies;
+      clear_q <= first_cycle;
+      ack_q   <= clear_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_cycle) begin
+      op_q <= inv_i;
+      block_q <= alp_l1_block_mask(inv_i.hpa_first, inv_i.hpa_last);
     end
   end
 

@@ -68,6 +68,25 @@ package alp_l1_pkg;
     return {{(PpnWidth - EntryVpnWidth) {1'b1}}, alp_size_mask(size)};
   endfunction
 
+  // Mask of the aligned blocks that bound a host-physical range. The range lies within the
+  // two blocks that hold its ends, each at least as large as the range.
+  function automatic ppn_t alp_l1_block_mask(ppn_t first, ppn_t last);
+    ppn_t span;
+    span = last - first;
+    for (int shift = 1; shift < PpnWidth; shift = shift * 2) begin
+      span = span | (span >> shift);
+    end
+    return ~span;
+  endfunction
+
+  // Page range in one of the two blocks of a range, a superset of the exact overlap
+  function automatic logic alp_l1_block_hit(ppn_t ppn, ppn_t size_mask, ppn_t first, ppn_t last,
+                                            ppn_t block_mask);
+    ppn_t mask;
+    mask = size_mask & block_mask;
+    return ((ppn ^ first) & mask) == '0 || ((ppn ^ last) & mask) == '0;
+  endfunction
+
   function automatic logic alp_l1_is_store(access_e access);
     return access == ACC_STORE || access == ACC_AMO;
   endfunction

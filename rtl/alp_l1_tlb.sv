@@ -57,8 +57,10 @@ module alp_l1_tlb
     input  logic         [   CopySlots-1:0] copy_busy_i,
 
     // Invalidation, qualified by this core
+    input logic inv_cancel_i,
     input logic inv_apply_i,
-    input inv_t inv_i
+    input inv_t inv_i,
+    input ppn_t inv_block_i
 );
 
   l1_answer_t cam_answer[Ports];
@@ -87,7 +89,8 @@ module alp_l1_tlb
       .install_valid_i(install_q && !install_cancel),
       .install_i(install_entry_q),
       .inv_apply_i(inv_apply_i),
-      .inv_i(inv_i)
+      .inv_i(inv_i),
+      .inv_block_i(inv_block_i)
   );
 
   alp_l1_miss #(
@@ -148,7 +151,7 @@ module alp_l1_tlb
   end
 
   // Drop an install in the first cycle of an operation, which has not seen it
-  assign install_cancel = inv_apply_i;
+  assign install_cancel = inv_cancel_i;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
