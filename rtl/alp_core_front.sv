@@ -354,9 +354,7 @@ module alp_core_front
   l1_miss_key_t fill_rep;
   /* verilator lint_on UNUSEDSIGNAL */
   always_comb begin
-    ppn_t size_mask;
     fill_rep = (fill_mask[0] != '0) ? fill_key[0] : fill_key[ItlbIndex];
-    size_mask = alp_l1_ppn_mask(fill.fill.entry.size);
     fill_item.regime = alp_regime(fill_rep.ctx);
     fill_item.global_page = fill.fill.entry.global_page || fill.fill.fault.kind != FAULT_NONE;
     fill_item.asid = alp_asid(fill_rep.ctx);
@@ -364,8 +362,8 @@ module alp_core_front
     fill_item.region = fill_rep.vpn[VpnWidth-1:RegionLsb];
     fill_item.wide_leaf = fill.fill.entry.leaf_size == SIZE_512G;
     fill_item.has_leaf = fill.fill.fault.kind == FAULT_NONE;
-    fill_item.ppn_first = fill.fill.entry.ppn & size_mask;
-    fill_item.ppn_last = fill.fill.entry.ppn | ~size_mask;
+    fill_item.ppn = fill.fill.entry.ppn;
+    fill_item.size = fill.fill.entry.size;
   end
 
   alp_l1_epoch #(

@@ -37,14 +37,14 @@ module alp_l1_epoch
     logic valid;
     logic applies;
     inv_t op;
+    ppn_t block;
   } history_t;
 
   logic seen_q;
   logic apply_q;
   logic clear_q;
   logic ack_q;
-  inv_t op_q;
-  ppn_t block_q;
+  ppn_t first_block;
   logic first_cycle;
   logic applies;
   history_t history_q[HistoryDepth];
@@ -55,14 +55,14 @@ module alp_l1_epoch
   assign applies = alp_l1_op_applies(inv_i, CoreId);
   assign first_cycle = inv_valid_i && !seen_q;
 
-  // Register the operation in its first cycle, clear in the second and acknowledge in the
-  // third. Installs are cancelled and fills held back in the first cycle, so nothing is
-  // written between the two.
+  // Clear from the newest history entry in the second cycle and acknowledge in the third.
+  // Installs are cancelled and fills held back in the first cycle, so nothing is written
+  // between the two.
   assign inv_first_o = first_cycle;
   assign inv_cancel_o = first_cycle && applies;
   assign inv_apply_o = apply_q;
-  assign inv_op_o = op_q;
-  assign inv_block_o = block_q;
+  assign inv_op_o = history_q[0].op;
+  assign inv_block_o = history_q[0].block;
   assign inv_ack_o = ack_q;
   assign stamp_o = (inv_valid_i && seen_q) ? inv_i.epoch : epoch_i;
 
@@ -80,12 +80,7 @@ module alp_l1_epoch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (first_cycle) begin
-      op_q <= inv_i;
-      block_q <= alp_l1_block_mask(inv_i.hpa_first, inv_i.hpa_last);
-    end
-  end
+  assign first_block = alp_l1_block_mask(inv_i.hpa_first, inv_i.hpa_last);
 
   // Record every operation from its first cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,11 +89,13 @@ module alp_l1_epoch
         history_q[index].valid <= 1'b0;
         history_q[index].applies <= 1'b0;
         history_q[index].op <= '0;
+        history_q[index].block <= '0;
       end
     end else if (first_cycle) begin
       history_q[0].valid <= 1'b1;
       history_q[0].applies <= applies;
       history_q[0].op <= inv_i;
+      history_q[0].block <= first_block;
       for (int unsigned index = 1; index < HistoryDepth; index++) begin
         history_q[index] <= history_q[index-1];
       end
@@ -111,7 +108,7 @@ module alp_l1_epoch
     for (int unsigned index = 0; index < HistoryDepth; index++) begin
       history_hit[index] = history_q[index].valid && history_q[index].applies &&
           alp_epoch_after(history_q[index].op.epoch, check_epoch_i) &&
-          alp_l1_overlaps(history_q[index].op, check_item_i);
+          alp_l1_overlaps(history_q[index].op, check_item_i, history_q[index].block);
     end
     check_current_o = history_hit == '0 && !too_old;
   end

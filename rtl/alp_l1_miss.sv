@@ -54,9 +54,10 @@ module alp_l1_miss
     input  copy_index_t read_copy_i  [Ports],
     output l1_answer_t  read_answer_o[Ports],
 
-    // Invalidation
+    // Invalidation, registered in its first cycle
     input logic inv_apply_i,
-    input inv_t inv_i
+    input inv_t inv_i,
+    input ppn_t inv_block_i
 );
 
   typedef enum logic [1:0] {
@@ -212,7 +213,7 @@ module alp_l1_miss
   // Mark copies that an operation covers
   always_comb begin
     for (int unsigned index = 0; index < CopySlots; index++) begin
-      copy_overlap[index] = alp_l1_overlaps(inv_i, copy_item_q[index]);
+      copy_overlap[index] = alp_l1_overlaps(inv_i, copy_item_q[index], inv_block_i);
     end
   end
 

@@ -33,8 +33,8 @@ package alp_l1_pkg;
     region_t region;
     logic wide_leaf;
     logic has_leaf;
-    ppn_t ppn_first;
-    ppn_t ppn_last;
+    ppn_t ppn;
+    page_size_e size;
   } l1_item_key_t;
 
   // Translation offered to the permission check in stage 2
@@ -126,7 +126,7 @@ package alp_l1_pkg;
 
   // Conservative overlap of an operation with a translation in transit
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic alp_l1_overlaps(inv_t op, l1_item_key_t key);
+  function automatic logic alp_l1_overlaps(inv_t op, l1_item_key_t key, ppn_t block_mask);
     logic asid_match;
     logic vmid_match;
     logic addr_match;
@@ -139,7 +139,9 @@ package alp_l1_pkg;
       INV_HFENCE_VVMA: return key.regime == REGIME_TWO && vmid_match && asid_match && addr_match;
       INV_HFENCE_GVMA: return alp_l1_has_vmid(key.regime) && vmid_match;
       default:
-      return !key.has_leaf || (key.ppn_first <= op.hpa_last && key.ppn_last >= op.hpa_first);
+      return !key.has_leaf || alp_l1_block_hit(
+          key.ppn, alp_l1_ppn_mask(key.size), op.hpa_first, op.hpa_last, block_mask
+      );
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -129,7 +129,8 @@ module alp_l1_tlb
       .read_copy_i(copy_i),
       .read_answer_o(copy_answer),
       .inv_apply_i(inv_apply_i),
-      .inv_i(inv_i)
+      .inv_i(inv_i),
+      .inv_block_i(inv_block_i)
   );
 
   for (genvar port = 0; port < Ports; port++) begin : gen_answer
