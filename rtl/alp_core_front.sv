@@ -111,9 +111,19 @@ module alp_core_front
   ppn_t inv_block;
   epoch_t stamp;
 
-  // Request links
+  // Request links, the miss held with its packed translation state
+  typedef struct packed {
+    l1_miss_id_t miss_id;
+    vpn_t vpn;
+    access_e access;
+    logic hlvx;
+    logic walk_required;
+    l1_ctx_t ctx;
+    epoch_t epoch;
+  } link_t;
+
   logic link_valid_q[Slices];
-  miss_req_t link_q[Slices];
+  link_t link_q[Slices];
   logic link_load[Slices];
   logic [Candidates-1:0] link_grant[Slices];
 
@@ -355,9 +365,9 @@ module alp_core_front
   /* verilator lint_on UNUSEDSIGNAL */
   always_comb begin
     fill_rep = (fill_mask[0] != '0) ? fill_key[0] : fill_key[ItlbIndex];
-    fill_item.regime = alp_regime(fill_rep.ctx);
+    fill_item.regime = alp_regime(alp_l1_unpack_ctx(fill_rep.ctx));
     fill_item.global_page = fill.fill.entry.global_page || fill.fill.fault.kind != FAULT_NONE;
-    fill_item.asid = alp_asid(fill_rep.ctx);
+    fill_item.asid = fill_rep.ctx.root_asid;
     fill_item.vmid = fill_rep.ctx.hgatp_vmid;
     fill_item.region = fill_rep.vpn[VpnWidth-1:RegionLsb];
     fill_item.wide_leaf = fill.fill.entry.leaf_size == SIZE_512G;
@@ -439,7 +449,6 @@ module alp_core_front
 
     always_ff @(posedge clk_i) begin
       if (load) begin
-        link_q[slice].core <= CoreId;
         link_q[slice].miss_id <= l1_miss_id_t'(grant_index);
         link_q[slice].vpn <= key.vpn;
         link_q[slice].access <= key.access;
@@ -451,7 +460,17 @@ module alp_core_front
     end
 
     assign miss_valid_o[slice] = link_valid_q[slice];
-    assign miss_o[slice] = link_q[slice];
+    always_comb begin
+      miss_o[slice] = '0;
+      miss_o[slice].core = CoreId;
+      miss_o[slice].miss_id = link_q[slice].miss_id;
+      miss_o[slice].vpn = link_q[slice].vpn;
+      miss_o[slice].access = link_q[slice].access;
+      miss_o[slice].hlvx = link_q[slice].hlvx;
+      miss_o[slice].walk_required = link_q[slice].walk_required;
+      miss_o[slice].ctx = alp_l1_unpack_ctx(link_q[slice].ctx);
+      miss_o[slice].epoch = link_q[slice].epoch;
+    end
   end
 
   // Tell each entry whether its link took it

@@ -24,6 +24,37 @@ package alp_l1_pkg;
   typedef logic [CopyIndexWidth-1:0] copy_index_t;
   typedef logic [RegionWidth-1:0] region_t;
 
+  // Translation state kept by a waiting request and a miss entry. It holds the first-stage
+  // root in use (satp, or vsatp when V is set) and hgatp, because the other root never
+  // takes part in the walk or the check.
+  typedef struct packed {
+    priv_e priv;
+    logic virt;
+    atp_mode_t root_mode;
+    asid_t root_asid;
+    ppn_t root_ppn;
+    atp_mode_t hgatp_mode;
+    vmid_t hgatp_vmid;
+    ppn_t hgatp_ppn;
+    logic sum;
+    logic mxr;
+    logic vs_sum;
+    logic vs_mxr;
+    logic adue;
+    logic vs_adue;
+    logic pbmte;
+    logic vs_pbmte;
+  } l1_ctx_t;
+
+  // Lookup as a waiting request keeps it
+  typedef struct packed {
+    req_tag_t tag;
+    vaddr_t vaddr;
+    access_e access;
+    logic hlvx;
+    l1_ctx_t ctx;
+  } l1_req_t;
+
   // Key of a translation in transit, compared with invalidations
   typedef struct packed {
     regime_e regime;
@@ -59,9 +90,79 @@ package alp_l1_pkg;
     access_e access;
     logic hlvx;
     logic walk_required;
-    xlate_ctx_t ctx;
+    l1_ctx_t ctx;
     slice_id_t slice;
   } l1_miss_key_t;
+
+  // Pack and unpack the translation state, the unused root reading as zero
+  function automatic l1_ctx_t alp_l1_pack_ctx(xlate_ctx_t ctx);
+    l1_ctx_t packed_ctx;
+    packed_ctx.priv = ctx.priv;
+    packed_ctx.virt = ctx.virt;
+    packed_ctx.root_mode = ctx.virt ? ctx.vsatp_mode : ctx.satp_mode;
+    packed_ctx.root_asid = ctx.virt ? ctx.vsatp_asid : ctx.satp_asid;
+    packed_ctx.root_ppn = ctx.virt ? ctx.vsatp_ppn : ctx.satp_ppn;
+    packed_ctx.hgatp_mode = ctx.hgatp_mode;
+    packed_ctx.hgatp_vmid = ctx.hgatp_vmid;
+    packed_ctx.hgatp_ppn = ctx.hgatp_ppn;
+    packed_ctx.sum = ctx.sum;
+    packed_ctx.mxr = ctx.mxr;
+    packed_ctx.vs_sum = ctx.vs_sum;
+    packed_ctx.vs_mxr = ctx.vs_mxr;
+    packed_ctx.adue = ctx.adue;
+    packed_ctx.vs_adue = ctx.vs_adue;
+    packed_ctx.pbmte = ctx.pbmte;
+    packed_ctx.vs_pbmte = ctx.vs_pbmte;
+    return packed_ctx;
+  endfunction
+
+  function automatic xlate_ctx_t alp_l1_unpack_ctx(l1_ctx_t packed_ctx);
+    xlate_ctx_t ctx;
+    ctx = '0;
+    ctx.priv = packed_ctx.priv;
+    ctx.virt = packed_ctx.virt;
+    if (packed_ctx.virt) begin
+      ctx.vsatp_mode = packed_ctx.root_mode;
+      ctx.vsatp_asid = packed_ctx.root_asid;
+      ctx.vsatp_ppn  = packed_ctx.root_ppn;
+    end else begin
+      ctx.satp_mode = packed_ctx.root_mode;
+      ctx.satp_asid = packed_ctx.root_asid;
+      ctx.satp_ppn  = packed_ctx.root_ppn;
+    end
+    ctx.hgatp_mode = packed_ctx.hgatp_mode;
+    ctx.hgatp_vmid = packed_ctx.hgatp_vmid;
+    ctx.hgatp_ppn = packed_ctx.hgatp_ppn;
+    ctx.sum = packed_ctx.sum;
+    ctx.mxr = packed_ctx.mxr;
+    ctx.vs_sum = packed_ctx.vs_sum;
+    ctx.vs_mxr = packed_ctx.vs_mxr;
+    ctx.adue = packed_ctx.adue;
+    ctx.vs_adue = packed_ctx.vs_adue;
+    ctx.pbmte = packed_ctx.pbmte;
+    ctx.vs_pbmte = packed_ctx.vs_pbmte;
+    return ctx;
+  endfunction
+
+  function automatic l1_req_t alp_l1_pack_req(lookup_req_t req);
+    l1_req_t packed_req;
+    packed_req.tag = req.tag;
+    packed_req.vaddr = req.vaddr;
+    packed_req.access = req.access;
+    packed_req.hlvx = req.hlvx;
+    packed_req.ctx = alp_l1_pack_ctx(req.ctx);
+    return packed_req;
+  endfunction
+
+  function automatic lookup_req_t alp_l1_unpack_req(l1_req_t packed_req);
+    lookup_req_t req;
+    req.tag = packed_req.tag;
+    req.vaddr = packed_req.vaddr;
+    req.access = packed_req.access;
+    req.hlvx = packed_req.hlvx;
+    req.ctx = alp_l1_unpack_ctx(packed_req.ctx);
+    return req;
+  endfunction
 
   // Page-number mask over the full PPN width
   function automatic ppn_t alp_l1_ppn_mask(page_size_e size);
@@ -101,8 +202,8 @@ package alp_l1_pkg;
 
   // Context fields that select the walk; privilege, SUM and MXR only
   // change the per-request check, so misses that differ there merge.
-  function automatic xlate_ctx_t alp_l1_walk_ctx(xlate_ctx_t ctx);
-    xlate_ctx_t walk_ctx;
+  function automatic l1_ctx_t alp_l1_walk_ctx(l1_ctx_t ctx);
+    l1_ctx_t walk_ctx;
     walk_ctx = ctx;
     walk_ctx.priv = (ctx.priv == PRIV_M) ? PRIV_M : PRIV_S;
     walk_ctx.sum = 1'b0;

@@ -6,6 +6,7 @@ module alp_resp
     parameter alp_cfg_t Cfg = AlpDefaultCfg,
     parameter type lookup_req_t = alp_pkg::lookup_req_t,
     parameter type lookup_rsp_t = alp_pkg::lookup_rsp_t,
+    parameter type l1_req_t = alp_l1_pkg::l1_req_t,
     parameter type l1_miss_key_t = alp_l1_pkg::l1_miss_key_t,
     parameter type l1_answer_t = alp_l1_pkg::l1_answer_t
 ) (
@@ -75,7 +76,7 @@ module alp_resp
   } wait_state_e;
 
   typedef struct packed {
-    lookup_req_t req;
+    l1_req_t req;
     port_id_t port;
     logic walk_required;
     miss_index_t miss;
@@ -92,7 +93,7 @@ module alp_resp
   logic s2_replay_q[L1Ports];
   wait_index_t s2_waiter_q[L1Ports];
   copy_index_t s2_copy_q[L1Ports];
-  lookup_req_t s2_req_q[L1Ports];
+  l1_req_t s2_req_q[L1Ports];
   fault_e s2_range_q[L1Ports];
 
   // Stage 1 choices
@@ -130,7 +131,7 @@ module alp_resp
 
   // Miss as a miss entry holds it, the tag stays with the waiter
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic l1_miss_key_t key_of(lookup_req_t req, logic walk_required);
+  function automatic l1_miss_key_t key_of(l1_req_t req, logic walk_required);
     l1_miss_key_t key;
     key.vpn = req.vaddr[XlenWidth-1:PageOffsetWidth];
     key.access = req.access;
@@ -253,7 +254,7 @@ module alp_resp
         s2_req_q[port] <= waiter_q[replay_index[port]].req;
         s2_range_q[port] <= FAULT_NONE;
       end else if (accept[port]) begin
-        s2_req_q[port]   <= req_i[port];
+        s2_req_q[port]   <= alp_l1_pack_req(req_i[port]);
         s2_range_q[port] <= range_fault(req_i[port]);
       end
     end
@@ -261,7 +262,7 @@ module alp_resp
 
   // Check each lookup against its translation, stage 2
   for (genvar port = 0; port < L1Ports; port++) begin : gen_check
-    lookup_req_t req;
+    l1_req_t req;
     assign req = s2_req_q[port];
 
     alp_resp_check #(
@@ -270,7 +271,7 @@ module alp_resp
         .lookup_rsp_t(lookup_rsp_t),
         .l1_answer_t(l1_answer_t)
     ) u_check (
-        .req_i(req),
+        .req_i(alp_l1_unpack_req(req)),
         .range_i(s2_range_q[port]),
         .replay_i(s2_replay_q[port]),
         .answer_i(answer_i[port]),
