@@ -28,10 +28,11 @@ module alp_l1_cam
     /* verilator lint_off UNUSEDSIGNAL */
     input entry_t fill_i,
 
-    // Fill install
+    // Fill install, cancelled in the first cycle of an operation
     input logic   install_valid_i,
     input entry_t install_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic   install_cancel_i,
 
     // Invalidation, registered in its first cycle
     input logic inv_apply_i,
@@ -75,6 +76,7 @@ module alp_l1_cam
   logic [IndexWidth-1:0] victim;
   cam_entry_t install_entry;
   cam_entry_t fill_entry;
+  logic install_write;
 
   logic touch_valid[Touches];
   logic [IndexWidth-1:0] touch_index[Touches];
@@ -195,14 +197,15 @@ module alp_l1_cam
   end
 
   // Select the hit with the valid flops as they are now, stage 2; a lookup that met
-  // the fill now being installed takes it from the install register.
+  // the fill now being installed takes it from the install register. A cancelled install
+  // still answers it, because the operation that cancels it is not yet acknowledged.
   for (genvar port = 0; port < Ports; port++) begin : gen_select
     cam_entry_t selected;
     logic [IndexWidth-1:0] hit_index;
     logic early_hit;
 
-    assign hit_vec[port] = lookup_q[port] ? match_q[port] & valid_q : '0;
-    assign early_hit = lookup_q[port] && early_q[port] && install_valid_i;
+    assign hit_vec[port] = match_q[port] & valid_q;
+    assign early_hit = early_q[port] && install_valid_i;
 
     always_comb begin
       selected  = '0;
@@ -218,7 +221,7 @@ module alp_l1_cam
 
     always_comb begin
       answer_o[port] = '0;
-      answer_o[port].hit = hit_vec[port] != '0 || early_hit;
+      answer_o[port].hit = lookup_q[port] && (hit_vec[port] != '0 || early_hit);
       answer_o[port].ppn = selected.ppn;
       answer_o[port].size = selected.size;
       answer_o[port].vs_perm = selected.vs_perm;
@@ -229,7 +232,7 @@ module alp_l1_cam
       answer_o[port].store_fault.kind = FAULT_NONE;
     end
 
-    assign touch_valid[port] = hit_vec[port] != '0 && !early_hit;
+    assign touch_valid[port] = lookup_q[port] && hit_vec[port] != '0 && !early_hit;
     assign touch_index[port] = hit_index;
   end
 
@@ -262,7 +265,8 @@ module alp_l1_cam
     end
   end
 
-  assign duplicate = install_valid_i ? duplicate_q : '0;
+  assign install_write = install_valid_i && !install_cancel_i;
+  assign duplicate = install_write ? duplicate_q : '0;
 
   // Reuse a duplicate, else a free entry, else the PLRU victim
   always_comb begin
@@ -283,10 +287,10 @@ module alp_l1_cam
       end
     end
     write_vec = '0;
-    if (install_valid_i) write_vec[write_index] = 1'b1;
+    if (install_write) write_vec[write_index] = 1'b1;
   end
 
-  assign touch_valid[Ports] = install_valid_i;
+  assign touch_valid[Ports] = install_write;
   assign touch_index[Ports] = write_index;
 
   alp_l1_plru #(
@@ -322,11 +326,13 @@ module alp_l1_cam
     assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i[port] |-> $onehot0(
         match[port]
     ));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_vec[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_q[port] |-> $onehot0(
+        hit_vec[port]
+    ));
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_vec));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   install_valid_i |-> int'(write_index) < Entries);
+                   install_write |-> int'(write_index) < Entries);
 `endif
 
 endmodule

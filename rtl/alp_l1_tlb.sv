@@ -86,8 +86,9 @@ module alp_l1_tlb
       .answer_o(cam_answer),
       .fill_valid_i(fill_pop_i && fill_mask_i != '0 && fill_i.fault.kind == FAULT_NONE),
       .fill_i(fill_i.entry),
-      .install_valid_i(install_q && !install_cancel),
+      .install_valid_i(install_q),
       .install_i(install_entry_q),
+      .install_cancel_i(install_cancel),
       .inv_apply_i(inv_apply_i),
       .inv_i(inv_i),
       .inv_block_i(inv_block_i)

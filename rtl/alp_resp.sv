@@ -291,23 +291,56 @@ module alp_resp
     assign copy_o[port] = s2_copy_q[port];
   end
 
-  // Reserve a free waiter for every new lookup in stage 2, so that the late miss
-  // decision selects only the state and never the payload write
+  // Lowest and highest set bit of a vector, one-hot, through prefix ORs
+  function automatic logic [Waits-1:0] lowest_of(logic [Waits-1:0] vector);
+    logic [Waits-1:0] below;
+    below = vector;
+    for (int unsigned step = 1; step < Waits; step = step * 2) below = below | (below << step);
+    return vector & ~(below << 1);
+  endfunction
+
+  function automatic logic [Waits-1:0] highest_of(logic [Waits-1:0] vector);
+    logic [Waits-1:0] above;
+    above = vector;
+    for (int unsigned step = 1; step < Waits; step = step * 2) above = above | (above >> step);
+    return vector & ~(above >> 1);
+  endfunction
+
+  function automatic wait_index_t index_of(logic [Waits-1:0] one_hot);
+    wait_index_t index;
+    index = '0;
+    for (int unsigned bit_index = 0; bit_index < Waits; bit_index++) begin
+      if (one_hot[bit_index]) index = index | wait_index_t'(bit_index);
+    end
+    return index;
+  endfunction
+
+  // Reserve a free waiter for every new lookup in stage 2, so that the late miss decision
+  // selects only the state and never the payload write. The first data port takes the
+  // lowest free waiter and the second the highest, and the instruction port takes one of
+  // those that is left over, else the one above the lowest. No chain runs across the ports.
   always_comb begin
-    logic [Waits-1:0] taken;
-    taken = '0;
+    logic [Waits-1:0] free;
+    logic [Waits-1:0] lowest;
+    logic [Waits-1:0] highest;
+    logic [Waits-1:0] second;
+    logic [Waits-1:0] chosen[L1Ports];
+    logic first_taking;
+    logic second_taking;
+    for (int unsigned index = 0; index < Waits; index++) begin
+      free[index] = state_q[index] == WAIT_FREE;
+    end
+    first_taking = s2_valid_q[0] && !s2_replay_q[0];
+    second_taking = s2_valid_q[1] && !s2_replay_q[1];
+    lowest = lowest_of(free);
+    highest = highest_of(free);
+    second = lowest_of(free & ~lowest);
+    chosen[0] = lowest;
+    chosen[1] = highest;
+    chosen[2] = !first_taking ? lowest : !second_taking ? highest : second;
     for (int unsigned port = 0; port < L1Ports; port++) begin
-      new_waiter[port]   = '0;
-      waiter_found[port] = 1'b0;
-      for (int index = Waits - 1; index >= 0; index--) begin
-        if (state_q[index] == WAIT_FREE && !taken[index]) begin
-          new_waiter[port]   = wait_index_t'(index);
-          waiter_found[port] = 1'b1;
-        end
-      end
-      if (s2_valid_q[port] && !s2_replay_q[port] && waiter_found[port]) begin
-        taken[new_waiter[port]] = 1'b1;
-      end
+      new_waiter[port]   = index_of(chosen[port]);
+      waiter_found[port] = chosen[port] != '0;
     end
   end
 
@@ -497,6 +530,17 @@ module alp_resp
   initial begin
     assert (Waits >= L1Ports)
     else $fatal(1, "alp_resp: needs at least %0d waiting entries", L1Ports);
+    assert (L1Ports == 3)
+    else $fatal(1, "alp_resp: the waiter reservation is written for three ports");
+  end
+
+  // New lookups of one cycle never share a waiter
+  for (genvar port = 0; port < L1Ports; port++) begin : gen_reserve_check
+    for (genvar other = port + 1; other < L1Ports; other++) begin : gen_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       need_waiter[port] && need_waiter[other] |->
+                       new_waiter[port] != new_waiter[other]);
+    end
   end
 
   // Exactly one response per outstanding tag
