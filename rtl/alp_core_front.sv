@@ -104,7 +104,7 @@ module alp_core_front
   logic fill_accept;
 
   // Invalidation state
-  logic inv_first;
+  logic inv_hold;
   logic inv_cancel;
   logic inv_apply;
   inv_t inv_op;
@@ -321,11 +321,11 @@ module alp_core_front
       .inv_block_i(inv_block)
   );
 
-  // Take one fill per cycle, round robin over the slices, and none in the first cycle
-  // of an operation, before the operation is in the history
+  // Take one fill per cycle, round robin over the slices, and none in the first two
+  // cycles of an operation, before the operation is complete in the history
   always_comb begin
     for (int unsigned slice = 0; slice < Slices; slice++) begin
-      fill_eligible[slice] = fill_valid_i[slice] && !inv_first &&
+      fill_eligible[slice] = fill_valid_i[slice] && !inv_hold &&
           (fill_i[slice].waiters[L1MissPerTlb-1:0] == '0 || copy_ready[0]) &&
           (fill_i[slice].waiters[Candidates-1:L1MissPerTlb] == '0 || copy_ready[ItlbIndex]);
     end
@@ -387,7 +387,7 @@ module alp_core_front
       .inv_i(inv_i),
       .inv_ack_o(inv_ack_o),
       .epoch_i(epoch_i),
-      .inv_first_o(inv_first),
+      .inv_hold_o(inv_hold),
       .inv_cancel_o(inv_cancel),
       .inv_apply_o(inv_apply),
       .inv_op_o(inv_op),

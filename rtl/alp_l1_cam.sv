@@ -268,26 +268,27 @@ module alp_l1_cam
   assign install_write = install_valid_i && !install_cancel_i;
   assign duplicate = install_write ? duplicate_q : '0;
 
+  // Lowest set bit of an entry vector, one-hot, through prefix ORs
+  function automatic logic [Entries-1:0] lowest_of(logic [Entries-1:0] vector);
+    logic [Entries-1:0] below;
+    below = vector;
+    for (int unsigned step = 1; step < Entries; step = step * 2) below = below | (below << step);
+    return vector & ~(below << 1);
+  endfunction
+
   // Reuse a duplicate, else a free entry, else the PLRU victim
   always_comb begin
-    logic found;
-    found = 1'b0;
-    write_index = victim;
+    logic [Entries-1:0] pick;
     for (int unsigned index = 0; index < Entries; index++) begin
-      if (!found && free_q[index]) begin
-        found = 1'b1;
-        write_index = IndexWidth'(index);
-      end
+      pick[index] = victim == IndexWidth'(index);
     end
-    found = 1'b0;
+    if (duplicate_q != '0) pick = lowest_of(duplicate_q);
+    else if (free_q != '0) pick = lowest_of(free_q);
+    write_vec   = install_write ? pick : '0;
+    write_index = '0;
     for (int unsigned index = 0; index < Entries; index++) begin
-      if (!found && duplicate_q[index]) begin
-        found = 1'b1;
-        write_index = IndexWidth'(index);
-      end
+      if (pick[index]) write_index = write_index | IndexWidth'(index);
     end
-    write_vec = '0;
-    if (install_write) write_vec[write_index] = 1'b1;
   end
 
   assign touch_valid[Ports] = install_write;

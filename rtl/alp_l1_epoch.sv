@@ -18,7 +18,7 @@ module alp_l1_epoch
     input  epoch_t epoch_i,
 
     // Operation state for the TLBs
-    output logic   inv_first_o,
+    output logic   inv_hold_o,
     output logic   inv_cancel_o,
     output logic   inv_apply_o,
     output inv_t   inv_op_o,
@@ -41,10 +41,10 @@ module alp_l1_epoch
   } history_t;
 
   logic seen_q;
-  logic apply_q;
+  logic second_q;
   logic clear_q;
+  logic apply_q;
   logic ack_q;
-  ppn_t first_block;
   logic first_cycle;
   logic applies;
   history_t history_q[HistoryDepth];
@@ -55,10 +55,11 @@ module alp_l1_epoch
   assign applies = alp_l1_op_applies(inv_i, CoreId);
   assign first_cycle = inv_valid_i && !seen_q;
 
-  // Clear from the newest history entry in the second cycle and acknowledge in the third.
-  // Installs are cancelled and fills held back in the first cycle, so nothing is written
-  // between the two.
-  assign inv_first_o = first_cycle;
+  // Record the operation in the first cycle and its block mask in the second, clear in the
+  // third and acknowledge in the fourth. Installs are cancelled in the first cycle and
+  // fills held back in the first two, so nothing is written before the clear and every
+  // fill is checked against a complete history.
+  assign inv_hold_o = first_cycle || second_q;
   assign inv_cancel_o = first_cycle && applies;
   assign inv_apply_o = apply_q;
   assign inv_op_o = history_q[0].op;
@@ -68,19 +69,19 @@ module alp_l1_epoch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q  <= 1'b0;
-      apply_q <= 1'b0;
-      clear_q <= 1'b0;
-      ack_q   <= 1'b0;
+      seen_q   <= 1'b0;
+      second_q <= 1'b0;
+      clear_q  <= 1'b0;
+      apply_q  <= 1'b0;
+      ack_q    <= 1'b0;
     end else begin
-      seen_q  <= inv_valid_i;
-      apply_q <= first_cycle && applies;
-      clear_q <= first_cycle;
-      ack_q   <= clear_q;
+      seen_q   <= inv_valid_i;
+      second_q <= first_cycle;
+      clear_q  <= second_q;
+      apply_q  <= second_q && history_q[0].applies;
+      ack_q    <= clear_q;
     end
   end
-
-  assign first_block = alp_l1_block_mask(inv_i.hpa_first, inv_i.hpa_last);
 
   // Record every operation from its first cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,15 +96,17 @@ module alp_l1_epoch
       history_q[0].valid <= 1'b1;
       history_q[0].applies <= applies;
       history_q[0].op <= inv_i;
-      history_q[0].block <= first_block;
+      history_q[0].block <= '0;
       for (int unsigned index = 1; index < HistoryDepth; index++) begin
         history_q[index] <= history_q[index-1];
       end
+    end else if (second_q) begin
+      history_q[0].block <= alp_l1_block_mask(history_q[0].op.hpa_first, history_q[0].op.hpa_last);
     end
   end
 
-  // Drop an item that a newer overlapping operation may have missed. Fills are
-  // not taken in the first cycle of an operation, so the history alone holds it.
+  // Drop an item that a newer overlapping operation may have missed. Fills are not
+  // taken in the first two cycles of an operation, so the history alone holds it.
   always_comb begin
     for (int unsigned index = 0; index < HistoryDepth; index++) begin
       history_hit[index] = history_q[index].valid && history_q[index].applies &&
