@@ -40,7 +40,6 @@ module alp_l1_miss
     input  logic         [L1MissPerTlb-1:0] fill_mask_i,
     output l1_miss_key_t                    fill_key_o,
     input  logic                            fill_pop_i,
-    input  logic                            fill_accept_i,
     // The epoch is checked by the core before the fill gets here
     /* verilator lint_off UNUSEDSIGNAL */
     input  fill_t                           fill_i,
@@ -218,7 +217,9 @@ module alp_l1_miss
   end
 
   assign copy_ready_o = copy_busy_i != '1;
-  assign copy_write   = fill_pop_i && fill_accept_i && fill_mask_i != '0;
+  // Write the copy whatever the receipt check says, because a fill that fails it leaves
+  // the copy unreferenced; this keeps the check off the copy registers.
+  assign copy_write   = fill_pop_i && fill_mask_i != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -121,7 +121,6 @@ module alp_l1_tlb
       .fill_mask_i(fill_mask_i),
       .fill_key_o(fill_key_o),
       .fill_pop_i(fill_pop_i),
-      .fill_accept_i(fill_accept_i),
       .fill_i(fill_i),
       .fill_item_i(fill_item_i),
       .copy_ready_o(copy_ready_o),

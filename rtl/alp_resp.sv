@@ -72,7 +72,8 @@ module alp_resp
     WAIT_CAND,
     WAIT_MISS,
     WAIT_COPY,
-    WAIT_PIPE
+    WAIT_PIPE,
+    WAIT_FILL
   } wait_state_e;
 
   typedef struct packed {
@@ -85,6 +86,7 @@ module alp_resp
 
   wait_state_e state_q[Waits];
   wait_state_e state_d[Waits];
+  logic accept_q;
   waiter_t waiter_q[Waits];
   waiter_t waiter_d[Waits];
 
@@ -413,12 +415,19 @@ module alp_resp
       waiter_d[index] = waiter_q[index];
     end
 
-    // Answer or re-send the waiters of a popped fill
+    // Answer or re-send the waiters of last cycle's fill. The receipt check is taken from a
+    // register to keep it off the waiter state, so the waiters of a fill spend one cycle in
+    // WAIT_FILL whatever the check decides.
+    for (int unsigned index = 0; index < Waits; index++) begin
+      if (state_q[index] == WAIT_FILL) state_d[index] = accept_q ? WAIT_COPY : WAIT_PARK;
+    end
+
+    // Take the waiters of a popped fill
     for (int unsigned index = 0; index < Waits; index++) begin
       logic tlb;
       tlb = tlb_of(waiter_q[index].port);
       if (state_q[index] == WAIT_MISS && fill_pop_i && fill_mask_i[tlb][waiter_q[index].miss]) begin
-        state_d[index] = fill_accept_i ? WAIT_COPY : WAIT_PARK;
+        state_d[index] = WAIT_FILL;
         waiter_d[index].copy = fill_copy_i[tlb];
       end
     end
@@ -431,8 +440,7 @@ module alp_resp
     // Parked misses placed on an entry, and new candidates
     for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
       if (cand_valid_q[tlb] && park_done_i[tlb]) begin
-        state_d[cand_index_q[tlb]] = !park_leaving_i[tlb] ? WAIT_MISS :
-            fill_accept_i ? WAIT_COPY : WAIT_PARK;
+        state_d[cand_index_q[tlb]] = park_leaving_i[tlb] ? WAIT_FILL : WAIT_MISS;
         waiter_d[cand_index_q[tlb]].miss = park_index_i[tlb];
         waiter_d[cand_index_q[tlb]].copy = fill_copy_i[tlb];
       end
@@ -447,7 +455,7 @@ module alp_resp
       tlb = tlb_of(port_id_t'(port));
       target = s2_replay_q[port] ? s2_waiter_q[port] : new_waiter[port];
       if (merge_hit_i[port] && merge_leaving_i[port]) begin
-        wait_state = fill_accept_i ? WAIT_COPY : WAIT_PARK;
+        wait_state = WAIT_FILL;
       end else if (merge_hit_i[port]) begin
         wait_state = WAIT_MISS;
       end else if (cand_load[tlb] && cand_from_stage[tlb] && cand_port[tlb] == port_id_t'(port)) begin
@@ -475,7 +483,9 @@ module alp_resp
       for (int unsigned index = 0; index < Waits; index++) begin
         state_q[index] <= WAIT_FREE;
       end
+      accept_q <= 1'b0;
     end else begin
+      accept_q <= fill_pop_i && fill_accept_i;
       for (int unsigned index = 0; index < Waits; index++) begin
         state_q[index] <= state_d[index];
       end
@@ -494,7 +504,8 @@ module alp_resp
       copy_busy_o[tlb] = '0;
       for (int unsigned index = 0; index < Waits; index++) begin
         logic holds_copy;
-        holds_copy = state_q[index] == WAIT_COPY || state_q[index] == WAIT_PIPE;
+        holds_copy = state_q[index] == WAIT_COPY || state_q[index] == WAIT_PIPE ||
+            state_q[index] == WAIT_FILL;
         if (holds_copy && tlb_of(waiter_q[index].port) == 1'(tlb)) begin
           copy_busy_o[tlb][waiter_q[index].copy] = 1'b1;
         end
