@@ -147,7 +147,9 @@ Lookup pipeline
      - Accept a new lookup or a replay on each port. Check the address range
        and canonical form. Compare the page against all CAM entries at the
        entry's size, and against the fill taken in this cycle and the entry
-       installed in this cycle.
+       installed in this cycle. The lookup presents address bits 55 to 12 to
+       every entry unchanged. A translated entry compares bits 49 to 12 and a
+       Bare entry all of them, so no regime mux sits in front of the CAM.
    * - 2
      - Select the hit with the valid flops as they are now, or read the
        fill copy for a replay. Run the permission check in the ISA's order
@@ -175,8 +177,12 @@ lowest free entry, and a new entry is offered to its link in the cycle it is
 allocated. Each request link has one register, loaded round robin from the
 eight miss entries (four DTLB, four ITLB) of its slice.
 
-The waiting buffer holds the requests that are not answered in stage 2. Its
-entries move through these states.
+The waiting buffer holds the requests that are not answered in stage 2. A
+waiting request, a miss entry and a request-link register keep the
+translation state in packed form. Of ``satp`` and ``vsatp`` only the root in
+use is kept (``vsatp`` when V is 1), with ``hgatp`` and the mode bits, and
+the other root reads as zero on the request link. Waiting entries move
+through these states.
 
 .. list-table::
    :header-rows: 1
@@ -192,6 +198,9 @@ entries move through these states.
      - held in its TLB's park candidate register
    * - on a miss
      - waiting on a miss entry in flight
+   * - filled
+     - its fill was taken in the last cycle, and the receipt check decides
+       between answered and parked
    * - answered
      - holding a fill copy, waiting for its port
    * - replaying
@@ -201,16 +210,18 @@ Fills and replays
 ~~~~~~~~~~~~~~~~~
 
 The core takes one fill per cycle from its fill receive buffers, round robin
-over the slices. It takes none in the first cycle of an operation, and none
-while a TLB that the fill names has no free fill copy. The fill's
+over the slices. It takes none in the first two cycles of an operation, and
+none while a TLB that the fill names has no free fill copy. The fill's
 miss-entry mask names the entries it answers, and they are all freed when
 the fill is popped. A parked miss can take an entry freed in that
 cycle and goes out on its link in the next cycle.
 
 The receipt check (see `Invalidation and epochs`_) decides whether the fill
-is current. A current fill is written into a free fill copy of each TLB it
-names, and its waiters become answered. A current fill that is not a fault
-is installed in the CAM in the next cycle. The install first removes any
+is current. Every fill taken is written into a free fill copy of each TLB it
+names, and its waiters become filled. In the next cycle they become answered
+if the fill was current and parked if it was not, so the check reaches the
+waiting buffer from a register. A current fill that is not a fault is
+installed in the CAM in the next cycle. The install first removes any
 entry that matches the same page and key, then writes over one of them, else
 over a free entry, else over the PLRU victim. Hits and installs touch the
 tree PLRU.
@@ -219,7 +230,8 @@ Answered waiters replay through their own lookup port, where a replay takes
 priority over a new request, and read their fill copy in stage 2 instead of
 the CAM. A fault fill is not installed but still answers its waiters. A later
 lookup to a faulting page therefore walks again. A fill that fails the receipt
-check answers nobody. Its waiters go back to parked and send the miss again. A
+check answers nobody. Its copy is left unreferenced, and its waiters go back
+to parked and send the miss again. A
 replay that misses again (a copy marked stale, a store that meets D = 0, or a
 G-stage failure without a guest-physical page) merges or parks like a new
 miss, because the entry that answered it is already free. A G-stage failure is
@@ -235,6 +247,12 @@ least the new lookups still in stage 2 plus the ports that are not replaying.
 All ports see the same count, which keeps any of them from starving while the
 buffer runs low. Ready is low in reset. ``RespWaitEntries`` counts per core,
 is shared by the DTLB and the ITLB, and must be at least three.
+
+Each new lookup in stage 2 has a free waiting entry reserved before its miss
+is known. The first DTLB port takes the lowest free entry and the second the
+highest, and the ITLB port takes whichever of the two is left over, else the
+entry above the lowest. The ready rule guarantees that these are distinct for
+every port that needs one.
 
 Crossbar
 --------
@@ -693,9 +711,11 @@ range, and any fault.
      - In the first cycle of an operation
      - Acknowledges
    * - L1 TLBs of a core
-     - clear covered CAM entries, mark overlapping fill copies stale,
-       record the operation, drop an install
-     - in the next cycle
+     - record the operation and drop an install. The block mask of a
+       tag-policy range is recorded in the second cycle, and the covered CAM
+       entries are cleared and the overlapping fill copies marked stale in
+       the third
+     - in the fourth cycle
    * - slice
      - flash-clear by filter bits and the superpage CAM, start the set reads
      - in the cycle after the last read has cleared in S3, or in the next
@@ -714,11 +734,23 @@ L1 TLBs
 
 Each core acknowledges all operations, but an operation applies to a
 core's L1s only when it is global, a tag-policy operation or the core's own.
-The CAM matches an address at each entry's leaf size, and a tag-policy range
-at each entry's own size. The receipt check of a fill uses the key of the
-lowest miss entry it answers (regime, ASID, VMID and 1 GiB region) and the
-host range of the fill. Because no fill is taken in the first cycle of an
-operation, the history alone holds the operations the check needs.
+The CAM matches an address at each entry's leaf size, so an address fence
+anywhere in a 512 GiB leaf removes every 1 GiB piece of it. The receipt check
+of a fill uses the key of the lowest miss entry it answers (regime, ASID,
+VMID and 1 GiB region, or 512 GiB region when the fill's leaf is that large)
+and the page and size of the fill. Fill copies are checked with the same key.
+Because no fill is taken in the first two cycles of an operation, the history
+alone holds the operations the check needs.
+
+The L1 compares a tag-policy range by aligned blocks instead of magnitude.
+The block size is the smallest power of two of pages that exceeds the
+distance from the first page of the range to the last, so the range lies
+within the two blocks that hold its ends. An entry or fill is covered when
+its own page range, widened to the block size, is one of those two blocks.
+The two blocks span at most four times the range, and every entry that
+overlaps the range is among those removed. Each entry needs two masked
+equality compares in place of two 44-bit magnitude compares. The block mask is computed once per operation and kept in the
+history with it.
 
 Slices
 ~~~~~~
