@@ -107,6 +107,8 @@ module alp_core_front
   logic inv_hold;
   logic inv_cancel;
   logic inv_apply;
+  logic inv_sweep;
+  cover_group_t inv_group;
   inv_t inv_op;
   ppn_t inv_block;
   epoch_t stamp;
@@ -250,6 +252,8 @@ module alp_core_front
       .copy_busy_i(copy_busy[0]),
       .inv_cancel_i(inv_cancel),
       .inv_apply_i(inv_apply),
+      .inv_sweep_i(inv_sweep),
+      .inv_group_i(inv_group),
       .inv_i(inv_op),
       .inv_block_i(inv_block)
   );
@@ -317,6 +321,8 @@ module alp_core_front
       .copy_busy_i(copy_busy[ItlbIndex]),
       .inv_cancel_i(inv_cancel),
       .inv_apply_i(inv_apply),
+      .inv_sweep_i(inv_sweep),
+      .inv_group_i(inv_group),
       .inv_i(inv_op),
       .inv_block_i(inv_block)
   );
@@ -390,6 +396,8 @@ module alp_core_front
       .inv_hold_o(inv_hold),
       .inv_cancel_o(inv_cancel),
       .inv_apply_o(inv_apply),
+      .inv_sweep_o(inv_sweep),
+      .inv_group_o(inv_group),
       .inv_op_o(inv_op),
       .inv_block_o(inv_block),
       .stamp_o(stamp),

@@ -34,13 +34,16 @@ module alp_l1_cam
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   install_cancel_i,
 
-    // Invalidation, registered in its first cycle
-    input logic inv_apply_i,
-    input inv_t inv_i,
-    input ppn_t inv_block_i
+    // Invalidation, registered in its first cycle, and the group of entries to check
+    input logic         inv_sweep_i,
+    input cover_group_t inv_group_i,
+    input inv_t         inv_i,
+    input ppn_t         inv_block_i
 );
 
   localparam int unsigned Touches = Ports + 1;
+  localparam int unsigned Lanes = (Entries < CoverLanes) ? Entries : CoverLanes;
+  localparam int unsigned Groups = (Entries + Lanes - 1) / Lanes;
 
   typedef struct packed {
     regime_e regime;
@@ -245,12 +248,28 @@ module alp_l1_cam
   logic install_twin;
   assign install_twin = same_page(install_entry, fill_entry);
 
+  // Check one group of entries a cycle against the operation. Operations are serialized
+  // and rare, so the lanes are shared instead of giving every entry its own compares.
+  logic [Lanes-1:0] lane_covered;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    cam_entry_t lane_entry;
+    always_comb begin
+      lane_entry = entry_q[lane];
+      for (int unsigned group = 1; group < Groups; group++) begin
+        if (int'(inv_group_i) == int'(group) && group * Lanes + lane < Entries) begin
+          lane_entry = entry_q[group*Lanes+lane];
+        end
+      end
+    end
+    assign lane_covered[lane] = covered(lane_entry, inv_i, inv_block_i);
+  end
+
   for (genvar index = 0; index < Entries; index++) begin : gen_maintain
-    logic entry_covered;
     logic entry_duplicate;
-    assign entry_covered = covered(entry_q[index], inv_i, inv_block_i);
     assign entry_duplicate = same_page(entry_q[index], fill_entry);
-    assign cover_vec[index] = inv_apply_i && valid_q[index] && entry_covered;
+    assign cover_vec[index] = inv_sweep_i && int'(inv_group_i) == index / Lanes &&
+        valid_q[index] && lane_covered[index%Lanes];
     assign duplicate_next[index] = write_vec[index] ? install_twin :
         valid_q[index] && entry_duplicate;
   end

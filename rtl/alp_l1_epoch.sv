@@ -18,12 +18,14 @@ module alp_l1_epoch
     input  epoch_t epoch_i,
 
     // Operation state for the TLBs
-    output logic   inv_hold_o,
-    output logic   inv_cancel_o,
-    output logic   inv_apply_o,
-    output inv_t   inv_op_o,
-    output ppn_t   inv_block_o,
-    output epoch_t stamp_o,
+    output logic         inv_hold_o,
+    output logic         inv_cancel_o,
+    output logic         inv_apply_o,
+    output logic         inv_sweep_o,
+    output cover_group_t inv_group_o,
+    output inv_t         inv_op_o,
+    output ppn_t         inv_block_o,
+    output epoch_t       stamp_o,
 
     // Receipt check of an arriving fill
     input  l1_item_key_t check_item_i,
@@ -32,6 +34,9 @@ module alp_l1_epoch
 );
 
   localparam int unsigned HistoryDepth = Cfg.InvHistory + 1;
+  localparam int unsigned LargestTlb =
+      (Cfg.DtlbEntries > Cfg.ItlbEntries) ? Cfg.DtlbEntries : Cfg.ItlbEntries;
+  localparam int unsigned SweepCycles = (LargestTlb + CoverLanes - 1) / CoverLanes;
 
   typedef struct packed {
     logic valid;
@@ -42,8 +47,8 @@ module alp_l1_epoch
 
   logic seen_q;
   logic second_q;
-  logic clear_q;
-  logic apply_q;
+  logic sweep_q;
+  cover_group_t group_q;
   logic ack_q;
   logic first_cycle;
   logic applies;
@@ -55,13 +60,16 @@ module alp_l1_epoch
   assign applies = alp_l1_op_applies(inv_i, CoreId);
   assign first_cycle = inv_valid_i && !seen_q;
 
-  // Record the operation in the first cycle and its block mask in the second, clear in the
-  // third and acknowledge in the fourth. Installs are cancelled in the first cycle and
-  // fills held back in the first two, so nothing is written before the clear and every
-  // fill is checked against a complete history.
+  // Record the operation in the first cycle and its block mask in the second, then clear
+  // one group of CAM entries a cycle and acknowledge after the last. Installs are cancelled
+  // in the first cycle and fills held back in the first two, so every fill is checked
+  // against a complete history. A fill taken during the sweep does not overlap the
+  // operation, so it may be installed over an entry that is not yet checked.
   assign inv_hold_o = first_cycle || second_q;
   assign inv_cancel_o = first_cycle && applies;
-  assign inv_apply_o = apply_q;
+  assign inv_sweep_o = sweep_q && history_q[0].applies;
+  assign inv_group_o = group_q;
+  assign inv_apply_o = inv_sweep_o && group_q == '0;
   assign inv_op_o = history_q[0].op;
   assign inv_block_o = history_q[0].block;
   assign inv_ack_o = ack_q;
@@ -71,15 +79,21 @@ module alp_l1_epoch
     if (!rst_ni) begin
       seen_q   <= 1'b0;
       second_q <= 1'b0;
-      clear_q  <= 1'b0;
-      apply_q  <= 1'b0;
+      sweep_q  <= 1'b0;
+      group_q  <= '0;
       ack_q    <= 1'b0;
     end else begin
       seen_q   <= inv_valid_i;
       second_q <= first_cycle;
-      clear_q  <= second_q;
-      apply_q  <= second_q && history_q[0].applies;
-      ack_q    <= clear_q;
+      ack_q    <= sweep_q && int'(group_q) == SweepCycles - 1;
+      if (second_q) begin
+        sweep_q <= 1'b1;
+        group_q <= '0;
+      end else if (sweep_q && int'(group_q) == SweepCycles - 1) begin
+        sweep_q <= 1'b0;
+      end else if (sweep_q) begin
+        group_q <= group_q + 1'b1;
+      end
     end
   end
 

@@ -19,6 +19,12 @@ package alp_l1_pkg;
   localparam int unsigned RegionWidth = VpnWidth - RegionLsb;
   localparam int unsigned WideRegionLsb = 27;
 
+  // Invalidation compares shared by the CAM entries, one group of entries a cycle
+  localparam int unsigned CoverLanes = 16;
+  localparam int unsigned CoverGroups = (MaxDtlbEntries + CoverLanes - 1) / CoverLanes;
+  localparam int unsigned CoverGroupWidth = $clog2(CoverGroups);
+
+  typedef logic [CoverGroupWidth-1:0] cover_group_t;
   typedef logic [PortIdWidth-1:0] port_id_t;
   typedef logic [MissIndexWidth-1:0] miss_index_t;
   typedef logic [CopyIndexWidth-1:0] copy_index_t;

@@ -57,10 +57,12 @@ module alp_l1_tlb
     input  logic         [   CopySlots-1:0] copy_busy_i,
 
     // Invalidation, qualified by this core
-    input logic inv_cancel_i,
-    input logic inv_apply_i,
-    input inv_t inv_i,
-    input ppn_t inv_block_i
+    input logic         inv_cancel_i,
+    input logic         inv_apply_i,
+    input logic         inv_sweep_i,
+    input cover_group_t inv_group_i,
+    input inv_t         inv_i,
+    input ppn_t         inv_block_i
 );
 
   l1_answer_t cam_answer[Ports];
@@ -89,7 +91,8 @@ module alp_l1_tlb
       .install_valid_i(install_q),
       .install_i(install_entry_q),
       .install_cancel_i(install_cancel),
-      .inv_apply_i(inv_apply_i),
+      .inv_sweep_i(inv_sweep_i),
+      .inv_group_i(inv_group_i),
       .inv_i(inv_i),
       .inv_block_i(inv_block_i)
   );
