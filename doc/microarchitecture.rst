@@ -712,10 +712,12 @@ range, and any fault.
      - Acknowledges
    * - L1 TLBs of a core
      - record the operation and drop an install. The block mask of a
-       tag-policy range is recorded in the second cycle, and the covered CAM
-       entries are cleared and the overlapping fill copies marked stale in
-       the third
-     - in the fourth cycle
+       tag-policy range is recorded in the second cycle. From the third
+       cycle the covered CAM entries are cleared, sixteen entries of each
+       TLB a cycle, and the overlapping fill copies are marked stale in the
+       third cycle
+     - in the cycle after the last group of entries (the sixth cycle with
+       48 DTLB entries, the seventh with 64)
    * - slice
      - flash-clear by filter bits and the superpage CAM, start the set reads
      - in the cycle after the last read has cleared in S3, or in the next
@@ -741,6 +743,13 @@ VMID and 1 GiB region, or 512 GiB region when the fill's leaf is that large)
 and the page and size of the fill. Fill copies are checked with the same key.
 Because no fill is taken in the first two cycles of an operation, the history
 alone holds the operations the check needs.
+
+The CAM entries share sixteen compare lanes for invalidations
+(``CoverLanes`` in ``alp_l1_pkg``), because operations run one at a time.
+A fill taken while the groups are checked does not overlap the operation, so
+it may be installed over an entry that is not yet checked. A lookup may hit
+a covered entry until its group is cleared, which is before the
+acknowledgment.
 
 The L1 compares a tag-policy range by aligned blocks instead of magnitude.
 The block size is the smallest power of two of pages that exceeds the
