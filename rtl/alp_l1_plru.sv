@@ -39,27 +39,22 @@ module alp_l1_plru #(
   logic [Nodes-1:0] tree_q;
   logic [Nodes-1:0] tree_d;
 
-  // Point every node on the path away from the touched leaf
-  function automatic logic [Nodes-1:0] touch(logic [Nodes-1:0] tree, logic [IndexWidth-1:0] index);
-    int unsigned node;
-    node = 0;
-    for (int unsigned level = 0; level < Levels; level++) begin
-      logic went_right;
-      went_right = index[Levels-1-level];
-      tree[node] = !went_right;
-      node = 2 * node + 1 + int'(went_right);
-    end
-    return tree & Usable;
-  endfunction
-
-  // Apply the touches in port order
+  // Point every node on a touched path away from the touched leaf. Each node takes the
+  // last touch in port order whose path runs through it, so the touches apply in
+  // parallel rather than one after the other.
   always_comb begin
     tree_d = tree_q;
-    for (int unsigned touch_port = 0; touch_port < Touches; touch_port++) begin
-      if (touch_valid_i[touch_port]) begin
-        tree_d = touch(tree_d, touch_index_i[touch_port]);
+    for (int unsigned level = 0; level < Levels; level++) begin
+      for (int unsigned offset = 0; offset < (1 << level); offset++) begin
+        for (int unsigned touch_port = 0; touch_port < Touches; touch_port++) begin
+          if (touch_valid_i[touch_port] &&
+              (int'(touch_index_i[touch_port]) >> (Levels - level)) == int'(offset)) begin
+            tree_d[(1<<level)-1+offset] = !touch_index_i[touch_port][Levels-1-level];
+          end
+        end
       end
     end
+    tree_d = tree_d & Usable;
   end
 
   // Follow the node bits to the victim
