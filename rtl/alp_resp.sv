@@ -187,12 +187,14 @@ module alp_resp
     end
   end
 
-  // Pick a replay per port, ahead of new requests
+  // Pick a replay per port, ahead of new requests. A waiter of last cycle's current fill
+  // replays at once, so the registered receipt check costs no cycle.
   for (genvar port = 0; port < L1Ports; port++) begin : gen_replay_pick
     logic [Waits-1:0] request;
     always_comb begin
       for (int unsigned index = 0; index < Waits; index++) begin
-        request[index] = state_q[index] == WAIT_COPY && waiter_q[index].port == port_id_t'(port);
+        request[index] = (state_q[index] == WAIT_COPY || (state_q[index] == WAIT_FILL && accept_q)) &&
+            waiter_q[index].port == port_id_t'(port);
       end
     end
 
@@ -417,7 +419,7 @@ module alp_resp
 
     // Answer or re-send the waiters of last cycle's fill. The receipt check is taken from a
     // register to keep it off the waiter state, so the waiters of a fill spend one cycle in
-    // WAIT_FILL whatever the check decides.
+    // WAIT_FILL, from which they may already replay.
     for (int unsigned index = 0; index < Waits; index++) begin
       if (state_q[index] == WAIT_FILL) state_d[index] = accept_q ? WAIT_COPY : WAIT_PARK;
     end
