@@ -199,8 +199,8 @@ through these states.
    * - on a miss
      - waiting on a miss entry in flight
    * - filled
-     - its fill was taken in the last cycle, and the receipt check decides
-       between answered and parked
+     - its fill was taken in the last cycle. It replays at once if the fill
+       was current and goes back to parked if not
    * - answered
      - holding a fill copy, waiting for its port
    * - replaying
@@ -218,9 +218,10 @@ cycle and goes out on its link in the next cycle.
 
 The receipt check (see `Invalidation and epochs`_) decides whether the fill
 is current. Every fill taken is written into a free fill copy of each TLB it
-names, and its waiters become filled. In the next cycle they become answered
-if the fill was current and parked if it was not, so the check reaches the
-waiting buffer from a register. A current fill that is not a fault is
+names, and its waiters become filled. In the next cycle they replay or
+become answered if the fill was current, and become parked if it was not, so
+the check reaches the waiting buffer from a register without delaying a
+replay. A current fill that is not a fault is
 installed in the CAM in the next cycle. The install first removes any
 entry that matches the same page and key, then writes over one of them, else
 over a free entry, else over the PLRU victim. Hits and installs touch the
