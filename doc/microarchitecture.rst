@@ -216,29 +216,27 @@ miss-entry mask names the entries it answers, and they are all freed when
 the fill is popped. A parked miss can take an entry freed in that
 cycle and goes out on its link in the next cycle.
 
-The receipt check (see `Invalidation and epochs`_) decides whether the fill
-is current. Every fill taken is written into a free fill copy of each TLB it
-names, and its waiters become filled. In the next cycle they replay or
-become answered if the fill was current, and become parked if it was not, so
-the check reaches the waiting buffer from a register without delaying a
-replay. A current fill that is not a fault is
-installed in the CAM in the next cycle. The install first removes any
-entry that matches the same page and key, then writes over one of them, else
-over a free entry, else over the PLRU victim. Hits and installs touch the
-tree PLRU.
+The receipt check (see `Invalidation and epochs`_) decides whether the fill is
+current. Every fill taken is written into a free fill copy of each TLB it
+names, and its waiters become filled. In the next cycle they replay or become
+answered if the fill was current, and become parked if it was not, so the
+check reaches the waiting buffer from a register without delaying a replay. A
+current fill that is not a fault is installed in the CAM in the next cycle.
+The install first removes any entry that matches the same page and key, then
+writes over one of them, else over a free entry, else over the PLRU victim.
+Hits and installs touch the tree PLRU.
 
 Answered waiters replay through their own lookup port, where a replay takes
 priority over a new request, and read their fill copy in stage 2 instead of
 the CAM. A fault fill is not installed but still answers its waiters. A later
 lookup to a faulting page therefore walks again. A fill that fails the receipt
 check answers nobody. Its copy is left unreferenced, and its waiters go back
-to parked and send the miss again. A
-replay that misses again (a copy marked stale, a store that meets D = 0, or a
-G-stage failure without a guest-physical page) merges or parks like a new
-miss, because the entry that answered it is already free. A G-stage failure is
-answered directly only in G-stage-only translation, where the request address
-is the guest-physical address, or from a fill that a walk-required miss
-brought.
+to parked and send the miss again. A replay that misses again (a copy marked
+stale, a store that meets D = 0, or a G-stage failure without a guest-physical
+page) merges or parks like a new miss, because the entry that answered it is
+already free. A G-stage failure is answered directly only in G-stage-only
+translation, where the request address is the guest-physical address, or from
+a fill that a walk-required miss brought.
 
 Ready rule
 ~~~~~~~~~~
@@ -752,15 +750,15 @@ it may be installed over an entry that is not yet checked. A lookup may hit
 a covered entry until its group is cleared, which is before the
 acknowledgment.
 
-The L1 compares a tag-policy range by aligned blocks instead of magnitude.
-The block size is the smallest power of two of pages that exceeds the
-distance from the first page of the range to the last, so the range lies
-within the two blocks that hold its ends. An entry or fill is covered when
-its own page range, widened to the block size, is one of those two blocks.
-The two blocks span at most four times the range, and every entry that
-overlaps the range is among those removed. Each entry needs two masked
-equality compares in place of two 44-bit magnitude compares. The block mask is computed once per operation and kept in the
-history with it.
+The L1 compares a tag-policy range by aligned blocks instead of magnitude. The
+block size is the smallest power of two of pages that exceeds the distance
+from the first page of the range to the last, so the range lies within the two
+blocks that hold its ends. An entry or fill is covered when its own page
+range, widened to the block size, is one of those two blocks. The two blocks
+span at most four times the range, and every entry that overlaps the range is
+among those removed. Each entry needs two masked equality compares in place of
+two 44-bit magnitude compares. The block mask is computed once per operation
+and kept in the history with it.
 
 Slices
 ~~~~~~
