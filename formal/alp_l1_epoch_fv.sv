@@ -32,10 +32,20 @@ module alp_l1_epoch_fv
   localparam alp_cfg_t FvCfg = small_cfg();
   localparam core_id_t CoreId = core_id_t'(1);
   localparam int unsigned HistoryDepth = FvCfg.InvHistory + 1;
+  localparam int unsigned LargestTlb =
+      (FvCfg.DtlbEntries > FvCfg.ItlbEntries) ? FvCfg.DtlbEntries : FvCfg.ItlbEntries;
+  localparam int unsigned SweepCycles = (LargestTlb + CoverLanes - 1) / CoverLanes;
+  localparam int unsigned AckPhase = SweepCycles + 2;
+  localparam int unsigned PhaseLimit = 15;
 
-  logic   inv_ack;
-  logic   inv_apply;
-  logic   inv_first;
+  logic         inv_ack;
+  logic         inv_hold;
+  logic         inv_cancel;
+  logic         inv_apply;
+  logic         inv_sweep;
+  cover_group_t inv_group;
+  inv_t         inv_op;
+  ppn_t         inv_block;
   epoch_t stamp;
   logic   check_current;
 
@@ -49,8 +59,13 @@ module alp_l1_epoch_fv
       .inv_i          (inv_i),
       .inv_ack_o      (inv_ack),
       .epoch_i        (epoch_i),
+      .inv_hold_o     (inv_hold),
+      .inv_cancel_o   (inv_cancel),
       .inv_apply_o    (inv_apply),
-      .inv_first_o    (inv_first),
+      .inv_sweep_o    (inv_sweep),
+      .inv_group_o    (inv_group),
+      .inv_op_o       (inv_op),
+      .inv_block_o    (inv_block),
       .stamp_o        (stamp),
       .check_item_i   (check_item_i),
       .check_epoch_i  (check_epoch_i),
@@ -88,17 +103,14 @@ module alp_l1_epoch_fv
   inv_t   inv_q;
   epoch_t epoch_q;
   logic   acked_q;
-  logic   first_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       acked_q <= 1'b0;
-      first_q <= 1'b0;
     end else begin
       valid_q <= inv_valid_i;
       acked_q <= inv_valid_i && (acked_q || inv_ack);
-      first_q <= inv_valid_i && !valid_q;
     end
     inv_q   <= inv_i;
     epoch_q <= epoch_i;
@@ -121,13 +133,38 @@ module alp_l1_epoch_fv
   assume_item_window :
   assume property (@(posedge clk_i) item_lag <= epoch_t'(ItemWindow + 1));
 
+  // Count the cycles since the last operation started
+  logic [3:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) phase_q <= 4'(PhaseLimit);
+    else if (inv_valid_i && !valid_q) phase_q <= 4'd1;
+    else if (phase_q != 4'(PhaseLimit)) phase_q <= phase_q + 1'b1;
+  end
+
   // Helper invariants for induction
   logic seen_matches;
+  logic sweep_matches;
+  logic block_holds;
   logic history_holds;
   logic epoch_matches;
   logic count_matches;
 
-  assign seen_matches = dut.seen_q == valid_q && dut.ack_q == first_q && u_props.valid_q == valid_q;
+  assign seen_matches = dut.seen_q == valid_q && u_props.valid_q == valid_q;
+  assign sweep_matches = phase_q != '0 && dut.second_q == (phase_q == 4'd1) &&
+      dut.sweep_q == (phase_q >= 4'd2 && phase_q < 4'(AckPhase)) &&
+      (!dut.sweep_q || int'(dut.group_q) == int'(phase_q) - 2) &&
+      dut.ack_q == (phase_q == 4'(AckPhase)) &&
+      (int'(phase_q) > AckPhase || (valid_q && !acked_q));
+  always_comb begin
+    block_holds = 1'b1;
+    for (int unsigned index = 0; index < HistoryDepth; index++) begin
+      if (dut.history_q[index].block != '0 && dut.history_q[index].block !=
+          alp_l1_block_mask(dut.history_q[index].op.hpa_first, dut.history_q[index].op.hpa_last)) begin
+        block_holds = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     history_holds = 1'b1;
@@ -156,6 +193,10 @@ module alp_l1_epoch_fv
 
   helper_seen :
   assert property (@(posedge clk_i) !rst_ni || !started_q || seen_matches);
+  helper_sweep :
+  assert property (@(posedge clk_i) !rst_ni || !started_q || sweep_matches);
+  helper_block :
+  assert property (@(posedge clk_i) !rst_ni || block_holds);
   helper_history :
   assert property (@(posedge clk_i) !rst_ni || history_holds);
   helper_epoch :

@@ -40,6 +40,15 @@ module alp_l1_epoch_props
     return op.op == INV_TAG_POLICY || op.global_op || op.core == CoreId;
   endfunction
 
+  // Host pages of an item's leaf
+  function automatic ppn_t item_first(l1_item_key_t item);
+    return item.ppn & alp_l1_ppn_mask(item.size);
+  endfunction
+
+  function automatic ppn_t item_last(l1_item_key_t item);
+    return item.ppn | ~alp_l1_ppn_mask(item.size);
+  endfunction
+
   // Item that an operation may have changed: same address space and 1 GiB region (512 GiB
   // for a leaf of that size), or a host-physical overlap for a tag-policy operation
   function automatic logic touches(inv_t op, l1_item_key_t item);
@@ -58,7 +67,7 @@ module alp_l1_epoch_props
     end
     if (op.op == INV_HFENCE_GVMA) return guest && same_vmid;
     if (!item.has_leaf) return 1'b1;
-    return !(item.ppn_last < op.hpa_first || item.ppn_first > op.hpa_last);
+    return !(item_last(item) < op.hpa_first || item_first(item) > op.hpa_last);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
