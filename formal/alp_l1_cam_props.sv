@@ -9,9 +9,13 @@ module alp_l1_cam_props
     input logic clk_i,
     input logic rst_ni,
 
-    // Operation applied in this cycle, acknowledged in the next
-    input logic inv_apply_i,
-    input inv_t inv_i,
+    // Operation checked one group of entries a cycle, acknowledged after the last group
+    input logic         inv_sweep_i,
+    input cover_group_t inv_group_i,
+    input inv_t         inv_i,
+
+    // Install written in this cycle
+    input logic install_write_i,
 
     // Valid flops; the entries are read from the bound CAM, whose entry type is its own
     input logic [Entries-1:0] valid_i
@@ -61,13 +65,19 @@ module alp_l1_cam_props
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam int unsigned Lanes = (Entries < CoverLanes) ? Entries : CoverLanes;
+  localparam int unsigned LastGroup = (Entries + Lanes - 1) / Lanes - 1;
+
   logic applied_q;
   inv_t op_q;
   logic [Entries-1:0] remaining;
+  logic [Entries-1:0] pending;
+  logic install_covered;
 
+  // Mark the cycle after the last group of this CAM is checked
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) applied_q <= 1'b0;
-    else applied_q <= inv_apply_i;
+    else applied_q <= inv_sweep_i && int'(inv_group_i) == LastGroup;
   end
 
   always_ff @(posedge clk_i) op_q <= inv_i;
@@ -85,16 +95,43 @@ module alp_l1_cam_props
         alp_l1_cam.entry_q[index].leaf_size,
         alp_l1_cam.entry_q[index].ppn
       );
+      pending[index] = valid_i[index] && covers(
+        inv_i,
+        alp_l1_cam.entry_q[index].regime,
+        alp_l1_cam.entry_q[index].global_page,
+        alp_l1_cam.entry_q[index].asid,
+        alp_l1_cam.entry_q[index].vmid,
+        alp_l1_cam.entry_q[index].key_page,
+        alp_l1_cam.entry_q[index].size,
+        alp_l1_cam.entry_q[index].leaf_size,
+        alp_l1_cam.entry_q[index].ppn
+      );
     end
   end
+
+  assign install_covered = install_write_i && covers(
+      inv_i,
+      alp_l1_cam.install_entry.regime,
+      alp_l1_cam.install_entry.global_page,
+      alp_l1_cam.install_entry.asid,
+      alp_l1_cam.install_entry.vmid,
+      alp_l1_cam.install_entry.key_page,
+      alp_l1_cam.install_entry.size,
+      alp_l1_cam.install_entry.leaf_size,
+      alp_l1_cam.install_entry.ppn
+  );
 
 `ifdef FORMAL
   l1_cam_cleared :
   assert property (@(posedge clk_i) !rst_ni || !applied_q || remaining == '0);
 `else
-  // Nothing an applied operation covers is left at its acknowledgment
+  // Nothing a checked operation covers is left once its last group is done
   alp_l1_cam_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) applied_q |-> remaining == '0);
+
+  // No entry the operation covers is installed while its groups are checked
+  alp_l1_cam_install_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_sweep_i |-> !install_covered);
 `endif
 
 endmodule
