@@ -30,6 +30,11 @@ module alp_l1_front_props
   localparam logic [2:0] WaitMiss = 3'd3;
   localparam logic [2:0] WaitCopy = 3'd4;
   localparam logic [2:0] WaitPipe = 3'd5;
+  localparam logic [2:0] WaitFill = 3'd6;
+
+  // Last group of entries each TLB checks
+  localparam int unsigned DtlbLast = (Cfg.DtlbEntries + CoverLanes - 1) / CoverLanes - 1;
+  localparam int unsigned ItlbLast = (Cfg.ItlbEntries + CoverLanes - 1) / CoverLanes - 1;
 
   // Low page-number bits inside a page of a size
   function automatic int unsigned offset_bits(page_size_e size);
@@ -86,7 +91,8 @@ module alp_l1_front_props
       INV_HFENCE_GVMA:
       return (item.regime == REGIME_TWO || item.regime == REGIME_GONLY) && same_vmid;
       default:
-      return !item.has_leaf || !(item.ppn_last < op.hpa_first || item.ppn_first > op.hpa_last);
+      return !item.has_leaf || !((item.ppn | ~alp_l1_ppn_mask(item.size)) < op.hpa_first ||
+          (item.ppn & alp_l1_ppn_mask(item.size)) > op.hpa_last);
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -95,14 +101,17 @@ module alp_l1_front_props
   logic valid_q;
   logic first;
   logic first_q;
+  logic acked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       first_q <= 1'b0;
+      acked_q <= 1'b0;
     end else begin
       valid_q <= inv_valid_i;
       first_q <= first;
+      acked_q <= inv_valid_i && !first && (acked_q || inv_ack_i);
     end
   end
 
@@ -128,11 +137,22 @@ module alp_l1_front_props
   assign accepted = popped && alp_core_front.fill_accept;
   assign installs = accepted && taken.waiters != '0 && taken.fill.fault.kind == FAULT_NONE;
 
+  logic accepted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) accepted_q <= 1'b0;
+    else accepted_q <= accepted;
+  end
+
   // Clear and install timing in both TLBs
   logic dtlb_install;
   logic itlb_install;
-  logic dtlb_apply;
-  logic itlb_apply;
+  logic dtlb_write;
+  logic itlb_write;
+  logic dtlb_last;
+  logic itlb_last;
+  logic [NumTlbs-1:0] swept_q;
+  logic running;
   logic install_in_clear;
   logic clear_missed;
   logic ack_out_of_step;
@@ -141,22 +161,38 @@ module alp_l1_front_props
 
   assign dtlb_install = alp_core_front.u_dtlb.u_cam.install_valid_i;
   assign itlb_install = alp_core_front.u_itlb.u_cam.install_valid_i;
-  assign dtlb_apply   = alp_core_front.u_dtlb.u_cam.inv_apply_i;
-  assign itlb_apply   = alp_core_front.u_itlb.u_cam.inv_apply_i;
+  assign dtlb_write = alp_core_front.u_dtlb.u_cam.install_write;
+  assign itlb_write = alp_core_front.u_itlb.u_cam.install_write;
+  assign dtlb_last = alp_core_front.u_dtlb.u_cam.inv_sweep_i &&
+      int'(alp_core_front.u_dtlb.u_cam.inv_group_i) == DtlbLast;
+  assign itlb_last = alp_core_front.u_itlb.u_cam.inv_sweep_i &&
+      int'(alp_core_front.u_itlb.u_cam.inv_group_i) == ItlbLast;
 
+  // Note the last group of each TLB checked since the operation started
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) install_q <= 1'b0;
-    else install_q <= installs;
+    if (!rst_ni) begin
+      install_q <= 1'b0;
+      swept_q   <= '0;
+    end else begin
+      install_q <= installs;
+      if (first) swept_q <= '0;
+      else swept_q <= swept_q | {itlb_last, dtlb_last};
+    end
   end
 
-  assign install_in_clear = (dtlb_install && dtlb_apply) || (itlb_install && itlb_apply);
-  assign clear_missed = first && reaches(inv_i) && !(dtlb_apply && itlb_apply);
-  assign ack_out_of_step = inv_ack_i != first_q;
+  assign running = inv_valid_i && !acked_q && reaches(inv_i);
+  assign install_in_clear = running && ((dtlb_write && covers(
+      inv_i, alp_core_front.u_dtlb.u_cam.install_i
+  )) || (itlb_write && covers(
+      inv_i, alp_core_front.u_itlb.u_cam.install_i
+  )));
+  assign clear_missed = inv_ack_i && reaches(inv_i) && swept_q != '1;
+  assign ack_out_of_step = inv_ack_i && (!valid_q || first);
   assign install_unchecked = (dtlb_install || itlb_install) && !install_q;
 
-  // Fills taken in the first cycle of an operation, before its record exists
+  // Fills taken in the first two cycles of an operation, before its record is complete
   logic fill_in_first;
-  assign fill_in_first = popped && first;
+  assign fill_in_first = popped && (first || (first_q && inv_valid_i));
 
   // Every operation that covers the installed entry also touches the item checked for it
 `ifdef FORMAL
@@ -207,15 +243,16 @@ module alp_l1_front_props
       next = 3'(alp_core_front.u_resp.state_d[index]);
       tlb = int'(alp_core_front.u_resp.waiter_q[index].port) >= ItlbPortIndex;
       tlb_next = int'(alp_core_front.u_resp.waiter_d[index].port) >= ItlbPortIndex;
-      holds_now = now == WaitCopy || now == WaitPipe;
-      holds_next = next == WaitCopy || next == WaitPipe;
+      holds_now = now == WaitCopy || now == WaitPipe || now == WaitFill;
+      holds_next = next == WaitCopy || next == WaitPipe || next == WaitFill;
       takes_copy = holds_next && (!holds_now ||
           alp_core_front.u_resp.waiter_d[index].copy != alp_core_front.u_resp.waiter_q[index].copy);
       waiter_left[index] = now == WaitMiss && popped &&
           alp_core_front.fill_mask[tlb][alp_core_front.u_resp.waiter_q[index].miss] &&
-          !(next == WaitCopy || next == WaitPark);
-      copy_unchecked[index] = takes_copy && !accepted;
-      copy_elsewhere[index] = takes_copy && !(next == WaitCopy && copy_write[tlb_next] &&
+          next != WaitFill;
+      copy_unchecked[index] = now == WaitFill && (next == WaitCopy || next == WaitPipe) &&
+          !accepted_q;
+      copy_elsewhere[index] = takes_copy && !(next == WaitFill && copy_write[tlb_next] &&
           alp_core_front.u_resp.waiter_d[index].copy == copy_slot[tlb_next]);
     end
   end
@@ -284,17 +321,15 @@ module alp_l1_front_props
 `else
   // The receipt check counts an operation from its first cycle
   alp_l1_no_fill_in_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first |-> !popped);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_in_first);
   alp_l1_no_install_in_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !install_in_clear);
 
-  // Every operation that reaches the core clears both TLBs and is acknowledged a cycle later
+  // Every operation that reaches the core is checked over both TLBs before it is acknowledged
   alp_l1_clear_applied :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first && reaches(
-      inv_i
-  ) |-> dtlb_apply && itlb_apply);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_missed);
   alp_l1_ack_after_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ack_i == $past(first));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ack_out_of_step);
 
   // Only a fill that passed the receipt check installs, and the check is at least as wide
   // as the clear of the running operation
