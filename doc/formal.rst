@@ -36,11 +36,16 @@ entry that the operation covers. The proofs below take this apart by holder.
 L1 TLBs
 ~~~~~~~
 
-The L1 of a core clears both CAMs in the first cycle of every operation that
-reaches the core and acknowledges in the next cycle. Fills are not taken in
-that first cycle, and a fill taken in the cycle before it, which would
-install in it, is dropped. From the second cycle on, the receipt check holds
-the operation in its history. The four proofs compose as follows.
+The L1 of a core records every operation in its first cycle and the block
+mask of a tag-policy range in its second. From the third cycle it checks one
+group of 16 CAM entries a cycle over shared compare lanes and acknowledges in
+the cycle after the last group (the sixth cycle with 48 DTLB entries). The
+install of a fill taken in the cycle before the operation is cancelled in the
+first cycle, and no fill is taken in the first two cycles, so every fill taken
+later is checked against the complete history. A fill taken during the check
+may install into a group that is already checked, because the receipt check
+refuses every fill that overlaps the operation. The four proofs compose as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -50,12 +55,14 @@ the operation in its history. The four proofs compose as follows.
      - What it shows
      - Assumes, and where that is proved
    * - ``l1_cam-clear``
-     - In the cycle after a clear is applied, no valid CAM entry is covered
-       by the operation. Address fences are matched at the leaf size, a GVMA
-       takes every entry of its VMID, and a tag-policy range takes every
-       entry whose pages it overlaps.
-     - No install in the cycle of the clear (``l1_no_install_in_clear`` in
-       ``l1_front-glue``)
+     - In the cycle after the last group is checked, no valid CAM entry is
+       covered by the operation. Address fences are matched at the leaf
+       size, a GVMA takes every entry of its VMID, and a tag-policy range
+       takes every entry whose pages it overlaps. The CAM has 17 entries, so
+       two groups are checked.
+     - Groups are checked in order from zero with the operation and its
+       block mask held, and no covered entry is installed while they are
+       checked (``l1_no_install_in_clear`` in ``l1_front-glue``)
    * - ``l1_epoch-receipt``
      - From the cycle after its first cycle, the receipt check refuses every
        item older than an operation that reaches the core and touches the
@@ -65,15 +72,16 @@ the operation in its history. The four proofs compose as follows.
        item more than four epochs behind.
      - The channel rules below
    * - ``l1_front-glue``
-     - No fill is taken in the first cycle of an operation. No CAM installs
-       in the cycle of a clear. Every operation that reaches the core clears
-       both CAMs in its first cycle and is acknowledged in the next. The CAMs
+     - No fill is taken in the first two cycles of an operation. No entry
+       that the operation covers is installed from its first cycle to its
+       acknowledgment. Every operation that reaches the core has the last
+       group of both CAMs checked before it is acknowledged. The CAMs
        install only a fill that passed the receipt check in the cycle
        before. No fill copy is written while a waiter still reads it.
      - The channel and fill rules below
    * - ``l1_front-merge``
      - A fill that fails the receipt check answers no waiter, which is the
-       L1 side of review finding R2. From the second cycle of an operation,
+       L1 side of review finding R2. At the acknowledgment of an operation,
        every fill copy written before it whose item the operation touches is
        marked stale, so a waiter replayed from it misses again. Every
        operation that covers an installed entry touches the item that the
@@ -83,6 +91,11 @@ the operation in its history. The four proofs compose as follows.
      - After the acknowledgment, a covered entry can be valid only if it was
        installed from a fill at least as new as the operation.
      -
+
+The design compares tag-policy ranges by aligned blocks, which removes more
+than the range but never less. The properties name the exact overlap of the
+range with the host pages of an entry or item (its page masked at its size),
+so they hold for any block compare that contains it.
 
 The item compare of ``l1_front-merge`` is what lets the receipt check stand
 for the CAM clear. It is bounded, because its induction needs invariants of the
@@ -190,10 +203,13 @@ In the L1, requests that miss on a page with a miss in flight wait on that
 miss entry. When its fill arrives, every waiter is moved on together and later
 answered from one copy of the fill. ``l1_front-merge`` shows:
 
-* every waiter of an entry whose fill is popped moves to the copy state or
-  back to the parked queue in that cycle,
-* a waiter takes a copy only in a cycle in which a fill passing the receipt
-  check writes that copy, and takes the copy written then,
+* every waiter of an entry whose fill is popped moves to the filled state
+  (state 6) in that cycle,
+* a waiter takes a copy only from the filled state, in the cycle in which
+  the fill writes that copy, and takes the copy written then,
+* a waiter leaves the filled state for the copy or replay state only if its
+  fill passed the receipt check, and otherwise goes back to the parked
+  queue,
 * no copy is written while a waiter still reads it (also proved without
   bound in ``l1_front-glue``).
 

@@ -217,6 +217,7 @@ module alp_l1_front_fv
   logic [MissIds-1:0] sent;
   logic [MissIds-1:0] same_walk;
   l1_miss_key_t first_key;
+  l1_ctx_t first_walk;
   xlate_ctx_t first_ctx;
   regime_e first_regime;
   entry_vpn_t size_mask;
@@ -233,10 +234,11 @@ module alp_l1_front_fv
     for (int index = MissIds - 1; index >= 0; index--) begin
       if (fill_i.waiters[index]) first_key = waiting_key[index];
     end
-    first_ctx = alp_l1_walk_ctx(first_key.ctx);
+    first_walk = alp_l1_walk_ctx(first_key.ctx);
+    first_ctx = alp_l1_unpack_ctx(first_walk);
     for (int unsigned index = 0; index < MissIds; index++) begin
       same_walk[index] = !fill_i.waiters[index] || (waiting_key[index].vpn == first_key.vpn &&
-          alp_l1_walk_ctx(waiting_key[index].ctx) == first_ctx);
+          alp_l1_walk_ctx(waiting_key[index].ctx) == first_walk);
     end
     first_regime = alp_regime(first_ctx);
     size_mask = alp_size_mask(fill_i.fill.entry.size);
@@ -312,6 +314,46 @@ module alp_l1_front_fv
   assume property (@(posedge clk_i) !inv_valid_i || fence_address_valid);
   assume_probe_address :
   assume property (@(posedge clk_i) probe_address_valid);
+  // Count the cycles since the last operation started
+  localparam int unsigned SweepCycles = (TlbEntries + CoverLanes - 1) / CoverLanes;
+  localparam int unsigned AckPhase = SweepCycles + 2;
+  localparam int unsigned SweptPhase = SweepCycles + 2;
+  localparam int unsigned PhaseLimit = 15;
+
+  logic [3:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) phase_q <= 4'(PhaseLimit);
+    else if (inv_valid_i && !valid_q) phase_q <= 4'd1;
+    else if (phase_q != 4'(PhaseLimit)) phase_q <= phase_q + 1'b1;
+  end
+
+  // Helper invariants for induction: the operation's timing in the L1 and the properties
+  logic operation_matches;
+  logic running;
+  logic applies;
+
+  assign running = phase_q != '0 && int'(phase_q) <= AckPhase;
+  assign applies = dut.u_epoch.history_q[0].applies;
+  assign operation_matches = phase_q != '0 && dut.u_epoch.seen_q == valid_q &&
+      dut.u_epoch.second_q == (phase_q == 4'd1) &&
+      dut.u_epoch.sweep_q == (phase_q >= 4'd2 && phase_q < 4'(AckPhase)) &&
+      (!dut.u_epoch.sweep_q || int'(dut.u_epoch.group_q) == int'(phase_q) - 2) &&
+      dut.u_epoch.ack_q == (phase_q == 4'(AckPhase)) &&
+      (!running || (valid_q && !acked_q && dut.u_epoch.history_q[0].valid &&
+       dut.u_epoch.history_q[0].op == inv_q &&
+       applies == alp_l1_op_applies(inv_q, CoreId))) &&
+      (!running || phase_q == 4'd1 || dut.u_epoch.history_q[0].block ==
+       alp_l1_block_mask(inv_q.hpa_first, inv_q.hpa_last)) &&
+      dut.u_l1_front_props.valid_q == valid_q &&
+      dut.u_l1_front_props.first_q == (phase_q == 4'd1) &&
+      dut.u_l1_front_props.acked_q == acked_q &&
+      (!running || dut.u_l1_front_props.swept_q ==
+       ((applies && int'(phase_q) > SweptPhase - 1) ? 2'b11 : 2'b00));
+
+  timing_operation :
+  assert property (@(posedge clk_i) !rst_ni || !started_q || operation_matches);
+
   assume_epoch_step :
   assume property (@(posedge clk_i)
       !started_q || !rst_ni || epoch_i == epoch_q + epoch_t'(valid_q && !inv_valid_i));

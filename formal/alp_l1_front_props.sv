@@ -154,6 +154,7 @@ module alp_l1_front_props
   logic [NumTlbs-1:0] swept_q;
   logic running;
   logic install_in_clear;
+  logic install_covered;
   logic clear_missed;
   logic ack_out_of_step;
   logic install_unchecked;
@@ -181,11 +182,14 @@ module alp_l1_front_props
   end
 
   assign running = inv_valid_i && !acked_q && reaches(inv_i);
-  assign install_in_clear = running && ((dtlb_write && covers(
-      inv_i, alp_core_front.u_dtlb.u_cam.install_i
-  )) || (itlb_write && covers(
-      inv_i, alp_core_front.u_itlb.u_cam.install_i
-  )));
+  assign install_in_clear = (dtlb_write || itlb_write) && inv_valid_i && reaches(
+      inv_i
+  ) && (first || first_q);
+  assign install_covered = installs && running && covers(
+      inv_i, taken.fill.entry
+  ) && alp_epoch_after(
+      inv_i.epoch, alp_core_front.u_epoch.check_epoch_i
+  );
   assign clear_missed = inv_ack_i && reaches(inv_i) && swept_q != '1;
   assign ack_out_of_step = inv_ack_i && (!valid_q || first);
   assign install_unchecked = (dtlb_install || itlb_install) && !install_q;
@@ -257,8 +261,8 @@ module alp_l1_front_props
     end
   end
 
-  // Copies written before an operation that touches their item are marked stale from its
-  // second cycle, so a replay from them misses again
+  // Copies written before an operation that touches their item are marked stale by its
+  // acknowledgment, so a replay from them misses again
   logic [CopySlots-1:0] older_q[NumTlbs];
   logic [CopySlots-1:0] copy_stale[NumTlbs];
   logic [NumTlbs-1:0] copy_unmarked;
@@ -284,7 +288,7 @@ module alp_l1_front_props
         l1_item_key_t item;
         item = (tlb == 0) ? alp_core_front.u_dtlb.u_miss.copy_item_q[slot] :
             alp_core_front.u_itlb.u_miss.copy_item_q[slot];
-        if (inv_valid_i && valid_q && reaches(
+        if (inv_ack_i && reaches(
                 inv_i
             ) && copy_busy[tlb][slot] && older_q[tlb][slot] && touches(
                 inv_i, item
@@ -300,6 +304,8 @@ module alp_l1_front_props
   assert property (@(posedge clk_i) !rst_ni || !fill_in_first);
   l1_no_install_in_clear :
   assert property (@(posedge clk_i) !rst_ni || !install_in_clear);
+  l1_no_covered_install :
+  assert property (@(posedge clk_i) !rst_ni || !install_covered);
   l1_clear_applied :
   assert property (@(posedge clk_i) !rst_ni || !clear_missed);
   l1_ack_after_clear :
@@ -324,6 +330,8 @@ module alp_l1_front_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_in_first);
   alp_l1_no_install_in_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !install_in_clear);
+  alp_l1_no_covered_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !install_covered);
 
   // Every operation that reaches the core is checked over both TLBs before it is acknowledged
   alp_l1_clear_applied :

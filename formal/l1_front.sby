@@ -20,8 +20,8 @@ prep -top alp_l1_front_fv
 flatten
 memory_map
 opt -fast
-glue: chformal -remove alp_l1_front_fv/*copy_marked alp_l1_front_fv/*item_wide_enough alp_l1_front_fv/*helper_* alp_l1_front_fv/*waiters_follow_fill alp_l1_front_fv/*stale_fill_answers_none alp_l1_front_fv/*waiters_share_copy
-merge: chformal -remove alp_l1_front_fv/*helper_* alp_l1_front_fv/*no_fill_in_first alp_l1_front_fv/*no_install_in_clear alp_l1_front_fv/*clear_applied alp_l1_front_fv/*ack_after_clear alp_l1_front_fv/*install_checked alp_l1_front_fv/*copy_not_overwritten
+glue: chformal -remove alp_l1_front_fv/*copy_marked alp_l1_front_fv/*no_covered_install alp_l1_front_fv/*item_wide_enough alp_l1_front_fv/*helper_* alp_l1_front_fv/*waiters_follow_fill alp_l1_front_fv/*stale_fill_answers_none alp_l1_front_fv/*waiters_share_copy
+merge: chformal -remove alp_l1_front_fv/*helper_* alp_l1_front_fv/*timing_* alp_l1_front_fv/*no_fill_in_first alp_l1_front_fv/*no_install_in_clear alp_l1_front_fv/*clear_applied alp_l1_front_fv/*ack_after_clear alp_l1_front_fv/*install_checked alp_l1_front_fv/*copy_not_overwritten
 
 [files]
 ../rtl/alp_pkg.sv
