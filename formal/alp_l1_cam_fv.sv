@@ -89,10 +89,6 @@ module alp_l1_cam_fv
   assume property (@(posedge clk_i)
       !inv_sweep_i || inv_block_i == alp_l1_block_mask(inv_i.hpa_first, inv_i.hpa_last));
 
-  // Fills that pass the receipt check never overlap the operation being checked
-  assume_no_covered_install :
-  assume property (@(posedge clk_i) !inv_sweep_i || !dut.u_l1_cam_props.install_covered);
-
   // Helper invariant for induction: a translated entry keys on a zero-extended VPN
   logic keys_extended;
 
@@ -106,7 +102,8 @@ module alp_l1_cam_fv
     end
   end
 
-  // Helper invariant for induction: checked groups hold nothing the operation covers
+  // Helper invariant for induction: checked groups hold nothing the operation covers,
+  // apart from entries written since
   logic checked_clear;
 
   always_comb begin

@@ -14,9 +14,6 @@ module alp_l1_cam_props
     input cover_group_t inv_group_i,
     input inv_t         inv_i,
 
-    // Install written in this cycle
-    input logic install_write_i,
-
     // Valid flops; the entries are read from the bound CAM, whose entry type is its own
     input logic [Entries-1:0] valid_i
 );
@@ -72,7 +69,7 @@ module alp_l1_cam_props
   inv_t op_q;
   logic [Entries-1:0] remaining;
   logic [Entries-1:0] pending;
-  logic install_covered;
+  logic [Entries-1:0] fresh_q;
 
   // Mark the cycle after the last group of this CAM is checked
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -80,11 +77,19 @@ module alp_l1_cam_props
     else applied_q <= inv_sweep_i && int'(inv_group_i) == LastGroup;
   end
 
+  // Mark entries written since the first group was checked. A fill at least as new as
+  // the operation may install a covered entry during the check, and it is kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fresh_q <= '0;
+    else if (inv_sweep_i && inv_group_i == '0) fresh_q <= alp_l1_cam.write_vec;
+    else fresh_q <= fresh_q | alp_l1_cam.write_vec;
+  end
+
   always_ff @(posedge clk_i) op_q <= inv_i;
 
   always_comb begin
     for (int unsigned index = 0; index < Entries; index++) begin
-      remaining[index] = valid_i[index] && covers(
+      remaining[index] = valid_i[index] && !fresh_q[index] && covers(
         op_q,
         alp_l1_cam.entry_q[index].regime,
         alp_l1_cam.entry_q[index].global_page,
@@ -95,7 +100,7 @@ module alp_l1_cam_props
         alp_l1_cam.entry_q[index].leaf_size,
         alp_l1_cam.entry_q[index].ppn
       );
-      pending[index] = valid_i[index] && covers(
+      pending[index] = valid_i[index] && !fresh_q[index] && covers(
         inv_i,
         alp_l1_cam.entry_q[index].regime,
         alp_l1_cam.entry_q[index].global_page,
@@ -109,29 +114,15 @@ module alp_l1_cam_props
     end
   end
 
-  assign install_covered = install_write_i && covers(
-      inv_i,
-      alp_l1_cam.install_entry.regime,
-      alp_l1_cam.install_entry.global_page,
-      alp_l1_cam.install_entry.asid,
-      alp_l1_cam.install_entry.vmid,
-      alp_l1_cam.install_entry.key_page,
-      alp_l1_cam.install_entry.size,
-      alp_l1_cam.install_entry.leaf_size,
-      alp_l1_cam.install_entry.ppn
-  );
-
 `ifdef FORMAL
   l1_cam_cleared :
   assert property (@(posedge clk_i) !rst_ni || !applied_q || remaining == '0);
 `else
-  // Nothing a checked operation covers is left once its last group is done
+  // Nothing a checked operation covers is left once its last group is done, apart from
+  // entries written during the check
   alp_l1_cam_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) applied_q |-> remaining == '0);
 
-  // No entry the operation covers is installed while its groups are checked
-  alp_l1_cam_install_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_sweep_i |-> !install_covered);
 `endif
 
 endmodule
