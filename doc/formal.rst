@@ -56,13 +56,13 @@ follows.
      - Assumes, and where that is proved
    * - ``l1_cam-clear``
      - In the cycle after the last group is checked, no valid CAM entry is
-       covered by the operation. Address fences are matched at the leaf
-       size, a GVMA takes every entry of its VMID, and a tag-policy range
-       takes every entry whose pages it overlaps. The CAM has 17 entries, so
-       two groups are checked.
+       covered by the operation unless it was written during the check.
+       Address fences are matched at the leaf size, a GVMA takes every entry
+       of its VMID, and a tag-policy range takes every entry whose pages it
+       overlaps. The CAM has 17 entries, so two groups are checked.
      - Groups are checked in order from zero with the operation and its
-       block mask held, and no covered entry is installed while they are
-       checked (``l1_no_install_in_clear`` in ``l1_front-glue``)
+       block mask held (``l1_clear_applied`` in ``l1_front-glue`` for the
+       last group)
    * - ``l1_epoch-receipt``
      - From the cycle after its first cycle, the receipt check refuses every
        item older than an operation that reaches the core and touches the
@@ -72,9 +72,8 @@ follows.
        item more than four epochs behind.
      - The channel rules below
    * - ``l1_front-glue``
-     - No fill is taken in the first two cycles of an operation. No entry
-       that the operation covers is installed from its first cycle to its
-       acknowledgment. Every operation that reaches the core has the last
+     - No fill is taken in the first two cycles of an operation, and no
+       install lands in them. Every operation that reaches the core has the last
        group of both CAMs checked before it is acknowledged. The CAMs
        install only a fill that passed the receipt check in the cycle
        before. No fill copy is written while a waiter still reads it.
@@ -85,9 +84,11 @@ follows.
        every fill copy written before it whose item the operation touches is
        marked stale, so a waiter replayed from it misses again. Every
        operation that covers an installed entry touches the item that the
-       receipt check compared. Also the merge properties below.
+       receipt check compared, and no fill older than a running operation
+       installs an entry that the operation covers
+       (``l1_no_covered_install``). Also the merge properties below.
      - The channel and fill rules below
-   * - ``l1_cam-clear`` and ``l1_epoch-receipt`` together
+   * - ``l1_cam-clear``, ``l1_epoch-receipt`` and ``l1_front-merge`` together
      - After the acknowledgment, a covered entry can be valid only if it was
        installed from a fill at least as new as the operation.
      -
@@ -205,11 +206,10 @@ answered from one copy of the fill. ``l1_front-merge`` shows:
 
 * every waiter of an entry whose fill is popped moves to the filled state
   (state 6) in that cycle,
-* a waiter takes a copy only from the filled state, in the cycle in which
-  the fill writes that copy, and takes the copy written then,
+* a waiter takes a copy only by entering the filled state in the cycle in
+  which the fill writes that copy, and takes the copy written then,
 * a waiter leaves the filled state for the copy or replay state only if its
-  fill passed the receipt check, and otherwise goes back to the parked
-  queue,
+  fill passed the receipt check,
 * no copy is written while a waiter still reads it (also proved without
   bound in ``l1_front-glue``).
 
@@ -220,8 +220,9 @@ Results
 
 The times below were measured with three proofs in parallel on a shared
 machine under heavy load (a load average near 100 on eight cores), so they
-are upper figures. Most of the time of the two ``l1_front`` proofs goes into
-reading and flattening the front end.
+are upper figures. The four L1 proofs were timed with up to three jobs in
+parallel at a load average near 10. Most of the time of the two ``l1_front``
+proofs goes into reading and flattening the front end.
 
 .. list-table::
    :header-rows: 1
@@ -234,19 +235,19 @@ reading and flattening the front end.
    * - ``l1_epoch-receipt``
      - k-induction (Yices)
      - unbounded
-     - 49 s
+     - 48 s
    * - ``l1_cam-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 27 s
+     - 109 s
    * - ``l1_front-glue``
      - k-induction (Bitwuzla)
      - unbounded
-     - 112 s
+     - 57 s
    * - ``l1_front-merge``
      - BMC (ABC ``bmc3``)
      - 8 cycles
-     - 121 s
+     - 72 s
    * - ``walk_cache-vs_nonleaf``, ``-g_nonleaf``, ``-g_leaf``
      - k-induction (Bitwuzla)
      - unbounded
