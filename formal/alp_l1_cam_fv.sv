@@ -15,10 +15,10 @@ module alp_l1_cam_fv
     input logic rst_ni,
 
     // Free stimulus
-    input logic        lookup_valid_i [Ports],
-    input lookup_req_t lookup_i       [Ports],
-    input logic        fill_valid_i,
-    input entry_t      fill_i,
+    input logic         lookup_valid_i  [Ports],
+    input lookup_req_t  lookup_i        [Ports],
+    input logic         fill_valid_i,
+    input entry_t       fill_i,
     input logic         install_valid_i,
     input entry_t       install_i,
     input logic         install_cancel_i,
@@ -38,14 +38,14 @@ module alp_l1_cam_fv
       .Entries(Entries),
       .Ports  (Ports)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_valid_i (lookup_valid_i),
-      .lookup_i       (lookup_i),
-      .answer_o       (answer),
-      .fill_valid_i   (fill_valid_i),
-      .fill_i         (fill_i),
-      .install_valid_i(install_valid_i),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_valid_i  (lookup_valid_i),
+      .lookup_i        (lookup_i),
+      .answer_o        (answer),
+      .fill_valid_i    (fill_valid_i),
+      .fill_i          (fill_i),
+      .install_valid_i (install_valid_i),
       .install_i       (install_i),
       .install_cancel_i(install_cancel_i),
       .inv_sweep_i     (inv_sweep_i),
@@ -86,8 +86,9 @@ module alp_l1_cam_fv
   assume_sweep_op :
   assume property (@(posedge clk_i) !sweep_q || inv_i == op_q);
   assume_sweep_block :
-  assume property (@(posedge clk_i)
-      !inv_sweep_i || inv_block_i == alp_l1_block_mask(inv_i.hpa_first, inv_i.hpa_last));
+  assume property (@(posedge clk_i) !inv_sweep_i || inv_block_i == alp_l1_block_mask(
+      inv_i.hpa_first, inv_i.hpa_last
+  ));
 
   // Helper invariant for induction: a translated entry keys on a zero-extended VPN
   logic keys_extended;

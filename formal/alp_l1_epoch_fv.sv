@@ -46,8 +46,8 @@ module alp_l1_epoch_fv
   cover_group_t inv_group;
   inv_t         inv_op;
   ppn_t         inv_block;
-  epoch_t stamp;
-  logic   check_current;
+  epoch_t       stamp;
+  logic         check_current;
 
   alp_l1_epoch #(
       .Cfg   (FvCfg),
@@ -159,8 +159,9 @@ module alp_l1_epoch_fv
   always_comb begin
     block_holds = 1'b1;
     for (int unsigned index = 0; index < HistoryDepth; index++) begin
-      if (dut.history_q[index].block != '0 && dut.history_q[index].block !=
-          alp_l1_block_mask(dut.history_q[index].op.hpa_first, dut.history_q[index].op.hpa_last)) begin
+      if (dut.history_q[index].block != '0 && dut.history_q[index].block != alp_l1_block_mask(
+              dut.history_q[index].op.hpa_first, dut.history_q[index].op.hpa_last
+          )) begin
         block_holds = 1'b0;
       end
     end
