@@ -95,7 +95,7 @@ test or run that covers the case, or says that none exists yet.
        every operation kind, and at each sweep position), slice pipeline model
        (``make model``). The same rule in the L1 is proved by
        ``l1_epoch-receipt`` and ``l1_front-glue`` (no fill taken or installed
-       in the first cycle, the operation in the check from the next). The
+       in the first two cycles, the operation in the check from the second). The
        slice sweep itself is not proved yet.
    * - R7
      - With tagging on, a 1 GiB leaf straddles the end of the tag table. The
