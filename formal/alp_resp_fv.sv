@@ -119,7 +119,8 @@ module alp_resp_fv
 
   // Invariants over the unit's own state, for the induction
   alp_resp_inv #(
-      .Waits(WaitEntries)
+      .lookup_req_t(alp_l1_pkg::l1_req_t),
+      .Waits       (WaitEntries)
   ) u_inv (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
