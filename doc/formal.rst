@@ -44,8 +44,8 @@ install of a fill taken in the cycle before the operation is cancelled in the
 first cycle, and no fill is taken in the first two cycles, so every fill taken
 later is checked against the complete history. A fill taken during the check
 may install into a group that is already checked, because the receipt check
-refuses every fill that overlaps the operation. The four proofs compose as
-follows.
+refuses every fill older than the operation that overlaps it. A newer fill
+holds the new translation and is kept. The four proofs compose as follows.
 
 .. list-table::
    :header-rows: 1
@@ -61,8 +61,9 @@ follows.
        of its VMID, and a tag-policy range takes every entry whose pages it
        overlaps. The CAM has 17 entries, so two groups are checked.
      - Groups are checked in order from zero with the operation and its
-       block mask held (``l1_clear_applied`` in ``l1_front-glue`` for the
-       last group)
+       block mask held. This order is not proved. ``l1_clear_applied`` in
+       ``l1_front-glue`` shows only that the last group of each CAM is
+       checked before the acknowledgment.
    * - ``l1_epoch-receipt``
      - From the cycle after its first cycle, the receipt check refuses every
        item older than an operation that reaches the core and touches the
@@ -73,8 +74,8 @@ follows.
      - The channel rules below
    * - ``l1_front-glue``
      - No fill is taken in the first two cycles of an operation, and no
-       install lands in them. Every operation that reaches the core has the last
-       group of both CAMs checked before it is acknowledged. The CAMs
+       install lands in them. Every operation that reaches the core has the
+       last group of both CAMs checked before it is acknowledged. The CAMs
        install only a fill that passed the receipt check in the cycle
        before. No fill copy is written while a waiter still reads it.
      - The channel and fill rules below
