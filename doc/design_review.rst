@@ -200,14 +200,16 @@ test or run that covers the case, or says that none exists yet.
        the VMID stale, restarting it before its first read returns, so no
        walk of the guest ever completes.
      - hang
-     - After a walk has restarted four times, the shootdown controller
-       holds its next operation until that walk has filled, or until a
-       cycle limit expires so that stalled memory cannot block
-       invalidations.
+     - After a walk has restarted four times, or an L1 miss entry has
+       waited 8,192 cycles, the shootdown controller holds its next
+       operation until that walk has filled and the L1 miss entry has its
+       fill, or until a cycle limit expires so that stalled memory cannot
+       block invalidations.
      - ``shootdown_starve``, ``shootdown_starve_c2s4q1`` (hold, release, the
        cycle limit, a barrier and a reset during a hold, with the flag driven
        by the testbench), ``walk_starving`` (the walk scheduler's flag after
-       four restarts), and at the top level ``sys_s5_gvma_stream`` (two cores
+       four restarts), ``l1_starving`` (the miss-entry flag), and at the top
+       level ``sys_s5_gvma_stream`` (two cores
        stream single-page HFENCE.GVMA operations while a third core walks in
        the same VMID).
    * - S6

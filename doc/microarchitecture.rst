@@ -177,6 +177,14 @@ lowest free entry, and a new entry is offered to its link in the cycle it is
 allocated. Each request link has one register, loaded round robin from the
 eight miss entries (four DTLB, four ITLB) of its slice.
 
+Each miss entry counts the cycles since it was allocated, up to
+``StarveWaitCycles`` (8,192). The front end registers the OR of the entries
+that have reached the mark as its ``starving`` output, which drops in the
+cycle after the last such entry is answered. Under the walk benchmark
+(``sys_bench_walks``) a miss entry can wait several thousand cycles in the
+walk queue, and the mark is placed well above that, so only a miss that
+fences keep from filling raises the flag.
+
 The waiting buffer holds the requests that are not answered in stage 2. A
 waiting request, a miss entry and a request-link register keep the
 translation state in packed form. Of ``satp`` and ``vsatp`` only the root in
@@ -674,11 +682,27 @@ broadcast.
 
 A stream of operations can mark a walk stale before its first read returns
 every time. The walk scheduler therefore raises ``walk_starving`` while any
-busy context has restarted four times. While it is high, the controller holds
-the next operation until the flag drops or 4,096 cycles (``StarveHoldCycles``)
-have passed, so that stalled memory cannot block invalidations. An uncached
-Sv48x4 walk at 80-cycle memory latency fits in that limit with margin. The
-count restarts with each operation, and a later operation is held again.
+busy context has restarted four times. A walk that completes can still lose
+its fill, because the next operation then overlaps it on its way to the
+slice or the L1 and the receipt check drops it. The controller's starving
+input is therefore the OR of ``walk_starving`` and the ``starving`` output of
+every core front end, and it stays high until the L1 miss entry that waited
+too long has its fill. While it is high, the controller holds the next
+operation until the flag drops or 4,096 cycles (``StarveHoldCycles``) have
+passed, so that stalled memory cannot block invalidations. During the hold
+the walk, the tag join, the slice install and the L1 fill complete without a
+drop. An uncached Sv48x4 walk at 80-cycle memory latency fits in that limit
+with margin. The count restarts with each operation, and a later operation
+is held again.
+
+A fill that the L1 refuses sends its waiters back to park, and their miss
+comes back in a new entry. The TLB keeps the oldest age of the refused
+entries and gives it to the next parked miss that allocates, and the front
+end stays starving in between if that age is at the mark. A miss whose
+fills keep being refused therefore still reaches the mark. Another parked
+miss can take the age first, which costs at most one more wait. This gives
+the bound in the interface specification (Fences) for a lookup under a
+stream of fences.
 
 Epochs
 ~~~~~~

@@ -64,6 +64,7 @@ module alp_l1_front_fv
   logic [1:0]  dtlb_misses;
   logic        itlb_hit;
   logic        itlb_miss;
+  logic        starving;
 
   assign miss_ready[0] = miss_ready_i;
   assign fill_valid[0] = fill_valid_i;
@@ -99,7 +100,8 @@ module alp_l1_front_fv
       .dtlb_hits_o     (dtlb_hits),
       .dtlb_misses_o   (dtlb_misses),
       .itlb_hit_o      (itlb_hit),
-      .itlb_miss_o     (itlb_miss)
+      .itlb_miss_o     (itlb_miss),
+      .starving_o      (starving)
   );
 
   // Reset in the first cycle only

@@ -53,7 +53,10 @@ module alp_core_front
     output logic [1:0] dtlb_hits_o,
     output logic [1:0] dtlb_misses_o,
     output logic       itlb_hit_o,
-    output logic       itlb_miss_o
+    output logic       itlb_miss_o,
+
+    // A miss entry of either TLB has waited StarveWaitCycles
+    output logic starving_o
 );
 
   localparam int unsigned Slices = Cfg.NumSlices;
@@ -105,6 +108,7 @@ module alp_core_front
 
   // Invalidation state
   logic inv_hold;
+  logic [NumTlbs-1:0] tlb_starving;
   logic inv_cancel;
   logic inv_apply;
   logic inv_sweep;
@@ -255,7 +259,8 @@ module alp_core_front
       .inv_sweep_i(inv_sweep),
       .inv_group_i(inv_group),
       .inv_i(inv_op),
-      .inv_block_i(inv_block)
+      .inv_block_i(inv_block),
+      .starving_o(tlb_starving[0])
   );
 
   // Instruction TLB
@@ -324,7 +329,8 @@ module alp_core_front
       .inv_sweep_i(inv_sweep),
       .inv_group_i(inv_group),
       .inv_i(inv_op),
-      .inv_block_i(inv_block)
+      .inv_block_i(inv_block),
+      .starving_o(tlb_starving[ItlbIndex])
   );
 
   // Take one fill per cycle, round robin over the slices, and none in the first two
@@ -493,6 +499,12 @@ module alp_core_front
         end
       end
     end
+  end
+
+  // Register the starving flag for the shootdown controller
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) starving_o <= 1'b0;
+    else starving_o <= tlb_starving != '0;
   end
 
 `ifndef SYNTHESIS

@@ -40,6 +40,7 @@ module alp_l1_miss
     input  logic         [L1MissPerTlb-1:0] fill_mask_i,
     output l1_miss_key_t                    fill_key_o,
     input  logic                            fill_pop_i,
+    input  logic                            fill_accept_i,
     // The epoch is checked by the core before the fill gets here
     /* verilator lint_off UNUSEDSIGNAL */
     input  fill_t                           fill_i,
@@ -56,7 +57,10 @@ module alp_l1_miss
     // Invalidation, registered in its first cycle
     input logic inv_apply_i,
     input inv_t inv_i,
-    input ppn_t inv_block_i
+    input ppn_t inv_block_i,
+
+    // An entry has waited StarveWaitCycles
+    output logic starving_o
 );
 
   typedef enum logic [1:0] {
@@ -77,8 +81,17 @@ module alp_l1_miss
     vpn_t gpa_vpn;
   } copy_t;
 
+  typedef logic [MissAgeWidth-1:0] miss_age_t;
+  localparam miss_age_t AgeLimit = miss_age_t'(StarveWaitCycles);
+
   miss_state_e state_q[L1MissPerTlb];
   l1_miss_key_t key_q[L1MissPerTlb];
+  miss_age_t age_q[L1MissPerTlb];
+  logic [L1MissPerTlb-1:0] starving;
+  logic refused;
+  miss_age_t refused_age;
+  logic carry_valid_q;
+  miss_age_t carry_age_q;
 
   logic [L1MissPerTlb-1:0] busy;
   logic [L1MissPerTlb-1:0] freeing;
@@ -189,6 +202,56 @@ module alp_l1_miss
     end
   end
 
+  // Take the oldest age among the entries of a refused fill
+  assign refused = fill_pop_i && !fill_accept_i && fill_mask_i != '0;
+
+  always_comb begin
+    refused_age = '0;
+    for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
+      if (fill_mask_i[index] && age_q[index] > refused_age) refused_age = age_q[index];
+    end
+  end
+
+  // A refused fill sends its waiters back to park, and their miss comes back in a new entry.
+  // Carry the age over to the next parked miss, so that a walk whose fill keeps being
+  // refused still reaches the mark.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_valid_q <= 1'b0;
+      carry_age_q   <= '0;
+    end else if (refused) begin
+      carry_valid_q <= 1'b1;
+      carry_age_q   <= refused_age;
+    end else if (park_done_o) begin
+      carry_valid_q <= 1'b0;
+      carry_age_q   <= '0;
+    end
+  end
+
+  // Count the cycles each entry waits, up to the starving mark
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < L1MissPerTlb; index++) age_q[index] <= '0;
+    end else begin
+      for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
+        if (allocate[index]) begin
+          age_q[index] <= carry_valid_q ? carry_age_q : '0;
+        end else if (busy[index] && age_q[index] != AgeLimit) begin
+          age_q[index] <= age_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
+      starving[index] = busy[index] && age_q[index] == AgeLimit;
+    end
+  end
+
+  // Stay starving between a refused fill and its replayed miss
+  assign starving_o = starving != '0 || (carry_valid_q && carry_age_q == AgeLimit);
+
   // Pick the lowest waiting entry as the fill's representative
   always_comb begin
     fill_key_o = key_q[0];
@@ -283,6 +346,13 @@ module alp_l1_miss
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(allocate));
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_write |-> copy_ready_o);
+
+  // The count stops at the mark, and a new miss starts from zero unless it takes a carry
+  for (genvar index = 0; index < L1MissPerTlb; index++) begin : gen_age_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) age_q[index] <= AgeLimit);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     allocate[index] && !carry_valid_q |=> age_q[index] == '0);
+  end
 `endif
 
 endmodule

@@ -14,6 +14,12 @@ package alp_l1_pkg;
   localparam int unsigned CopySlots = L1MissPerTlb;
   localparam int unsigned CopyIndexWidth = $clog2(CopySlots);
 
+  // A miss entry that has waited this long holds the next shootdown operation. Misses under
+  // the walk benchmark can wait several thousand cycles in the walk queue, so the mark is
+  // placed well above that and only a walk that fences keep from filling reaches it.
+  localparam int unsigned StarveWaitCycles = 8192;
+  localparam int unsigned MissAgeWidth = $clog2(StarveWaitCycles + 1);
+
   // 1 GiB region of a virtual page number, and the part that names a 512 GiB leaf
   localparam int unsigned RegionLsb = 18;
   localparam int unsigned RegionWidth = VpnWidth - RegionLsb;

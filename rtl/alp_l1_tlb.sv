@@ -62,7 +62,10 @@ module alp_l1_tlb
     input logic         inv_sweep_i,
     input cover_group_t inv_group_i,
     input inv_t         inv_i,
-    input ppn_t         inv_block_i
+    input ppn_t         inv_block_i,
+
+    // A miss entry has waited StarveWaitCycles
+    output logic starving_o
 );
 
   l1_answer_t cam_answer[Ports];
@@ -124,6 +127,7 @@ module alp_l1_tlb
       .fill_mask_i(fill_mask_i),
       .fill_key_o(fill_key_o),
       .fill_pop_i(fill_pop_i),
+      .fill_accept_i(fill_accept_i),
       .fill_i(fill_i),
       .fill_item_i(fill_item_i),
       .copy_ready_o(copy_ready_o),
@@ -133,7 +137,8 @@ module alp_l1_tlb
       .read_answer_o(copy_answer),
       .inv_apply_i(inv_apply_i),
       .inv_i(inv_i),
-      .inv_block_i(inv_block_i)
+      .inv_block_i(inv_block_i),
+      .starving_o(starving_o)
   );
 
   for (genvar port = 0; port < Ports; port++) begin : gen_answer

@@ -180,6 +180,8 @@ module alp_top
   end
 
   // Core front ends
+  logic [Cfg.NumCores-1:0] core_starving;
+
   for (genvar core = 0; core < Cfg.NumCores; core++) begin : gen_core
     alp_core_front #(
         .Cfg         (Cfg),
@@ -213,7 +215,8 @@ module alp_top
         .dtlb_hits_o     (dtlb_hits[core]),
         .dtlb_misses_o   (dtlb_misses[core]),
         .itlb_hit_o      (itlb_hit[core]),
-        .itlb_miss_o     (itlb_miss[core])
+        .itlb_miss_o     (itlb_miss[core]),
+        .starving_o      (core_starving[core])
     );
   end
 
@@ -389,7 +392,11 @@ module alp_top
   logic shootdown_start;
   logic shootdown_done;
 
-  // The tag-policy command input waits for the control block, and starvation for the walk scheduler
+  // Hold the next operation while a walk or an L1 miss entry starves
+  logic starving;
+  assign starving = walk_starving || core_starving != '0;
+
+  // The tag-policy command input waits for the control block
   alp_shootdown #(
       .Cfg        (Cfg),
       .fence_req_t(fence_req_t),
@@ -407,7 +414,7 @@ module alp_top
       .cmd_hpa_last_i   (cmd_hpa_last),
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
-      .walk_starving_i  (walk_starving),
+      .walk_starving_i  (starving),
       .inv_valid_o      (ctrl_inv_valid),
       .inv_o            (ctrl_inv),
       .epoch_o          (ctrl_epoch),
