@@ -207,8 +207,8 @@ Core front end
 ~~~~~~~~~~~~~~
 
 Every ``l1_*`` entry runs all cases below in one simulation, except
-``l1_copy_stale_refill`` and ``l1_leaf_512g``, which run their one case (``+TEST=name`` selects a
-case).
+``l1_copy_stale_refill``, ``l1_leaf_512g`` and ``l1_starving``, which run
+their one case (``+TEST=name`` selects a case).
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +220,11 @@ case).
      - a lookup presented during reset is accepted in the first cycle after it
    * - ``hit_latency``
      - a hit is answered two cycles after acceptance on every port
+   * - ``starving``
+     - a miss whose fill takes 300 cycles longer than 8,192 raises
+       ``starving_o`` within 8 cycles of the mark and drops it within 4
+       cycles of the answer, and a miss answered 100 cycles before the mark
+       never raises it
    * - ``merge``
      - lookups to one page share one miss per TLB
    * - ``miss_exhaust``
@@ -614,9 +619,9 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
      - two cores unmap guest pages with one global HFENCE.GVMA per 4 KiB
        page, back to back, while a third core walks other pages of the same
        VMID under Sv48x4 with 80-cycle memory. Every walk must be answered
-       while the stream runs, each within the bound for starved walks (four
-       restarts, each at most one memory read and one operation, two holds of
-       4,096 cycles and the fill). The unmapped pages then fault (S5)
+       while the stream runs, each within the interface specification's bound
+       for a lookup under a stream of fences (20,640 cycles). The unmapped
+       pages then fault (S5)
    * - ``sys_terapage_vs``, ``sys_terapage_vs_c2s2w4d16``
      - two pieces 297 GiB apart of a VS-stage 512 GiB leaf, single-stage Sv48
        and two-stage Sv48 over Sv48x4, then the leaf remapped, an SFENCE.VMA
@@ -1123,8 +1128,9 @@ The cases are described in ``doc/design_review.rst``.
      - none
    * - S5
      - ``shootdown_starve`` (flag driven by the testbench),
-       ``walk_starving`` (flag after four restarts), ``sys_s5_gvma_stream``
-       (a stream of single-page HFENCE.GVMA operations against walks)
+       ``walk_starving`` (flag after four restarts), ``starving`` in the
+       ``l1_*`` entries (miss-entry flag), ``sys_s5_gvma_stream`` (a stream of
+       single-page HFENCE.GVMA operations against walks)
      - none
    * - S6
      - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``

@@ -82,6 +82,7 @@ module tb_l1;
   logic [1:0] dtlb_misses;
   logic itlb_hit;
   logic itlb_miss;
+  logic starving;
 
   alp_core_front #(
       .Cfg(Cfg),
@@ -113,7 +114,8 @@ module tb_l1;
       .dtlb_hits_o(dtlb_hits),
       .dtlb_misses_o(dtlb_misses),
       .itlb_hit_o(itlb_hit),
-      .itlb_miss_o(itlb_miss)
+      .itlb_miss_o(itlb_miss),
+      .starving_o(starving)
   );
 
   // World snapshots: the page tables as software left them at each change
@@ -1010,6 +1012,9 @@ module tb_l1;
     if (error_count == errors_before) $display("PASS %s", name);
     else $display("FAIL %s (%0d errors)", name, error_count - errors_before);
   endfunction
+
+  // Wait of a miss entry that raises the starving flag
+  localparam longint StarveMark = 8192;
 
   `include "tb_l1_tests.svh"
 

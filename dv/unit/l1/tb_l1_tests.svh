@@ -1026,6 +1026,53 @@
     report("reset_mid_traffic", errors);
   endtask
 
+  // A miss that waits StarveMark cycles raises the starving flag until it is answered
+  task automatic test_starving();
+    int errors;
+    longint unsigned va;
+    longint sent;
+    longint raised;
+    longint answered;
+    errors = error_count;
+    $display("tb_l1: starving");
+    va = small_page(92);
+    slice_min_delay = StarveMark + 300;
+    slice_max_delay = StarveMark + 300;
+    issue(0, plain_job(CtxSv39, va, ACC_LOAD, PRIV_S));
+    wait_walk(vpn_t'(va >> 12));
+    sent = cycle;
+    raised = -1;
+    while (in_flight() != 0 && cycle - sent < StarveMark + 2000) begin
+      if (starving && raised < 0) raised = cycle;
+      tick();
+    end
+    answered = cycle;
+    $display("tb_l1:   miss sent at %0d, starving from %0d, answered at %0d", sent, raised,
+             answered);
+    expect_true(raised >= sent + StarveMark - 8 && raised <= sent + StarveMark + 8,
+                "starving raised one threshold after the miss");
+    expect_true(answered > raised, "starving raised before the answer");
+    repeat (4) tick();
+    expect_true(!starving, "starving dropped once the miss is answered");
+
+    // Check that a miss answered within the threshold never raises the flag
+    $display("tb_l1:   a miss answered below the threshold");
+    va = small_page(93);
+    slice_min_delay = StarveMark - 100;
+    slice_max_delay = StarveMark - 100;
+    issue(0, plain_job(CtxSv39, va, ACC_LOAD, PRIV_S));
+    sent = cycle;
+    raised = -1;
+    while (in_flight() != 0 && cycle - sent < StarveMark + 2000) begin
+      if (starving && raised < 0) raised = cycle;
+      tick();
+    end
+    expect_true(raised < 0, "starving stays low for a miss below the threshold");
+    slice_normal();
+    drain("starving");
+    report("starving", errors);
+  endtask
+
   initial begin
     string only;
     rst_n = 1'b0;
@@ -1068,6 +1115,7 @@
     if (only == "all" || only == "walk_required") test_walk_required();
     if (only == "all" || only == "fault_fill") test_fault_fill();
     if (only == "all" || only == "leaf_512g") test_leaf_512g();
+    if (only == "all" || only == "starving") test_starving();
     if (only == "all" || only == "random_small") test_random("random_small", `L1_TB_JOBS, 12);
     if (only == "all" || only == "random_wide") test_random("random_wide", `L1_TB_JOBS, 200);
     if (only == "all" || only == "reset_mid_traffic") test_reset_mid_traffic();
