@@ -1,16 +1,14 @@
 // Closure cases at the top level
 
 localparam int StarveHoldCycles = 4096;
-localparam int StarveRestarts = 4;
+localparam int StarveWaitCycles = 8192;
+localparam int StarveFillMargin = 64;
 localparam int ClosureLatency = 80;
 
-// A walk restarts at most four times before the controller holds the next
-// operation, each restart costing at most one outstanding read and one
-// operation. The hold lasts until the walk fills or StarveHoldCycles pass.
-// Another walk's hold can have used up most of the limit when this one starts
-// to starve, so the bound allows two full holds.
-localparam int StarvedWalkBound = StarveRestarts * (2 * ClosureLatency + ShootdownTarget) +
-    2 * StarveHoldCycles + 2 * ClosureLatency;
+// Bound of the interface specification for a lookup under back-to-back fences: two waits
+// to the starving mark, each behind one operation, one hold, and the fill and replay
+localparam int StarvedWalkBound = 2 * (StarveWaitCycles + ShootdownTarget) + StarveHoldCycles +
+    StarveFillMargin;
 
 // Most walk contexts seen busy in one cycle
 int busy_peak;
