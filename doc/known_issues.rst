@@ -69,14 +69,6 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
 
    * - Test
      - Reason
-   * - ``sys_s5_gvma_stream``, ``sys_s5_gvma_stream_c2s2w4d16``
-     - Hang while a fence stream lasts. Under back-to-back single-page
-       HFENCE.GVMA operations a walk of the same VMID can be replayed without
-       end (one lookup unanswered for 36,736 cycles, its leaf read 103
-       times). The walk completes and frees its context, so the starvation
-       hold ends, the next operation starts and the fill still in transit is
-       dropped by the receipt check. The replayed walk starts with a restart
-       count of zero. It completes once the stream stops.
    * - ``isa_vs_dirty``
      - QEMU sets the VS-stage D bit before the G-stage check of the final
        guest-physical address, so a store that takes a guest-page fault
@@ -168,9 +160,9 @@ Weaknesses
        (``make synth``). Much of it is one hold multiplexer per stored bit,
        because the cell library has no enable flop and the design has no
        clock-gate wrapper. The slice was cut by 19%. The walk scheduler grew
-       by 5% with its timing changes. A restructure of the core front end
-       that cuts it by 17% is not part of this tree, because the L1 proofs
-       are written against the current L1.
+       by 5% with its timing changes. The core front end was restructured
+       (invalidation compares over shared lanes, packed waiting requests),
+       and the whole-top figures above predate that change.
    * - ``make synth`` memory and time
      - The whole top takes 20 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
@@ -212,11 +204,15 @@ Weaknesses
        at time zero, so the flops clear at the first clock edge of a test.
        The reset checks skip that edge, and the slice and shootdown
        testbenches pulse their first reset.
-   * - Starved-walk bound
-     - The interface specification gives no bound at the ports for a lookup
-       under a stream of fences. ``sys_s5_gvma_stream`` asserts 9,184
-       cycles, derived from the shootdown controller's four restarts and
-       4,096-cycle hold.
+   * - Fences wait behind a starving miss
+     - An L1 miss entry that has waited 8,192 cycles holds the next shootdown
+       operation until its fill arrives, so a fence can wait up to 4,096
+       cycles beyond the operations ahead of it. The interface
+       specification gives both figures. ``sys_s5_gvma_stream`` asserts the
+       20,640-cycle lookup bound under a stream of single-page fences, and
+       ``l1_starving`` checks the flag at the L1. The mark is above the
+       longest miss wait seen under the walk benchmark, not derived from a
+       worst case.
 
 Mutants
 -------
