@@ -162,7 +162,8 @@ def main():
                         help="compile jobs of one build, by default a quarter of --jobs")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
-    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--target", type=float, default=90.0,
+                        help="line and branch percentage under which the run fails (0 for a partial list)")
     parser.add_argument("--keep", action="store_true",
                         help="add to the coverage data of earlier runs instead of starting afresh")
     args = parser.parse_args()
@@ -253,6 +254,8 @@ def main():
     for label, value in (("lines", line_percent), ("branches", branch_percent)):
         verdict = "MET" if value >= args.target else "MISSED"
         report.append(f"  {label}: {value:.1f}% against {args.target:.0f}%, {verdict}")
+        if value < args.target:
+            failed.append(f"{label} {value:.1f}% under the {args.target:.0f}% target")
     report.append(f"  {line_hit} of {line_total} lines, {branch_hit} of {branch_total} branches,"
                   f" {len(files)} files")
 
