@@ -23,7 +23,8 @@ module alp_tag_engine_fv
     input mem_rsp_t  mem_rsp_i,
     input logic      inv_valid_i,
     input inv_t      inv_i,
-    input epoch_t    epoch_i
+    input epoch_t    epoch_i,
+    input logic      watch_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -78,16 +79,72 @@ module alp_tag_engine_fv
   assume_reset_once :
   assume property (@(posedge clk_i) !started_q || rst_ni);
 
-  // Channel: an operation stays stable while it is valid
-  logic valid_q;
-  inv_t inv_q;
+  // Channel: one operation at a time, stable until it leaves, numbered one past the
+  // epoch counter, which moves in the cycle the operation leaves
+  logic   valid_q;
+  inv_t   inv_q;
+  epoch_t epoch_q;
+  logic   acked_q;
 
   always_ff @(posedge clk_i) begin
     valid_q <= rst_ni && inv_valid_i;
+    acked_q <= rst_ni && inv_valid_i && (acked_q || inv_ack);
     inv_q   <= inv_i;
+    epoch_q <= epoch_i;
   end
 
   assume_inv_stable :
   assume property (@(posedge clk_i) !(valid_q && inv_valid_i) || inv_i == inv_q);
+  assume_inv_held :
+  assume property (@(posedge clk_i) !valid_q || acked_q || inv_valid_i);
+  assume_inv_number :
+  assume property (@(posedge clk_i) !inv_valid_i || valid_q || inv_i.epoch == epoch_i + 1'b1);
+  assume_epoch_step :
+  assume property (@(posedge clk_i)
+      !started_q || !rst_ni || epoch_i == epoch_q + epoch_t'(valid_q && !inv_valid_i));
+
+  // Items trail the counter by at most 126, or lead it by one, so that they stay
+  // inside the modulo compare window of the operation after the counter
+  epoch_t walk_lag;
+  epoch_t fill_lag;
+  assign walk_lag = epoch_i - walk_i.fill.epoch + 1'b1;
+  assign fill_lag = epoch_i - fill.fill.epoch + 1'b1;
+
+  assume_walk_window :
+  assume property (@(posedge clk_i) !walk_valid_i || walk_lag <= epoch_t'(127));
+  assume_fill_window :
+  assume property (@(posedge clk_i) !fill_valid || fill_lag <= epoch_t'(127));
+
+  // Memory answers only reads it has taken, once each
+  logic [FvCfg.TagContexts-1:0] owed_q;
+  logic [MemSrcIdWidth-2:0] request_context;
+  logic [MemSrcIdWidth-2:0] response_context;
+
+  assign request_context  = mem_req.src[MemSrcIdWidth-2:0];
+  assign response_context = mem_rsp_i.src[MemSrcIdWidth-2:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < FvCfg.TagContexts; index++) begin
+        if (mem_req_valid && mem_req_ready_i && request_context == index) owed_q[index] <= 1'b1;
+        if (mem_rsp_valid_i && response_context == index) owed_q[index] <= 1'b0;
+      end
+    end
+  end
+
+  assume_response_owed :
+  assume property (@(posedge clk_i) !mem_rsp_valid_i || (mem_rsp_i.src[MemSrcIdWidth-1] &&
+      int'(response_context) < int'(FvCfg.TagContexts) && owed_q[response_context]));
+
+`ifdef ALP_TAG_STALE
+  // Follow one tag-policy operation
+  assume_watch_once :
+  assume property (@(posedge clk_i) !watch_i || !dut.u_tag_stale_props.tracking_q);
+`else
+  logic unused_watch;
+  assign unused_watch = watch_i;
+`endif
 
 endmodule

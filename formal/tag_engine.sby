@@ -1,16 +1,21 @@
 [tasks]
 clear
+stale
 
 [options]
 clear: mode prove
 clear: depth 3
-timeout 300
+stale: mode bmc
+stale: depth 18
+timeout 600
 
 [engines]
-smtbmc bitwuzla
+clear: smtbmc bitwuzla
+stale: abc bmc3
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_tag_pkg.sv alp_tag_arb.sv alp_tag_cache.sv alp_tag_epoch.sv alp_tag_out.sv alp_tag_engine.sv alp_tag_inv_props.sv alp_tag_inv_bind.sv alp_tag_engine_fv.sv --top alp_tag_engine_fv
+clear: read_slang -D FORMAL alp_pkg.sv alp_tag_pkg.sv alp_tag_arb.sv alp_tag_cache.sv alp_tag_epoch.sv alp_tag_out.sv alp_tag_engine.sv alp_tag_inv_props.sv alp_tag_inv_bind.sv alp_tag_engine_fv.sv --top alp_tag_engine_fv
+stale: read_slang -D FORMAL -D ALP_TAG_STALE alp_pkg.sv alp_tag_pkg.sv alp_tag_arb.sv alp_tag_cache.sv alp_tag_epoch.sv alp_tag_out.sv alp_tag_engine.sv alp_tag_stale_props.sv alp_tag_stale_fv_bind.sv alp_tag_engine_fv.sv --top alp_tag_engine_fv
 prep -top alp_tag_engine_fv
 flatten
 memory_map
@@ -26,4 +31,6 @@ opt -fast
 ../rtl/alp_tag_engine.sv
 alp_tag_inv_props.sv
 alp_tag_inv_bind.sv
+alp_tag_stale_props.sv
+alp_tag_stale_fv_bind.sv
 alp_tag_engine_fv.sv
