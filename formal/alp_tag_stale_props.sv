@@ -61,84 +61,108 @@ module alp_tag_stale_props
   localparam int unsigned Data = 0;
   localparam int unsigned Old = 1;
 
-  logic [Contexts-1:0] context_q[2];
-  logic [Contexts-1:0] read_q[2];
-  logic [Entries-1:0] cache_q[2];
-  logic out_q[2];
-  logic [Contexts-1:0] context_held[2];
-  logic [Contexts-1:0] context_next[2];
-  logic [Contexts-1:0] read_next[2];
-  logic [Entries-1:0] cache_next[2];
-  logic out_next[2];
+  logic [Contexts-1:0] data_q [2];
+  logic [Contexts-1:0] addr_q [2];
+  logic [Contexts-1:0] attr_q [2];
+  logic [Contexts-1:0] read_q [2];
+  logic [ Entries-1:0] cache_q[2];
+  logic                out_q  [2];
+  logic [Contexts-1:0] data_next [2];
+  logic [Contexts-1:0] addr_next [2];
+  logic [Contexts-1:0] attr_next [2];
+  logic [Contexts-1:0] read_next [2];
+  logic [ Entries-1:0] cache_next[2];
+  logic                out_next  [2];
+  logic                word      [2];
+
+  logic p2_desc;
+  logic from_word;
+  logic [Contexts-1:0] answered;
+
+  assign p2_desc = alp_tag_engine.p2_desc_q;
+  assign from_word = alp_tag_engine.p2_fill_q || alp_tag_engine.cache_hit;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      answered[index] = alp_tag_engine.mem_rsp_valid_i &&
+          alp_tag_engine.response_index == index && !alp_tag_engine.discard_q[index];
+    end
+  end
 
   for (genvar layer = 0; layer < 2; layer++) begin : gen_layer
-    // A free context, or one back at its summary lookup, holds no table data
-    always_comb begin
-      for (int unsigned index = 0; index < Contexts; index++) begin
-        context_held[layer][index] = context_q[layer][index] &&
-            alp_tag_engine.step_q[index] != STEP_FREE &&
-            !(alp_tag_engine.step_q[index] == STEP_LOOKUP && !alp_tag_engine.desc_q[index]);
-      end
-    end
+    // Word resolved in the last stage, from a filled context or a cache hit
+    assign word[layer] = alp_tag_engine.p2_fill_q ? data_q[layer][alp_tag_engine.p2_index_q] :
+        cache_q[layer][alp_tag_engine.u_cache.hit_index];
 
     always_comb begin
-      context_next[layer] = context_held[layer];
-      read_next[layer] = read_q[layer];
+      data_next[layer]  = data_q[layer];
+      addr_next[layer]  = addr_q[layer];
+      attr_next[layer]  = attr_q[layer];
+      read_next[layer]  = read_q[layer];
       cache_next[layer] = cache_q[layer];
-      out_next[layer] = out_q[layer];
+      out_next[layer]   = out_q[layer];
 
-      // Reads, answers, cache passes and new walks of each context
       for (int unsigned index = 0; index < Contexts; index++) begin
+        // A read returns table data, from a pointer that may itself be old
         if (alp_tag_engine.issue_take && alp_tag_engine.issue_index == index) begin
-          read_next[layer][index] = (layer == Data) ? 1'b1 : context_held[layer][index];
+          read_next[layer][index] = (layer == Data) ? 1'b1 :
+              alp_tag_engine.desc_q[index] && addr_q[layer][index];
         end
-        if (alp_tag_engine.mem_rsp_valid_i && alp_tag_engine.response_index == index) begin
-          context_next[layer][index] = read_q[layer][index];
-        end
-        if (alp_tag_engine.resolve_live && alp_tag_engine.p2_index_q == index) begin
+
+        // An answer fills the data word, a fault leaves attributes off
+        if (answered[index]) begin
+          if (alp_tag_engine.mem_rsp_i.fault) attr_next[layer][index] = 1'b0;
+          else data_next[layer][index] = read_q[layer][index];
+        end else if (alp_tag_engine.resolve_live && alp_tag_engine.p2_index_q == index) begin
+          // The resolved word gives the attributes or the descriptor pointer
           if (alp_tag_engine.p2_outside_q) begin
-            context_next[layer][index] = 1'b0;
-          end else if (!alp_tag_engine.p2_fill_q && alp_tag_engine.cache_hit) begin
-            context_next[layer][index] = cache_q[layer][alp_tag_engine.u_cache.hit_index];
+            attr_next[layer][index] = 1'b0;
+          end else if (!from_word) begin
+            attr_next[layer][index] = 1'b0;
+            if (!p2_desc) addr_next[layer][index] = 1'b0;
+          end else begin
+            attr_next[layer][index] = word[layer];
+            if (!p2_desc) addr_next[layer][index] = word[layer];
           end
         end
-        if (alp_tag_engine.in_accept && !alp_tag_engine.in_bypass &&
-            alp_tag_engine.free_index == index) begin
-          context_next[layer][index] = 1'b0;
-        end
       end
 
-      // Cache writes carry the written data, bypassed results carry none
+      // Cache writes carry the filled word, bypassed results carry no table data
       if (alp_tag_engine.resolve_write) begin
-        cache_next[layer][alp_tag_engine.u_cache.write_index] =
-            (layer == Data) ? 1'b1 : context_held[layer][alp_tag_engine.p2_index_q];
+        cache_next[layer][alp_tag_engine.u_cache.write_index] = word[layer];
       end
       if (alp_tag_engine.u_out.take_bypass) begin
         out_next[layer] = 1'b0;
       end else if (alp_tag_engine.u_out.take_done) begin
-        out_next[layer] = context_held[layer][alp_tag_engine.done_index];
+        out_next[layer] = attr_q[layer][alp_tag_engine.done_index];
       end
 
       // Everything held when the operation starts is old
       if (layer == Old && start) begin
-        context_next[layer] = context_next[Data];
-        read_next[layer] = '1;
+        data_next[layer]  = '1;
+        addr_next[layer]  = '1;
+        attr_next[layer]  = attr_next[Data];
+        read_next[layer]  = '1;
         cache_next[layer] = '1;
-        out_next[layer] = out_next[Data];
+        out_next[layer]   = out_next[Data];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        context_q[layer] <= '0;
-        read_q[layer]    <= '0;
-        cache_q[layer]   <= '0;
-        out_q[layer]     <= 1'b0;
+        data_q[layer]  <= '0;
+        addr_q[layer]  <= '0;
+        attr_q[layer]  <= '0;
+        read_q[layer]  <= '0;
+        cache_q[layer] <= '0;
+        out_q[layer]   <= 1'b0;
       end else begin
-        context_q[layer] <= context_next[layer];
-        read_q[layer]    <= read_next[layer];
-        cache_q[layer]   <= cache_next[layer];
-        out_q[layer]     <= out_next[layer];
+        data_q[layer]  <= data_next[layer];
+        addr_q[layer]  <= addr_next[layer];
+        attr_q[layer]  <= attr_next[layer];
+        read_q[layer]  <= read_next[layer];
+        cache_q[layer] <= cache_next[layer];
+        out_q[layer]   <= out_next[layer];
       end
     end
   end
