@@ -13,6 +13,9 @@ FORMAL_PROOFS += l1_epoch-receipt l1_cam-clear l1_front-glue l1_front-merge
 FORMAL_PROOFS += walk_cache-vs_nonleaf walk_cache-g_nonleaf walk_cache-g_leaf walk_inv-closed
 FORMAL_PROOFS += tag_cache-clear tag_engine-clear l2_super-clear
 
+# Shootdown controller, target acknowledgments and stale tag attributes
+FORMAL_PROOFS += shootdown-channel shootdown-order shootdown-slice_ack shootdown-walk_ack tag_engine-stale
+
 # Response and walk-bound proofs
 FORMAL_PROOFS += resp-safety slice-safety walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
