@@ -158,7 +158,11 @@ test or run that covers the case, or says that none exists yet.
      - Tag contexts and cached summaries are matched at 2 MiB region
        granularity. A matching context discards its outstanding response
        and reads again.
-     - ``tag_s1_region_race``
+     - ``tag_s1_region_race``, also with the stale attribute property bound
+       (``formal_sva_tag_s1``). The proof ``tag_engine-stale`` (18 cycles)
+       shows that a fill with attributes read before a tag-policy operation
+       that covers it leaves the engine after the acknowledgment only with
+       an older epoch.
    * - S2
      - A hardware A/D update of a guest PTE does not set G-stage D of the
        page-table page, so live migration misses the dirty table page.

@@ -149,7 +149,27 @@ Tag cache
      - The tag engine clears the cache over the operation's range in the
        first cycle of every tag-policy operation, writes nothing in that
        cycle, and acknowledges in the next.
-     - An operation is stable while it is valid
+     - The channel rules (``shootdown-channel``)
+   * - ``tag_engine-stale``
+     - From the acknowledgment of a tag-policy operation on, a fill that
+       leaves the engine with attributes taken from table data read before
+       the operation started, and whose page the operation's range covers,
+       carries an epoch older than the operation. Every receipt check that
+       compares the operation drops it.
+     - The channel rules (``shootdown-channel``). Memory answers only reads
+       that it has taken. Items trail the epoch counter by at most 126.
+
+``tag_engine-stale`` follows one tag-policy operation, chosen freely by the
+harness, and marks every register of the engine that holds table data from
+before its first cycle: a context's data word, descriptor pointer and
+attributes, a read in flight, a cache entry and the output register. The
+marks move with the data. A read through a marked pointer returns marked
+data, a cache write takes the mark of the written word, and a resolved
+context takes the mark of the word it used, from its own data or from the
+cache entry that hit. Results that need no table read (faults, pages outside
+the table and tagging off) carry no mark. This is review case S1 and its neighbours: a summary read in
+flight, a context that has finished but not left, and a fill waiting at the
+output. The proof is bounded, see the results below.
 
 Slice superpage array
 ~~~~~~~~~~~~~~~~~~~~~
@@ -166,11 +186,117 @@ an install because its receipt check compares the operation in progress, but
 that is not proved. The assumption runs as an assertion in the simulation
 tests below.
 
+Shootdown controller
+~~~~~~~~~~~~~~~~~~~~
+
+The shootdown controller (``alp_shootdown``) and the invalidation network
+(``alp_inv_net``) are proved together, with two cores and one slice, so with
+five targets: the core front end of each core, the slice, the walk scheduler
+and the tag engine. The network registers each operation once and drives the
+same ``inv_valid``, ``inv`` and ``epoch`` to every target, and it collects
+one acknowledgment bit per target. A local operation is presented to every
+core like a global one. Each L1 applies it only where it reaches that core
+(a global or tag-policy operation, or a fence of its own core), as
+``l1_front-glue`` proves, and the other cores acknowledge it without a
+clear. The walk scheduler acknowledges for its three walk caches.
+
+The harness leaves the fences, the commands, the starvation flag and all five
+acknowledgments free. It assumes only that a target acknowledges at most
+once per operation, in a cycle after the operation's first cycle and while
+the operation is still presented.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Proof
+     - What it shows
+     - Depth
+   * - ``shootdown-channel``
+     - As every target sees the channel, one operation is presented at a
+       time, stable until it leaves, and numbered one past the epoch
+       counter. The counter moves by one, and only in the cycle the
+       operation leaves. An operation leaves only after every target has
+       acknowledged it. The controller completes an operation, pops a fence
+       that is not a barrier and reports a command only after every target
+       has acknowledged.
+     - unbounded
+   * - ``shootdown-order``
+     - Every fence accepted from a core is broadcast once, in the order the
+       core sent it, as the operation it asks for (kind, global bit, issuing
+       core, address, ASID and VMID, compared with a mapping written apart
+       from the controller's). Each core's fences are acknowledged once each
+       and in order, and a fence that is not a barrier only after every
+       target has acknowledged its operation, so a barrier follows every
+       older operation of its core. A tag-policy command is broadcast with
+       its range and reported done only after every target has
+       acknowledged it.
+     - BMC, 16 cycles
+   * - ``shootdown-slice_ack``, ``shootdown-walk_ack``
+     - The slice invalidation control (``alp_l2_inv``) and the walk scheduler
+       acknowledge once per operation, after its first cycle and while it is
+       presented.
+     - unbounded
+
+``shootdown-order`` keeps a shadow queue of the fences of each core and
+passes only two bits of the address and one of the ASID and VMID, which the
+controller copies without looking at them.
+
+The proofs of the invalidation holders and of the controller lean on each
+other as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Assumption
+     - Made by
+     - Proved by
+   * - One operation at a time, stable until it leaves and held at least
+       through the target's acknowledgment
+     - ``l1_epoch-receipt``, ``l1_front-glue``, ``l1_front-merge``,
+       ``walk_inv-closed``, ``tag_engine-clear``, ``tag_engine-stale``,
+       ``shootdown-slice_ack``, ``shootdown-walk_ack``
+     - ``shootdown-channel``
+   * - An operation is numbered one past the epoch counter, and the counter
+       moves by one in the cycle an operation leaves the channel
+     - ``l1_epoch-receipt``, ``l1_front-glue``, ``l1_front-merge``,
+       ``tag_engine-stale``
+     - ``shootdown-channel``
+   * - Every fence reaches the L1s with its own core, global bit, address
+       and identifiers, and a local fence of another core is presented too
+     - ``l1_front-glue`` (which operations reach a core)
+     - ``shootdown-order`` (bounded)
+   * - A target acknowledges once per operation, after the first cycle and
+       while the operation is presented
+     - ``shootdown-channel``, ``shootdown-order``
+     - L1: ``l1_front-glue`` (acknowledgment in the cycle after the first).
+       Tag engine: ``tag_engine-clear`` (the same). Slice:
+       ``shootdown-slice_ack``. Walk scheduler: ``shootdown-walk_ack``
+   * - A fence address of a translated regime is sign-extended above bit 49
+     - ``l1_front-glue``, ``l1_front-merge``
+     - Not proved. The controller passes the address through unchanged
+       (``shootdown-order``), and the core port must send a valid address
+   * - Items trail the epoch counter by at most 126 or 127 epochs
+     - ``l1_epoch-receipt``, ``tag_engine-stale``
+     - Not proved. The design relies on no item being that old
+
+Taken together, once an operation has been acknowledged to its requester
+and the epoch counter has moved: every L1 that it reaches holds a covered
+entry only if that entry was installed from a fill at least as new as the
+operation, no walk cache holds a covered entry and no walk begun before the
+operation installs one, the tag cache holds no summary of a region that the
+operation touches, a fill with attributes read before a tag-policy operation
+leaves the tag engine only as a stale item, and the slice superpage array
+holds no covered entry. The slice way array and the slice receipt check are
+the open parts (see below).
+
 Environment
 ~~~~~~~~~~~
 
 The harnesses reset the unit in the first cycle only. The L1 harnesses follow
-these rules at the ports.
+these rules at the ports. The channel rules are the ones that
+``shootdown-channel`` proves on the controller.
 
 .. list-table::
    :header-rows: 1
@@ -269,12 +395,40 @@ proofs goes into reading and flattening the front end.
      - k-induction (Bitwuzla)
      - unbounded
      - 133 s
+   * - ``shootdown-channel``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 3 s
+   * - ``shootdown-order``
+     - BMC (Yices)
+     - 16 cycles
+     - 100 s
+   * - ``shootdown-slice_ack``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 8 s
+   * - ``shootdown-walk_ack``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 42 s
+   * - ``tag_engine-stale``
+     - BMC (ABC ``bmc3``)
+     - 18 cycles
+     - 116 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
 refuses the fill or marks its copy. Each step past eight roughly triples the
 solver time. A fill that fails the check and still answers its waiters is
-found at step 5. The proof has a limit of 600 seconds, the others 300.
+found at step 5. The proof has a limit of 600 seconds, the others 300, and
+the ``shootdown`` and ``tag_engine`` proofs 600.
+
+The bound of ``tag_engine-stale`` covers a walk that reads its summary from
+memory, resolves and waits at the output while a tag-policy operation
+arrives, is acknowledged and lets the fill leave. A restart that skips
+finished contexts is found at step 15. Each further step roughly doubles the
+solver time, and k-induction needs invariants of the contexts, the output
+queue and the cache that have not been written.
 
 Properties in simulation
 ------------------------
@@ -287,6 +441,12 @@ receipt check is compared with a shadow of the last eight operations instead
 of one followed operation, and the item compare uses the operation in
 progress.
 
+``formal/sim/shootdown_sva.f`` binds the controller's channel and fence
+properties and the target acknowledgment property into the full design,
+and ``formal/sim/tag_sva.f`` binds the stale attribute property into the tag
+engine's unit testbench. There the property follows every tag-policy
+operation in turn, and the shadow queue of fences holds sixteen entries.
+
 Not covered
 -----------
 
@@ -294,12 +454,13 @@ Not covered
   reads, its receipt check and the sweep of review finding R6, the abort of
   an install that an operation in progress covers, and the merging of misses
   from several cores in its miss entries, with the parked requests.
-* The L1 receipt check and CAM clear are proved for the L1 of one core. The
-  shootdown controller's side, that an operation reaches every target and
-  completes only after all of them acknowledge, is not proved.
-* Tag contexts holding attributes read before a tag-policy operation, and the
-  items in transit through the tag engine, are not proved. Review case S1 is
-  covered by simulation only.
+* The L1 receipt check and CAM clear are proved for the L1 of one core. That
+  the same broadcast reaches every core is a matter of the top level's
+  wiring, which no proof reads. The system tests of
+  ``formal/sim/shootdown_sva.f`` check the channel as the targets see it.
+* ``shootdown-order`` and ``tag_engine-stale`` are bounded proofs.
+* Fills that have left the tag engine, in the slice and on the fill links, are
+  dropped by the slice and L1 receipt checks. The slice check is not proved.
 * The slice's and walker's side of the fill rules above: that a fill answers
   only misses that were sent, merges one page and context, and carries that
   page's translation.
