@@ -3,6 +3,7 @@ channel
 order
 slice_ack
 walk_ack
+l1_ack
 
 [options]
 channel: mode prove
@@ -13,6 +14,8 @@ slice_ack: mode prove
 slice_ack: depth 4
 walk_ack: mode prove
 walk_ack: depth 4
+l1_ack: mode prove
+l1_ack: depth 4
 timeout 600
 
 [engines]
@@ -20,21 +23,28 @@ channel: smtbmc bitwuzla
 order: smtbmc yices
 slice_ack: smtbmc bitwuzla
 walk_ack: smtbmc bitwuzla
+l1_ack: smtbmc bitwuzla
 
 [script]
 channel: read_slang -D FORMAL alp_pkg.sv alp_link_buf.sv alp_shootdown.sv alp_inv_net.sv alp_shootdown_props.sv alp_shootdown_order_props.sv alp_shootdown_fv.sv --top alp_shootdown_fv
 order: read_slang -D FORMAL -D ALP_SHOOTDOWN_ORDER alp_pkg.sv alp_link_buf.sv alp_shootdown.sv alp_inv_net.sv alp_shootdown_props.sv alp_shootdown_order_props.sv alp_shootdown_fv.sv --top alp_shootdown_fv
 slice_ack: read_slang -D FORMAL alp_pkg.sv alp_l2_pkg.sv alp_l2_inv.sv alp_shootdown_target_props.sv alp_shootdown_slice_bind.sv alp_shootdown_l2_inv_fv.sv --top alp_shootdown_l2_inv_fv
 walk_ack: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_shootdown_target_props.sv alp_shootdown_walk_bind.sv alp_shootdown_walk_fv_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
+l1_ack: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_epoch.sv alp_shootdown_target_props.sv alp_shootdown_l1_bind.sv alp_shootdown_l1_fv.sv --top alp_shootdown_l1_fv
 channel: prep -top alp_shootdown_fv
 order: prep -top alp_shootdown_fv
 slice_ack: prep -top alp_shootdown_l2_inv_fv
 walk_ack: prep -top alp_walk_sched_fv
+l1_ack: prep -top alp_shootdown_l1_fv
 flatten
 memory_map
 opt -fast
 
 [files]
+../rtl/alp_l1_pkg.sv
+../rtl/alp_l1_epoch.sv
+alp_shootdown_l1_bind.sv
+alp_shootdown_l1_fv.sv
 ../rtl/alp_l2_pkg.sv
 ../rtl/alp_l2_inv.sv
 ../rtl/alp_walk_pkg.sv

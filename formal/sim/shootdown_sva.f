@@ -7,3 +7,4 @@ formal/alp_tag_stale_bind.sv
 formal/alp_shootdown_target_props.sv
 formal/alp_shootdown_slice_bind.sv
 formal/alp_shootdown_walk_bind.sv
+formal/alp_shootdown_l1_bind.sv
