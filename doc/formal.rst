@@ -232,10 +232,11 @@ the operation is still presented.
        its range and reported done only after every target has
        acknowledged it.
      - BMC, 16 cycles
-   * - ``shootdown-slice_ack``, ``shootdown-walk_ack``
-     - The slice invalidation control (``alp_l2_inv``) and the walk scheduler
-       acknowledge once per operation, after its first cycle and while it is
-       presented.
+   * - ``shootdown-l1_ack``, ``shootdown-slice_ack``,
+       ``shootdown-walk_ack``
+     - The L1 invalidation target (``alp_l1_epoch``), the slice invalidation
+       control (``alp_l2_inv``) and the walk scheduler acknowledge once per
+       operation, after its first cycle and while it is presented.
      - unbounded
 
 ``shootdown-order`` keeps a shadow queue of the fences of each core and
@@ -256,7 +257,7 @@ other as follows.
        through the target's acknowledgment
      - ``l1_epoch-receipt``, ``l1_front-glue``, ``l1_front-merge``,
        ``walk_inv-closed``, ``tag_engine-clear``, ``tag_engine-stale``,
-       ``shootdown-slice_ack``, ``shootdown-walk_ack``
+       ``shootdown-l1_ack``, ``shootdown-slice_ack``, ``shootdown-walk_ack``
      - ``shootdown-channel``
    * - An operation is numbered one past the epoch counter, and the counter
        moves by one in the cycle an operation leaves the channel
@@ -270,8 +271,8 @@ other as follows.
    * - A target acknowledges once per operation, after the first cycle and
        while the operation is presented
      - ``shootdown-channel``, ``shootdown-order``
-     - L1: ``l1_front-glue`` (acknowledgment in the cycle after the first).
-       Tag engine: ``tag_engine-clear`` (the same). Slice:
+     - L1: ``shootdown-l1_ack``. Tag engine: ``tag_engine-clear``
+       (acknowledgment in the cycle after the first). Slice:
        ``shootdown-slice_ack``. Walk scheduler: ``shootdown-walk_ack``
    * - A fence address of a translated regime is sign-extended above bit 49
      - ``l1_front-glue``, ``l1_front-merge``
@@ -411,6 +412,10 @@ proofs goes into reading and flattening the front end.
      - k-induction (Bitwuzla)
      - unbounded
      - 42 s
+   * - ``shootdown-l1_ack``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 1 s
    * - ``tag_engine-stale``
      - BMC (ABC ``bmc3``)
      - 18 cycles
