@@ -166,8 +166,9 @@ attributes, a read in flight, a cache entry and the output register. The
 marks move with the data. A read through a marked pointer returns marked
 data, a cache write takes the mark of the written word, and a resolved
 context takes the mark of the word it used, from its own data or from the
-cache entry that hit. Results that need no table read (faults, pages outside
-the table and tagging off) carry no mark. This is review case S1 and its neighbours: a summary read in
+cache entry that hit. Results that need no table read (pages outside the
+table and tagging off) carry no mark, and fault fills, which are never
+installed, are left out. This is review case S1 and its neighbours: a summary read in
 flight, a context that has finished but not left, and a fill waiting at the
 output. The proof is bounded, see the results below.
 
