@@ -12,14 +12,14 @@ module alp_shootdown_fv
     input logic rst_ni,
 
     // Free stimulus
-    input logic       fence_valid_i[2],
-    input fence_req_t fence_free_i [2],
+    input logic       fence_valid_i   [2],
+    input fence_req_t fence_free_i    [2],
     input logic       cmd_valid_i,
     input ppn_t       cmd_first_free_i,
     input ppn_t       cmd_last_free_i,
     input logic       walk_starving_i,
-    input logic       core_ack_i   [2],
-    input logic       slice_ack_i  [1],
+    input logic       core_ack_i      [2],
+    input logic       slice_ack_i     [1],
     input logic       walk_ack_i,
     input logic       tag_ack_i
 );
@@ -39,9 +39,9 @@ module alp_shootdown_fv
   localparam int unsigned Outstanding = FvCfg.LinkDepth + QueueDepth + 2;
 
   // Fences and commands, cut to a few free bits of each carried field for the order proof
-  fence_req_t fence_i[2];
-  ppn_t       cmd_hpa_first_i;
-  ppn_t       cmd_hpa_last_i;
+  fence_req_t fence         [2];
+  ppn_t       command_first;
+  ppn_t       command_last;
 
 `ifdef ALP_SHOOTDOWN_ORDER
   function automatic fence_req_t narrow_fence(fence_req_t fence);
@@ -55,36 +55,36 @@ module alp_shootdown_fv
     return narrow;
   endfunction
 
-  assign fence_i[0] = narrow_fence(fence_free_i[0]);
-  assign fence_i[1] = narrow_fence(fence_free_i[1]);
-  assign cmd_hpa_first_i = {cmd_first_free_i[PpnWidth-1], (PpnWidth - 2)'(0), cmd_first_free_i[0]};
-  assign cmd_hpa_last_i = {cmd_last_free_i[PpnWidth-1], (PpnWidth - 2)'(0), cmd_last_free_i[0]};
+  assign fence[0] = narrow_fence(fence_free_i[0]);
+  assign fence[1] = narrow_fence(fence_free_i[1]);
+  assign command_first = {cmd_first_free_i[PpnWidth-1], (PpnWidth - 2)'(0), cmd_first_free_i[0]};
+  assign command_last = {cmd_last_free_i[PpnWidth-1], (PpnWidth - 2)'(0), cmd_last_free_i[0]};
 `else
-  assign fence_i = fence_free_i;
-  assign cmd_hpa_first_i = cmd_first_free_i;
-  assign cmd_hpa_last_i = cmd_last_free_i;
+  assign fence = fence_free_i;
+  assign command_first = cmd_first_free_i;
+  assign command_last = cmd_last_free_i;
 `endif
 
   // Controller and network
-  logic                  ctrl_inv_valid;
-  inv_t                  ctrl_inv;
-  epoch_t                ctrl_epoch;
-  logic [AckTargets-1:0] ctrl_ack;
-  logic                  ctrl_fence_valid    [2];
-  fence_req_t            ctrl_fence          [2];
-  logic                  ctrl_fence_pop      [2];
-  logic                  ctrl_fence_ack_valid[2];
-  fence_ack_t            ctrl_fence_ack      [2];
-  logic                  cmd_ready;
-  logic                  cmd_done;
-  logic                  start;
-  logic                  done;
-  logic                  inv_valid;
-  inv_t                  inv;
-  epoch_t                epoch;
-  logic                  fence_ready         [2];
-  logic                  fence_ack_valid     [2];
-  fence_ack_t            fence_ack           [2];
+  logic                        ctrl_inv_valid;
+  inv_t                        ctrl_inv;
+  epoch_t                      ctrl_epoch;
+  logic       [AckTargets-1:0] ctrl_ack;
+  logic                        ctrl_fence_valid    [2];
+  fence_req_t                  ctrl_fence          [2];
+  logic                        ctrl_fence_pop      [2];
+  logic                        ctrl_fence_ack_valid[2];
+  fence_ack_t                  ctrl_fence_ack      [2];
+  logic                        cmd_ready;
+  logic                        cmd_done;
+  logic                        start;
+  logic                        done;
+  logic                        inv_valid;
+  inv_t                        inv;
+  epoch_t                      epoch;
+  logic                        fence_ready         [2];
+  logic                        fence_ack_valid     [2];
+  fence_ack_t                  fence_ack           [2];
 
   alp_shootdown #(
       .Cfg        (FvCfg),
@@ -100,8 +100,8 @@ module alp_shootdown_fv
       .fence_ack_valid_o(ctrl_fence_ack_valid),
       .fence_ack_o      (ctrl_fence_ack),
       .cmd_valid_i      (cmd_valid_i),
-      .cmd_hpa_first_i  (cmd_hpa_first_i),
-      .cmd_hpa_last_i   (cmd_hpa_last_i),
+      .cmd_hpa_first_i  (command_first),
+      .cmd_hpa_last_i   (command_last),
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
       .walk_starving_i  (walk_starving_i),
@@ -139,7 +139,7 @@ module alp_shootdown_fv
       .tag_ack_i             (tag_ack_i),
       .core_fence_ready_o    (fence_ready),
       .core_fence_valid_i    (fence_valid_i),
-      .core_fence_i          (fence_i),
+      .core_fence_i          (fence),
       .core_fence_ack_valid_o(fence_ack_valid),
       .core_fence_ack_o      (fence_ack)
   );
@@ -172,13 +172,13 @@ module alp_shootdown_fv
       .rst_ni           (rst_ni),
       .fence_valid_i    (fence_valid_i),
       .fence_ready_i    (fence_ready),
-      .fence_i          (fence_i),
+      .fence_i          (fence),
       .fence_ack_valid_i(fence_ack_valid),
       .fence_ack_i      (fence_ack),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_ready_i      (cmd_ready),
-      .cmd_hpa_first_i  (cmd_hpa_first_i),
-      .cmd_hpa_last_i   (cmd_hpa_last_i),
+      .cmd_hpa_first_i  (command_first),
+      .cmd_hpa_last_i   (command_last),
       .cmd_done_i       (cmd_done),
       .inv_valid_i      (inv_valid),
       .inv_i            (inv),

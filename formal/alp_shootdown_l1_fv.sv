@@ -7,8 +7,8 @@ module alp_shootdown_l1_fv
     parameter type inv_t = alp_pkg::inv_t,
     parameter int unsigned TlbEntries = 16
 ) (
-    input logic         clk_i,
-    input logic         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Free stimulus
     input logic         inv_valid_i,

@@ -6,8 +6,8 @@ module alp_shootdown_l2_inv_fv
     parameter alp_cfg_t Cfg = alp_pkg::AlpDefaultCfg,
     parameter type inv_t = alp_pkg::inv_t
 ) (
-    input logic   clk_i,
-    input logic   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Free stimulus
     input logic   inv_valid_i,
@@ -38,8 +38,8 @@ module alp_shootdown_l2_inv_fv
   set_index_t read_set;
   logic       busy;
   epoch_t     applied_epoch;
-  logic       hist_valid[History];
-  inv_t       hist      [History];
+  logic       hist_valid    [History];
+  inv_t       hist          [History];
 
   alp_l2_inv #(
       .Cfg  (FvCfg),

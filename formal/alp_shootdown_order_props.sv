@@ -86,9 +86,9 @@ module alp_shootdown_order_props
   logic acknowledged_error[Cores];
 
   for (genvar core = 0; core < Cores; core++) begin : gen_core
-    fence_req_t  fence_q    [Outstanding];
-    logic        presented_q[Outstanding];
-    logic        done_q     [Outstanding];
+    fence_req_t  fence_q       [Outstanding];
+    logic        presented_q   [Outstanding];
+    logic        done_q        [Outstanding];
     slot_count_t count_q;
     logic        accept;
     logic        ack;
@@ -127,8 +127,9 @@ module alp_shootdown_order_props
     assign sequence_error[core] = (ack && (count_q == '0 ||
         fence_ack_i[core].id != fence_q[0].id)) || (accept && !ack &&
         count_q == slot_count_t'(Outstanding));
-    assign presented_error[core] = present && (!present_found ||
-        !operation_matches(inv_i, fence_q[present_slot], core));
+    assign presented_error[core] = present && (!present_found || !operation_matches(
+        inv_i, fence_q[present_slot], core
+    ));
     assign acknowledged_error[core] = ack && count_q != '0 && fence_q[0].op != FENCE_INVAL_IR &&
         !done_q[0];
 

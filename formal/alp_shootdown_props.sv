@@ -10,10 +10,10 @@ module alp_shootdown_props
     input logic rst_ni,
 
     // Channel as every target sees it, and the target acknowledgments
-    input logic                  inv_valid_i,
-    input inv_t                  inv_i,
-    input epoch_t                epoch_i,
-    input logic [AckTargets-1:0] ack_i
+    input logic                    inv_valid_i,
+    input inv_t                    inv_i,
+    input epoch_t                  epoch_i,
+    input logic   [AckTargets-1:0] ack_i
 );
 
   localparam logic [AckTargets-1:0] AllAcked = '1;

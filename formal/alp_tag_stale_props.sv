@@ -61,12 +61,12 @@ module alp_tag_stale_props
   localparam int unsigned Data = 0;
   localparam int unsigned Old = 1;
 
-  logic [Contexts-1:0] data_q [2];
-  logic [Contexts-1:0] addr_q [2];
-  logic [Contexts-1:0] attr_q [2];
-  logic [Contexts-1:0] read_q [2];
-  logic [ Entries-1:0] cache_q[2];
-  logic                out_q  [2];
+  logic [Contexts-1:0] data_q    [2];
+  logic [Contexts-1:0] addr_q    [2];
+  logic [Contexts-1:0] attr_q    [2];
+  logic [Contexts-1:0] read_q    [2];
+  logic [ Entries-1:0] cache_q   [2];
+  logic                out_q     [2];
   logic [Contexts-1:0] data_next [2];
   logic [Contexts-1:0] addr_next [2];
   logic [Contexts-1:0] attr_next [2];
@@ -75,11 +75,11 @@ module alp_tag_stale_props
   logic                out_next  [2];
   logic                word      [2];
 
-  logic p2_desc;
-  logic from_word;
+  logic                p2_desc;
+  logic                from_word;
   logic [Contexts-1:0] answered;
 
-  assign p2_desc = alp_tag_engine.p2_desc_q;
+  assign p2_desc   = alp_tag_engine.p2_desc_q;
   assign from_word = alp_tag_engine.p2_fill_q || alp_tag_engine.cache_hit;
 
   always_comb begin
@@ -172,8 +172,10 @@ module alp_tag_stale_props
 
   assign stale_delivered = tracking_q && acked_q && fill_valid_i && out_q[Old] &&
       fill_i.fill.fault.kind == FAULT_NONE && range_overlaps(
-      fill_i.fill.entry.ppn, fill_i.fill.entry.size, watched_q.hpa_first, watched_q.hpa_last) &&
-      !alp_epoch_after(watched_q.epoch, fill_i.fill.epoch);
+      fill_i.fill.entry.ppn, fill_i.fill.entry.size, watched_q.hpa_first, watched_q.hpa_last
+  ) && !alp_epoch_after(
+      watched_q.epoch, fill_i.fill.epoch
+  );
 
 `ifdef FORMAL
   tag_stale_not_delivered :
