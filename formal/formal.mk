@@ -16,6 +16,9 @@ FORMAL_PROOFS += tag_cache-clear tag_engine-clear l2_super-clear
 # Shootdown controller, target acknowledgments and stale tag attributes
 FORMAL_PROOFS += shootdown-channel shootdown-order shootdown-slice_ack shootdown-walk_ack shootdown-l1_ack tag_engine-stale
 
+# Slice way array clear and receipt check
+FORMAL_PROOFS += l2_way-receipt l2_way-clear
+
 # Response and walk-bound proofs
 FORMAL_PROOFS += resp-safety slice-safety walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 

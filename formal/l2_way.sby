@@ -1,0 +1,39 @@
+[tasks]
+clear
+receipt
+
+[options]
+clear: mode prove
+clear: depth 4
+receipt: mode prove
+receipt: depth 4
+timeout 600
+
+[engines]
+clear: smtbmc bitwuzla
+receipt: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_way_props.sv alp_l2_way_bind.sv alp_l2_way_fv.sv --top alp_l2_way_fv
+prep -top alp_l2_way_fv
+flatten
+memory_map
+opt -fast
+chformal -remove -assert alp_l2_way_fv/*alp_*
+clear: chformal -assert2assume alp_l2_way_fv/*l2_receipt_*
+receipt: chformal -remove -assert alp_l2_way_fv/*l2_way_*
+
+[files]
+../rtl/alp_pkg.sv
+../rtl/alp_l2_pkg.sv
+../rtl/alp_ram_sp.sv
+../rtl/alp_l2_ways.sv
+../rtl/alp_l2_super.sv
+../rtl/alp_l2_inv.sv
+../rtl/alp_l2_miss.sv
+../rtl/alp_l2_fill.sv
+../rtl/alp_l2_fill_queue.sv
+../rtl/alp_l2_slice.sv
+alp_l2_way_props.sv
+alp_l2_way_bind.sv
+alp_l2_way_fv.sv
