@@ -20,23 +20,27 @@ module alp_l2_slice_fv
     input logic rst_ni,
 
     // Misses, built from a few free bits each
-    input logic                req_load_i    [NumCores],
-    input l1_miss_id_t         req_miss_i    [NumCores],
-    input logic [PageBits-1:0] req_page_i    [NumCores],
-    input access_e             req_access_i  [NumCores],
-    input logic                req_walk_i    [NumCores],
-    input logic                req_virt_i    [NumCores],
-    input logic                req_asid_i    [NumCores],
-    input logic                watch_core_i,
-    input l1_miss_id_t         watch_miss_i,
+    input logic                       req_load_i  [NumCores],
+    input l1_miss_id_t                req_miss_i  [NumCores],
+    input logic        [PageBits-1:0] req_page_i  [NumCores],
+    input access_e                    req_access_i[NumCores],
+    input logic                       req_walk_i  [NumCores],
+    input logic                       req_virt_i  [NumCores],
+    input logic                       req_asid_i  [NumCores],
+    input logic                       watch_core_i,
+    input l1_miss_id_t                watch_miss_i,
+    input logic                       pair_core_i,
+    input l1_miss_id_t                pair_miss_i,
+    input logic                       shared_ids_i,
 
     // Walk results
-    input logic                walk_ready_i,
-    input logic                result_load_i,
-    input slice_miss_id_t      result_miss_i,
-    input page_size_e          result_size_i,
-    input logic [         7:0] result_perms_i,
-    input fault_e              result_fault_i
+    input logic                 walk_ready_i,
+    input logic                 result_load_i,
+    input slice_miss_id_t       result_miss_i,
+    input page_size_e           result_size_i,
+    input logic           [7:0] result_perms_i,
+    input logic           [1:0] result_ppn_i,
+    input fault_e               result_fault_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -76,11 +80,11 @@ module alp_l2_slice_fv
   endfunction
 
   // Request-link receive buffers, one miss each
-  logic          req_valid_q[NumCores];
-  miss_req_t     req_q      [NumCores];
-  logic          req_pop    [NumCores];
-  l1_miss_mask_t owed_q     [NumCores];
-  logic          req_new    [NumCores];
+  logic                         req_valid_q[NumCores];
+  miss_req_t                    req_q      [NumCores];
+  logic                         req_pop    [NumCores];
+  l1_miss_mask_t [NumCores-1:0] owed_q;
+  logic                         req_new    [NumCores];
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_link
     logic free;
@@ -95,8 +99,15 @@ module alp_l2_slice_fv
         req_valid_q[core] <= req_load_i[core];
       end
       if (req_new[core]) begin
-        req_q[core] <= miss_of(core, req_miss_i[core], req_page_i[core], req_access_i[core],
-                               req_walk_i[core], req_virt_i[core], req_asid_i[core]);
+        req_q[core] <= miss_of(
+            core,
+            req_miss_i[core],
+            req_page_i[core],
+            req_access_i[core],
+            req_walk_i[core],
+            req_virt_i[core],
+            req_asid_i[core]
+        );
       end
     end
 
@@ -111,9 +122,9 @@ module alp_l2_slice_fv
   end
 
   // Unit under proof
-  logic      fill_valid[NumCores];
-  l1_fill_t  fill      [NumCores];
-  logic      fill_ready[NumCores];
+  logic      fill_valid     [NumCores];
+  l1_fill_t  fill           [NumCores];
+  logic      fill_ready     [NumCores];
   logic      walk_valid;
   walk_req_t walk;
   logic      result_valid_q;
@@ -122,6 +133,14 @@ module alp_l2_slice_fv
   logic      inv_ack;
   logic      hit;
   logic      miss;
+
+  // Cross-core merges need shared IDs, held from reset
+  ctrl_t     ctrl;
+
+  always_comb begin
+    ctrl = '0;
+    ctrl.shared_ids = shared_ids_i;
+  end
 
   // Fill links always take a fill
   for (genvar core = 0; core < NumCores; core++) begin : gen_fill_ready
@@ -134,7 +153,7 @@ module alp_l2_slice_fv
   ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .ctrl_i       ('0),
+      .ctrl_i       (ctrl),
       .req_valid_i  (req_valid_q),
       .req_i        (req_q),
       .req_pop_o    (req_pop),
@@ -159,16 +178,26 @@ module alp_l2_slice_fv
       .Cfg      (FvCfg),
       .FillBound(FillBound)
   ) u_props (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_valid_i (req_valid_q),
-      .req_i       (req_q),
-      .req_pop_i   (req_pop),
-      .fill_valid_i(fill_valid),
-      .fill_i      (fill),
-      .fill_ready_i(fill_ready),
-      .watch_core_i(watch_core_i),
-      .watch_miss_i(watch_miss_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_q),
+      .req_i        (req_q),
+      .req_pop_i    (req_pop),
+      .fill_valid_i (fill_valid),
+      .fill_i       (fill),
+      .fill_ready_i (fill_ready),
+      .result_take_i(result_valid_q && result_ready),
+      .result_i     (result_q),
+      .shared_ids_i (shared_ids_i),
+      .s4_req_i     (dut.s4_req_q),
+      .join_i       (dut.u_miss.merge || dut.u_miss.alloc),
+      .join_index_i (dut.u_miss.merge ? dut.u_miss.merge_index : dut.u_miss.free_index),
+      .alloc_i      (dut.u_miss.alloc),
+      .alloc_index_i(dut.u_miss.free_index),
+      .watch_core_i (watch_core_i),
+      .watch_miss_i (watch_miss_i),
+      .pair_core_i  (pair_core_i),
+      .pair_miss_i  (pair_miss_i)
   );
 
   // Reset in the first cycle only
@@ -181,18 +210,28 @@ module alp_l2_slice_fv
   assume_reset_once :
   assume property (@(posedge clk_i) !started_q || rst_ni);
 
-  // The watched miss holds still
+  // The watched misses hold still and differ
   logic        watch_core_q;
   l1_miss_id_t watch_miss_q;
+  logic        pair_core_q;
+  l1_miss_id_t pair_miss_q;
+  logic        shared_ids_q;
 
   always_ff @(posedge clk_i) begin
     watch_core_q <= watch_core_i;
     watch_miss_q <= watch_miss_i;
+    pair_core_q  <= pair_core_i;
+    pair_miss_q  <= pair_miss_i;
+    shared_ids_q <= shared_ids_i;
   end
 
   assume_watch_stable :
   assume property (@(posedge clk_i)
-      !started_q || (watch_core_i == watch_core_q && watch_miss_i == watch_miss_q));
+      !started_q || (watch_core_i == watch_core_q && watch_miss_i == watch_miss_q &&
+                     pair_core_i == pair_core_q && pair_miss_i == pair_miss_q &&
+                     shared_ids_i == shared_ids_q));
+  assume_pair_distinct :
+  assume property (@(posedge clk_i) watch_core_i != pair_core_i || watch_miss_i != pair_miss_i);
 
   // Track the misses each core is owed a fill for
   always_ff @(posedge clk_i) begin
@@ -207,12 +246,12 @@ module alp_l2_slice_fv
   end
 
   // Walk side: one result per walk, within the latency, for the page it walked
-  logic     [    Walks-1:0] walk_owed_q;
-  walk_req_t              walk_held_q [Walks];
-  logic     [WaitWidth-1:0] walk_age_q [Walks];
-  logic     [    Walks-1:0] walk_late;
-  logic                     result_free;
-  logic                     result_new;
+  logic      [    Walks-1:0] walk_owed_q;
+  walk_req_t                 walk_held_q [Walks];
+  logic      [WaitWidth-1:0] walk_age_q  [Walks];
+  logic      [    Walks-1:0] walk_late;
+  logic                      result_free;
+  logic                      result_new;
 
   assign result_free = !result_valid_q || result_ready;
   assign result_new  = result_free && result_load_i;
@@ -237,7 +276,7 @@ module alp_l2_slice_fv
       if (result_new) walk_owed_q[result_miss_i] <= 1'b0;
       if (walk_valid && walk_ready_i) begin
         walk_owed_q[walk.miss_id] <= 1'b1;
-        walk_age_q[walk.miss_id] <= '0;
+        walk_age_q[walk.miss_id]  <= '0;
       end
       if (result_free) result_valid_q <= result_load_i;
     end
@@ -250,10 +289,16 @@ module alp_l2_slice_fv
       result_q.vpn <= walk_held_q[result_miss_i].vpn;
       result_q.fill.entry.regime <= alp_regime(walk_held_q[result_miss_i].ctx);
       result_q.fill.entry.asid <= alp_asid(walk_held_q[result_miss_i].ctx);
+      result_q.fill.entry.vmid <= walk_held_q[result_miss_i].ctx.virt ?
+          walk_held_q[result_miss_i].ctx.hgatp_vmid : '0;
       result_q.fill.entry.core <= walk_held_q[result_miss_i].core;
       result_q.fill.entry.vpn <= entry_vpn_t'(walk_held_q[result_miss_i].vpn);
       result_q.fill.entry.size <= result_size_i;
       result_q.fill.entry.leaf_size <= result_size_i;
+      // A Bare page maps to itself
+      result_q.fill.entry.ppn <= alp_regime(
+          walk_held_q[result_miss_i].ctx
+      ) == REGIME_BARE ? ppn_t'(walk_held_q[result_miss_i].vpn) : ppn_t'(result_ppn_i);
       // Set D in both stages, as a store walk does, so that no store misses again
       result_q.fill.entry.vs_perm <= {result_perms_i[7:4], 1'b1};
       result_q.fill.entry.g_perm <= {result_perms_i[3:1], 1'b1};
@@ -279,12 +324,334 @@ module alp_l2_slice_fv
   assume property (@(posedge clk_i)
       !result_free || walk_late == '0 || (result_load_i && walk_late[result_miss_i]));
 
+  // Helper invariants for induction
+
+  localparam int unsigned ParkSlots = alp_l2_pkg::ParkEntries;
+  localparam int unsigned QueueDepth = alp_l2_pkg::FillQueueDepth;
+  localparam logic [2:0] HoldIdle = 3'd0;
+  localparam logic [2:0] HoldClose = 3'd4;
+  localparam logic [2:0] HoldSend = 3'd5;
+
+  logic [2:0] hold_state;
+  slice_miss_id_t hold_index;
+  logic hold_busy;
+
+  assign hold_state = 3'(dut.u_fill.state_q);
+  assign hold_index = dut.u_fill.rsp_q.miss_id;
+  assign hold_busy  = hold_state != HoldIdle;
+
+  // Lookups of each core in S2 and S3
+  logic s2_lookup;
+  logic s3_lookup;
+
+  assign s2_lookup = dut.s2_valid_q && dut.s2_op_q == alp_l2_pkg::OP_LOOKUP;
+  assign s3_lookup = dut.s3_valid_q && dut.s3_op_q == alp_l2_pkg::OP_LOOKUP;
+
+  // Fill queues hold at most their depth, counting the lookups that reserved a place
+  for (genvar core = 0; core < NumCores; core++) begin : gen_queue_helpers
+    int unsigned used;
+
+    assign used = 32'(dut.gen_queue[core].u_queue.count_q) +
+        32'(s2_lookup && dut.s2_req_q.core == core_id_t'(core)) +
+        32'(s3_lookup && dut.s3_req_q.core == core_id_t'(core));
+
+    helper_queue_space :
+    assert property (@(posedge clk_i) !rst_ni || used <= QueueDepth);
+  end
+
+  // Misses carry the index of their own link
+  logic [ParkSlots-1:0] park_core_ok;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+      logic [2:0] offset;
+      offset = 3'(slot) - dut.u_miss.park_head_q;
+      park_core_ok[slot] = 32'(offset) >= 32'(dut.u_miss.park_count_q) ||
+          32'(dut.u_miss.park_q[slot].core) < NumCores;
+    end
+  end
+
+  helper_core_index :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((!req_valid_q[0] || req_q[0].core == 0) &&
+                  (!req_valid_q[1] || req_q[1].core == 1) &&
+                  (!s2_lookup || 32'(dut.s2_req_q.core) < NumCores) &&
+                  (!s3_lookup || 32'(dut.s3_req_q.core) < NumCores) &&
+                  (!dut.s4_valid_q || 32'(dut.s4_req_q.core) < NumCores) && park_core_ok == '1));
+
+  // Lookup keys follow their requests
+  helper_stage_keys :
+  assert property (@(posedge clk_i) !rst_ni || ((!s2_lookup || dut.s2_key_q == alp_l2_pkg::key_of(
+      dut.s2_req_q.core, dut.s2_req_q.vpn, dut.s2_req_q.ctx
+  )) && (!s3_lookup || dut.s3_key_q == alp_l2_pkg::key_of(
+      dut.s3_req_q.core, dut.s3_req_q.vpn, dut.s3_req_q.ctx
+  )) && (!dut.s4_valid_q || dut.s4_key_q == alp_l2_pkg::key_of(
+      dut.s4_req_q.core, dut.s4_req_q.vpn, dut.s4_req_q.ctx
+  ))));
+
+  // Parked misses between head and tail
+  helper_park_count :
+  assert property (@(posedge clk_i)
+      !rst_ni || (dut.may_park <= ParkSlots &&
+                  dut.u_miss.park_tail_q == 3'(dut.u_miss.park_head_q + dut.u_miss.park_count_q)));
+
+  // Invalidation side idle, with no stale fill
+  logic inv_quiet;
+
+  always_comb begin
+    inv_quiet = !dut.u_inv.busy_q && !dut.u_inv.reads_left_q && !dut.u_fill.stale_q &&
+        dut.u_fill.rsp_q.fill.epoch == '0 && result_q.fill.epoch == '0;
+    for (int unsigned slot = 0; slot <= Cfg.InvHistory; slot++) begin
+      if (dut.u_inv.hist_valid_q[slot]) inv_quiet = 1'b0;
+    end
+  end
+
+  helper_inv_quiet :
+  assert property (@(posedge clk_i) !rst_ni || inv_quiet);
+
+  // Every valid miss entry is in one step of its walk, and a free entry in none
+  alp_l2_pkg::lookup_key_t [MissEntries-1:0] entry_keys;
+
+  for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_entry_helpers
+    logic valid;
+    logic open;
+    logic [4:0] steps;
+    logic held;
+
+    assign valid = dut.u_miss.valid_q[entry];
+    assign open = dut.u_miss.open_q[entry];
+    assign held = hold_busy && hold_index == slice_miss_id_t'(entry);
+    assign steps = {
+      dut.u_miss.pending_q[entry],
+      dut.u_miss.walk_valid_q && dut.u_miss.walk_index_q == slice_miss_id_t'(entry),
+      walk_owed_q[entry],
+      result_valid_q && result_q.miss_id == slice_miss_id_t'(entry),
+      held
+    };
+
+    // Walk and result keep the page of the entry
+    miss_req_t request;
+    walk_req_t walked;
+
+    assign request = dut.u_miss.req_q[entry];
+    assign walked = walk_held_q[entry];
+    assign entry_keys[entry] = alp_l2_pkg::key_of(request.core, request.vpn, request.ctx);
+
+    helper_entry_walk :
+    assert property (@(posedge clk_i)
+        !rst_ni || !valid || !walk_owed_q[entry] ||
+        (walked.core == request.core && walked.vpn == request.vpn && walked.ctx == request.ctx));
+    helper_entry_result :
+    assert property (@(posedge clk_i)
+        !rst_ni || !valid || !(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
+        u_props.own_page(
+        result_q.fill, entry_keys[entry], shared_ids_i
+    ));
+    helper_entry_held :
+    assert property (@(posedge clk_i) !rst_ni || !valid || !held || u_props.own_page(
+        dut.u_fill.rsp_q.fill, entry_keys[entry], shared_ids_i
+    ));
+
+    helper_entry_step :
+    assert property (@(posedge clk_i) !rst_ni || (valid ? $countones(steps) == 1 : steps == '0));
+    helper_entry_open :
+    assert property (@(posedge clk_i)
+        !rst_ni || !valid || open == !(held && hold_state >= HoldClose));
+    helper_entry_record :
+    assert property (@(posedge clk_i)
+        !rst_ni || !valid || (u_props.record_valid_q[entry] == held &&
+                              (!held || u_props.record_q[entry] ==
+                               u_props.translation_of(
+        dut.u_fill.rsp_q.fill
+    ))));
+  end
+
+  for (genvar index = MissEntries; index < Walks; index++) begin : gen_no_entry
+    helper_entry_none :
+    assert property (@(posedge clk_i) !rst_ni || !walk_owed_q[index]);
+  end
+
+  helper_hold_index :
+  assert property (@(posedge clk_i)
+      !rst_ni || hold_state <= HoldSend && (!hold_busy || 32'(hold_index) < MissEntries) &&
+      (hold_state inside {HoldIdle, HoldSend} || dut.u_fill.sent_q == '0));
+  helper_walk_index :
+  assert property (@(posedge clk_i)
+      !rst_ni || !dut.u_miss.walk_valid_q || 32'(dut.u_miss.walk_index_q) < MissEntries);
+  helper_result_index :
+  assert property (@(posedge clk_i)
+      !rst_ni || !result_valid_q || 32'(result_q.miss_id) < MissEntries);
+
+  // Each watched miss is in one place while it is owed a fill, and in none otherwise
+  localparam int unsigned Watched = 2;
+
+  logic        watched_core[Watched];
+  l1_miss_id_t watched_miss[Watched];
+
+  assign watched_core[0] = watch_core_i;
+  assign watched_miss[0] = watch_miss_i;
+  assign watched_core[1] = pair_core_i;
+  assign watched_miss[1] = pair_miss_i;
+
+  for (genvar watch = 0; watch < Watched; watch++) begin : gen_watch_helpers
+    logic core;
+    l1_miss_id_t miss;
+    logic pending;
+    logic joined;
+    slice_miss_id_t joined_index;
+    logic at_s2;
+    logic at_s3;
+    logic at_s4;
+    logic [ParkSlots-1:0] at_park;
+    logic [MissEntries-1:0] at_entry;
+    logic [MissEntries-1:0] sent_from;
+    logic at_head;
+    logic [QueueDepth-2:0] at_tail;
+    int unsigned places;
+    logic in_link;
+    l1_fill_t head;
+    logic [1:0] count;
+
+    assign core = watched_core[watch];
+    assign miss = watched_miss[watch];
+    assign pending = u_props.watch_pending_q[watch];
+    assign joined = u_props.joined_q[watch];
+    assign joined_index = u_props.joined_index_q[watch];
+
+    function automatic logic is_watched(miss_req_t request, logic watched_core,
+                                        l1_miss_id_t watched_miss);
+      return request.core == core_id_t'(watched_core) && request.miss_id == watched_miss;
+    endfunction
+
+    assign at_s2 = s2_lookup && is_watched(dut.s2_req_q, core, miss);
+    assign at_s3 = s3_lookup && is_watched(dut.s3_req_q, core, miss);
+    assign at_s4 = dut.s4_valid_q && is_watched(dut.s4_req_q, core, miss);
+
+    always_comb begin
+      for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+        logic [2:0] offset;
+        offset = 3'(slot) - dut.u_miss.park_head_q;
+        at_park[slot] = 32'(offset) < 32'(dut.u_miss.park_count_q) &&
+            is_watched(dut.u_miss.park_q[slot], core, miss);
+      end
+      for (int unsigned entry = 0; entry < MissEntries; entry++) begin
+        sent_from[entry] = hold_state == HoldSend && hold_index == slice_miss_id_t'(entry) &&
+            dut.u_fill.sent_q[core];
+        at_entry[entry] = dut.u_miss.valid_q[entry] && dut.u_miss.waiters_q[entry][core][miss] &&
+            !sent_from[entry];
+      end
+      if (core) begin
+        count = dut.gen_queue[1].u_queue.count_q;
+        head  = dut.gen_queue[1].u_queue.head_q;
+        for (int unsigned slot = 0; slot < QueueDepth - 1; slot++) begin
+          at_tail[slot] = 32'(count) >= slot + 2 &&
+              dut.gen_queue[1].u_queue.tail_q[slot].waiters[miss];
+        end
+      end else begin
+        count = dut.gen_queue[0].u_queue.count_q;
+        head  = dut.gen_queue[0].u_queue.head_q;
+        for (int unsigned slot = 0; slot < QueueDepth - 1; slot++) begin
+          at_tail[slot] = 32'(count) >= slot + 2 &&
+              dut.gen_queue[0].u_queue.tail_q[slot].waiters[miss];
+        end
+      end
+      at_head = count != '0 && head.waiters[miss];
+      places = 32'(at_s2) + 32'(at_s3) + 32'(at_s4) + 32'($countones(at_park)) +
+          32'($countones(at_entry)) + 32'(at_head) + 32'($countones(at_tail));
+      in_link = req_valid_q[core] && req_q[core].miss_id == miss;
+    end
+
+    helper_watch_place :
+    assert property (@(posedge clk_i) !rst_ni || places == 32'(pending));
+    helper_watch_owed :
+    assert property (@(posedge clk_i)
+        !rst_ni || (owed_q[core][miss] == pending && !(in_link && pending) &&
+                    !(pending && u_props.received_valid_q[watch]) && (pending || !joined)));
+
+    // A joined miss waits in its entry, or at the head of its queue with the walk result
+    helper_watch_joined :
+    assert property (@(posedge clk_i)
+        !rst_ni || !joined ||
+        (32'(joined_index) < MissEntries && at_entry[joined_index] ||
+         (at_head && u_props.expect_valid_q[watch] &&
+          u_props.translation_of(
+        head.fill
+    ) == u_props.expect_q[watch])));
+    helper_watch_page :
+    assert property (@(posedge clk_i)
+        !rst_ni || !joined || !at_entry[joined_index] ||
+        alp_l2_pkg::same_key(
+        u_props.joined_key_q[watch], entry_keys[joined_index], shared_ids_i
+    ));
+    helper_watch_expect_page :
+    assert property (@(posedge clk_i)
+        !rst_ni || !joined || !u_props.expect_valid_q[watch] ||
+        u_props.own_page(
+        u_props.expect_q[watch], u_props.joined_key_q[watch], shared_ids_i
+    ));
+    helper_watch_not_joined :
+    assert property (@(posedge clk_i) !rst_ni || joined || at_entry == '0);
+    helper_watch_expect :
+    assert property (@(posedge clk_i)
+        !rst_ni || !joined || !at_entry[joined_index] ||
+        (u_props.sealed_q[watch] == 1'b0 &&
+         u_props.expect_valid_q[watch] == u_props.record_valid_q[joined_index] &&
+         (!u_props.expect_valid_q[watch] ||
+          u_props.expect_q[watch] == u_props.record_q[joined_index])));
+    helper_watch_sent :
+    assert property (@(posedge clk_i)
+        !rst_ni || !joined || u_props.sealed_q[watch] || at_entry[joined_index] ||
+        (sent_from[joined_index] && dut.u_miss.valid_q[joined_index]) ||
+        !dut.u_miss.valid_q[joined_index]);
+  end
+
+  // Watched misses merged together wait for one result
+  logic both_joined;
+  assign both_joined = u_props.joined_q[0] && u_props.joined_q[1];
+
+  helper_together_waits :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.together_q ||
+      (u_props.joined_q[0] == u_props.watch_pending_q[0] &&
+       u_props.joined_q[1] == u_props.watch_pending_q[1] &&
+       (u_props.joined_q[0] || u_props.received_valid_q[0]) &&
+       (u_props.joined_q[1] || u_props.received_valid_q[1])));
+  helper_together :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.together_q ||
+      (both_joined ? (u_props.joined_index_q[0] == u_props.joined_index_q[1] &&
+                      u_props.sealed_q[0] == u_props.sealed_q[1] &&
+                      u_props.expect_valid_q[0] == u_props.expect_valid_q[1] &&
+                      (!u_props.expect_valid_q[0] ||
+                       u_props.expect_q[0] == u_props.expect_q[1])) :
+       u_props.joined_q[0] ? (u_props.received_valid_q[1] && u_props.expect_valid_q[0] &&
+                              u_props.expect_q[0] == u_props.received_q[1]) :
+       u_props.joined_q[1] ? (u_props.received_valid_q[0] && u_props.expect_valid_q[1] &&
+                              u_props.expect_q[1] == u_props.received_q[0]) : 1'b1));
+
   // Reachability of a watched miss answered by a walk
   logic watch_walked;
 
-  assign watch_walked = u_props.watch_pending_q && u_props.watch_filled && u_props.watch_age_q >= 6;
+  assign watch_walked = u_props.watch_pending_q[0] && u_props.watched_filled[0] &&
+      u_props.watch_age_q[0] >= 6;
 
   cover_walked_fill :
   cover property (@(posedge clk_i) rst_ni && watch_walked);
+
+  // Reachability of a merge across cores and of a parked miss that joins later
+  logic was_parked_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_props.watched_taken[0]) was_parked_q <= 1'b0;
+    else if (gen_watch_helpers[0].at_park != '0) was_parked_q <= 1'b1;
+  end
+
+  cover_merged_fill :
+  cover property (@(posedge clk_i)
+      rst_ni && u_props.together_q && watch_core_i != pair_core_i &&
+      u_props.received_valid_q[0] && u_props.received_valid_q[1]);
+  cover_parked_join :
+  cover property (@(posedge clk_i)
+      rst_ni && was_parked_q && u_props.watched_filled[0] && u_props.joined_q[0]);
 
 endmodule

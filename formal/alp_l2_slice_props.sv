@@ -5,8 +5,10 @@ module alp_l2_slice_props
     parameter alp_cfg_t Cfg = AlpDefaultCfg,
     parameter type miss_req_t = alp_pkg::miss_req_t,
     parameter type l1_fill_t = alp_pkg::l1_fill_t,
+    parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
     parameter int unsigned FillBound = 4096,
     localparam int unsigned NumCores = Cfg.NumCores,
+    localparam int unsigned Entries = Cfg.SliceMissEntries,
     localparam int unsigned CoreWidth = NumCores > 1 ? $clog2(NumCores) : 1
 ) (
     input logic clk_i,
@@ -20,14 +22,43 @@ module alp_l2_slice_props
     input l1_fill_t  fill_i      [NumCores],
     input logic      fill_ready_i[NumCores],
 
-    // Miss followed by the proofs, any value held from reset
-    input logic [CoreWidth-1:0] watch_core_i,
-    input l1_miss_id_t          watch_miss_i
+    // Walk results taken
+    input logic      result_take_i,
+    input walk_rsp_t result_i,
+
+    // S4 decision of the miss entries
+    input logic           shared_ids_i,
+    input miss_req_t      s4_req_i,
+    input logic           join_i,
+    input slice_miss_id_t join_index_i,
+    input logic           alloc_i,
+    input slice_miss_id_t alloc_index_i,
+
+    // Misses followed by the proofs, any values held from reset
+    input logic        [CoreWidth-1:0] watch_core_i,
+    input l1_miss_id_t                 watch_miss_i,
+    input logic        [CoreWidth-1:0] pair_core_i,
+    input l1_miss_id_t                 pair_miss_i
 );
 
   localparam int unsigned AgeWidth = $clog2(FillBound + 1);
 
   typedef logic [AgeWidth-1:0] age_t;
+
+  // Fill contents that every waiter of one walk must see alike. The epoch is left out
+  // because the slice refreshes it while the fill waits.
+  function automatic fill_t translation_of(fill_t fill);
+    fill_t translation;
+    translation = fill;
+    translation.epoch = '0;
+    return translation;
+  endfunction
+
+  // A translation must cover the page and context of the miss, a fault carries no entry
+  function automatic logic own_page(fill_t fill, alp_l2_pkg::lookup_key_t key, logic shared_ids);
+    return fill.fault.kind != FAULT_NONE ||
+        alp_l2_pkg::entry_hits(fill.entry, key, 1'b0, shared_ids);
+  endfunction
 
   logic taken [NumCores];
   logic filled[NumCores];
@@ -37,47 +68,264 @@ module alp_l2_slice_props
     assign filled[core] = fill_valid_i[core] && fill_ready_i[core];
   end
 
+  // Last walk result of each miss entry since its allocation
+  logic  [Entries-1:0] record_valid_q;
+  fill_t [Entries-1:0] record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= '0;
+    end else begin
+      if (alloc_i) record_valid_q[alloc_index_i] <= 1'b0;
+      if (result_take_i) record_valid_q[result_i.miss_id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_take_i) record_q[result_i.miss_id] <= translation_of(result_i.fill);
+  end
+
 `ifdef FORMAL
-  // Follow the watched miss from its pop to its fill
-  logic watch_taken;
-  logic watch_filled;
-  logic watch_pending_q;
-  age_t watch_age_q;
+  localparam int unsigned Watched = 2;
+
+  logic        [CoreWidth-1:0] watched_core[Watched];
+  l1_miss_id_t                 watched_miss[Watched];
+
+  assign watched_core[0] = watch_core_i;
+  assign watched_miss[0] = watch_miss_i;
+  assign watched_core[1] = pair_core_i;
+  assign watched_miss[1] = pair_miss_i;
+
+  // Locate the watched misses on the links and in S4
+  logic  watched_taken [Watched];
+  logic  watched_filled[Watched];
+  fill_t watched_fill  [Watched];
+  logic  watched_join  [Watched];
 
   always_comb begin
-    watch_taken  = 1'b0;
-    watch_filled = 1'b0;
-    for (int unsigned core = 0; core < NumCores; core++) begin
-      if (CoreWidth'(core) == watch_core_i) begin
-        watch_taken  = taken[core] && req_i[core].miss_id == watch_miss_i;
-        watch_filled = filled[core] && fill_i[core].waiters[watch_miss_i];
+    for (int unsigned watch = 0; watch < Watched; watch++) begin
+      watched_taken[watch]  = 1'b0;
+      watched_filled[watch] = 1'b0;
+      watched_fill[watch]   = '0;
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (CoreWidth'(core) == watched_core[watch]) begin
+          watched_taken[watch]  = taken[core] && req_i[core].miss_id == watched_miss[watch];
+          watched_filled[watch] = filled[core] && fill_i[core].waiters[watched_miss[watch]];
+          watched_fill[watch]   = translation_of(fill_i[core].fill);
+        end
+      end
+      watched_join[watch] = join_i && s4_req_i.core == core_id_t'(watched_core[watch]) &&
+          s4_req_i.miss_id == watched_miss[watch];
+    end
+  end
+
+  // Follow each watched miss from its pop to its fill
+  logic                                  watch_pending_q [Watched];
+  age_t                                  watch_age_q     [Watched];
+  logic                                  joined_q        [Watched];
+  logic                                  sealed_q        [Watched];
+  slice_miss_id_t                        joined_index_q  [Watched];
+  alp_l2_pkg::lookup_key_t [Watched-1:0] joined_key_q;
+  logic                                  expect_valid_q  [Watched];
+  fill_t                   [Watched-1:0] expect_q;
+  logic                                  received_valid_q[Watched];
+  fill_t                   [Watched-1:0] received_q;
+  logic                                  together_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      together_q <= 1'b0;
+      for (int unsigned watch = 0; watch < Watched; watch++) begin
+        watch_pending_q[watch] <= 1'b0;
+        watch_age_q[watch] <= '0;
+        joined_q[watch] <= 1'b0;
+        sealed_q[watch] <= 1'b0;
+        joined_index_q[watch] <= '0;
+        expect_valid_q[watch] <= 1'b0;
+        received_valid_q[watch] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned watch = 0; watch < Watched; watch++) begin
+        int unsigned other;
+        other = 1 - watch;
+
+        if (watch_pending_q[watch] && watch_age_q[watch] != age_t'(FillBound)) begin
+          watch_age_q[watch] <= watch_age_q[watch] + 1'b1;
+        end
+
+        // Track the result of the joined entry until it is allocated again
+        if (joined_q[watch] && alloc_i && alloc_index_i == joined_index_q[watch]) begin
+          sealed_q[watch] <= 1'b1;
+        end
+        if (joined_q[watch] && !sealed_q[watch] && result_take_i &&
+            result_i.miss_id == joined_index_q[watch]) begin
+          expect_valid_q[watch] <= 1'b1;
+          expect_q[watch] <= translation_of(result_i.fill);
+        end
+
+        // Join an entry, with the result it already holds
+        if (watched_join[watch]) begin
+          joined_q[watch] <= 1'b1;
+          sealed_q[watch] <= 1'b0;
+          joined_index_q[watch] <= join_index_i;
+          joined_key_q[watch] <= alp_l2_pkg::key_of(s4_req_i.core, s4_req_i.vpn, s4_req_i.ctx);
+          if (result_take_i && result_i.miss_id == join_index_i) begin
+            expect_valid_q[watch] <= 1'b1;
+            expect_q[watch] <= translation_of(result_i.fill);
+          end else begin
+            expect_valid_q[watch] <= record_valid_q[join_index_i] && !alloc_i;
+            expect_q[watch] <= record_q[join_index_i];
+          end
+          if (joined_q[other] && !sealed_q[other] && joined_index_q[other] == join_index_i &&
+              !alloc_i) begin
+            together_q <= 1'b1;
+          end
+        end
+
+        if (watched_filled[watch]) begin
+          watch_pending_q[watch] <= 1'b0;
+          joined_q[watch] <= 1'b0;
+          received_valid_q[watch] <= 1'b1;
+          received_q[watch] <= watched_fill[watch];
+        end
+
+        if (watched_taken[watch]) begin
+          watch_pending_q[watch] <= 1'b1;
+          watch_age_q[watch] <= '0;
+          joined_q[watch] <= 1'b0;
+          received_valid_q[watch] <= 1'b0;
+          together_q <= 1'b0;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      watch_pending_q <= 1'b0;
-      watch_age_q <= '0;
-    end else begin
-      if (watch_pending_q && watch_age_q != age_t'(FillBound)) watch_age_q <= watch_age_q + 1'b1;
-      if (watch_filled) watch_pending_q <= 1'b0;
-      if (watch_taken) begin
-        watch_pending_q <= 1'b1;
-        watch_age_q <= '0;
-      end
+  // Merged misses both see the fill of the walk they waited on
+  logic same_walk [Watched];
+  logic same_fill;
+
+  always_comb begin
+    for (int unsigned watch = 0; watch < Watched; watch++) begin
+      same_walk[watch] = !watched_filled[watch] || !joined_q[watch] ||
+          (expect_valid_q[watch] && watched_fill[watch] == expect_q[watch] &&
+           own_page(watched_fill[watch], joined_key_q[watch], shared_ids_i));
     end
+    same_fill = !together_q ||
+        (watched_filled[0] && watched_filled[1] ? watched_fill[0] == watched_fill[1] :
+         watched_filled[0] && received_valid_q[1] ? watched_fill[0] == received_q[1] :
+         watched_filled[1] && received_valid_q[0] ? watched_fill[1] == received_q[0] : 1'b1);
   end
 
   // One-expression forms for the property checker
   fill_expected :
-  assert property (@(posedge clk_i) !rst_ni || !watch_filled || watch_pending_q);
+  assert property (@(posedge clk_i) !rst_ni || !watched_filled[0] || watch_pending_q[0]);
+  pair_fill_expected :
+  assert property (@(posedge clk_i) !rst_ni || !watched_filled[1] || watch_pending_q[1]);
+  merge_same_walk :
+  assert property (@(posedge clk_i) !rst_ni || same_walk[0]);
+  pair_merge_same_walk :
+  assert property (@(posedge clk_i) !rst_ni || same_walk[1]);
+  merge_same_fill :
+  assert property (@(posedge clk_i) !rst_ni || same_fill);
   fill_in_time :
   assert property (@(posedge clk_i)
-      !rst_ni || !watch_pending_q || watch_age_q < age_t'(FillBound));
+      !rst_ni || !watch_pending_q[0] || watch_age_q[0] < age_t'(FillBound));
 `else
   logic unused_watch;
-  assign unused_watch = ^{watch_core_i, watch_miss_i};
+  assign unused_watch = ^{watch_core_i, watch_miss_i, pair_core_i, pair_miss_i};
+
+  // Miss entry generations, so that waiters of one walk can be grouped
+  typedef logic [3:0] generation_t;
+
+  generation_t generation_q      [Entries];
+  logic        group_valid_q     [Entries];
+  generation_t group_generation_q[Entries];
+  fill_t       group_fill_q      [Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        generation_q[entry] <= '0;
+      end
+    end else if (alloc_i) begin
+      generation_q[alloc_index_i] <= generation_q[alloc_index_i] + 1'b1;
+    end
+  end
+
+  // Joined entry and expected fill of every miss
+  logic                    joined_q           [NumCores][L1MissMaskWidth];
+  logic                    sealed_q           [NumCores][L1MissMaskWidth];
+  slice_miss_id_t          joined_index_q     [NumCores][L1MissMaskWidth];
+  generation_t             joined_generation_q[NumCores][L1MissMaskWidth];
+  alp_l2_pkg::lookup_key_t joined_key_q       [NumCores][L1MissMaskWidth];
+  logic                    expect_valid_q     [NumCores][L1MissMaskWidth];
+  fill_t                   expect_q           [NumCores][L1MissMaskWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        for (int unsigned miss = 0; miss < L1MissMaskWidth; miss++) begin
+          joined_q[core][miss] <= 1'b0;
+          sealed_q[core][miss] <= 1'b0;
+          expect_valid_q[core][miss] <= 1'b0;
+        end
+      end
+      for (int unsigned entry = 0; entry < Entries; entry++) group_valid_q[entry] <= 1'b0;
+    end else begin
+      if (alloc_i) group_valid_q[alloc_index_i] <= 1'b0;
+
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        for (int unsigned miss = 0; miss < L1MissMaskWidth; miss++) begin
+          logic join_here;
+          logic filled_here;
+          slice_miss_id_t index;
+          join_here = join_i && s4_req_i.core == core_id_t'(core) &&
+              s4_req_i.miss_id == l1_miss_id_t'(miss);
+          filled_here = filled[core] && fill_i[core].waiters[miss];
+          index = joined_index_q[core][miss];
+
+          // Track the result of the joined entry until it is allocated again
+          if (joined_q[core][miss] && alloc_i && alloc_index_i == index) begin
+            sealed_q[core][miss] <= 1'b1;
+          end
+          if (joined_q[core][miss] && !sealed_q[core][miss] && result_take_i &&
+              result_i.miss_id == index) begin
+            expect_valid_q[core][miss] <= 1'b1;
+            expect_q[core][miss] <= translation_of(result_i.fill);
+          end
+
+          // Join an entry, with the result it already holds
+          if (join_here) begin
+            joined_q[core][miss] <= 1'b1;
+            sealed_q[core][miss] <= 1'b0;
+            joined_index_q[core][miss] <= join_index_i;
+            joined_key_q[core][miss] <= alp_l2_pkg::key_of(
+                s4_req_i.core, s4_req_i.vpn, s4_req_i.ctx
+            );
+            joined_generation_q[core][miss] <= generation_q[join_index_i] + generation_t'(alloc_i);
+            if (result_take_i && result_i.miss_id == join_index_i) begin
+              expect_valid_q[core][miss] <= 1'b1;
+              expect_q[core][miss] <= translation_of(result_i.fill);
+            end else begin
+              expect_valid_q[core][miss] <= record_valid_q[join_index_i] && !alloc_i;
+              expect_q[core][miss] <= record_q[join_index_i];
+            end
+          end
+
+          // Keep the first fill of each entry generation
+          if (filled_here && joined_q[core][miss] && !(alloc_i && alloc_index_i == index)) begin
+            group_valid_q[index] <= 1'b1;
+            group_generation_q[index] <= joined_generation_q[core][miss];
+            group_fill_q[index] <= translation_of(fill_i[core].fill);
+          end
+
+          if (filled_here || (taken[core] && req_i[core].miss_id == l1_miss_id_t'(miss))) begin
+            joined_q[core][miss] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_checks
     // Misses popped and not yet filled
@@ -100,11 +348,38 @@ module alp_l2_slice_props
     // Every popped miss is filled within the bound
     property filled_in_time;
       l1_miss_id_t miss;
-      (taken[core], miss = req_i[core].miss_id) |-> ##[1:FillBound]
-          filled[core] && fill_i[core].waiters[miss];
+      (taken[core],
+      miss = req_i[core].miss_id
+      ) |-> ##[1:FillBound] filled[core] && fill_i[core].waiters[miss];
     endproperty
     alp_l2_slice_fill_in_time :
     assert property (@(posedge clk_i) disable iff (!rst_ni) filled_in_time);
+
+    for (genvar miss = 0; miss < L1MissMaskWidth; miss++) begin : gen_miss
+      logic filled_joined;
+      logic grouped;
+      slice_miss_id_t index;
+      assign filled_joined = filled[core] && fill_i[core].waiters[miss] && joined_q[core][miss];
+      assign index = joined_index_q[core][miss];
+      assign grouped = filled_joined && group_valid_q[index] &&
+          group_generation_q[index] == joined_generation_q[core][miss];
+
+      // A merged miss is filled with the result of the walk of its entry
+      alp_l2_slice_merge_same_walk :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          filled_joined |-> expect_valid_q[core][miss] &&
+          translation_of(
+          fill_i[core].fill
+      ) == expect_q[core][miss] && own_page(
+          fill_i[core].fill, joined_key_q[core][miss], shared_ids_i
+      ));
+
+      // Every waiter of one entry generation receives the same fill
+      alp_l2_slice_merge_same_fill :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) grouped |-> translation_of(
+          fill_i[core].fill
+      ) == group_fill_q[index]);
+    end
   end
 `endif
 

@@ -1,19 +1,23 @@
 [tasks]
 safety
+merge
 bound
 reach
 
 [options]
-safety: mode bmc
-safety: depth 20
+safety: mode prove
+safety: depth 4
+merge: mode prove
+merge: depth 4
 bound: mode bmc
 bound: depth 46
 reach: mode cover
-reach: depth 20
+reach: depth 24
 timeout 900
 
 [engines]
-safety: abc bmc3
+safety: smtbmc bitwuzla
+merge: smtbmc bitwuzla
 bound: abc bmc3
 reach: smtbmc yices
 
@@ -24,6 +28,8 @@ flatten
 memory_map
 opt -fast
 safety: chformal -remove alp_l2_slice_fv/*in_time
+safety: chformal -remove alp_l2_slice_fv/*merge_same*
+merge: chformal -remove alp_l2_slice_fv/*in_time
 bound: chformal -remove alp_l2_slice_fv/*expected
 reach: chformal -remove -assert
 
