@@ -11,9 +11,7 @@ module alp_core_front_fv
     parameter type l1_fill_t = alp_pkg::l1_fill_t,
     parameter int unsigned TlbEntries = 2,
     parameter int unsigned WaitEntries = 4,
-    parameter int unsigned ReadyStall = 2,
-    parameter int unsigned FillLatency = 4,
-    parameter int unsigned ResponseBound = 64,
+    parameter int unsigned FillLatency = NumTlbs * L1MissPerTlb,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Misses = NumTlbs * L1MissPerTlb
 ) (
@@ -41,6 +39,7 @@ module alp_core_front_fv
     input page_size_e          fill_size_i,
     input logic [PageBits-1:0] fill_ppn_i,
     input logic [         7:0] fill_perms_i,
+    input logic [         1:0] fill_dirty_i,
     input logic                fill_global_i,
     input fault_e              fill_fault_i,
     input fault_stage_e        fill_stage_i,
@@ -60,8 +59,27 @@ module alp_core_front_fv
   endfunction
 
   localparam alp_cfg_t FvCfg = small_cfg();
-  localparam int unsigned StallWidth = $clog2(ReadyStall + 2);
-  localparam int unsigned FillWaitWidth = $clog2(FillLatency + 1);
+
+  // Phase bounds, each proved below, and the response bound they add up to
+  localparam int unsigned SendBound = Misses - 1;
+  localparam int unsigned BlockBound = 3;
+  localparam int unsigned EntryBound = SendBound + 2 + FillLatency * (BlockBound + 1) + BlockBound;
+  localparam int unsigned CandBound = EntryBound;
+  localparam int unsigned ReplayBound = WaitEntries - 1;
+  localparam int unsigned ParkBound = (CandBound + 1) * (WaitEntries - 1) + CandBound;
+  localparam int unsigned RoundBound =
+      ParkBound + 1 + CandBound + 1 + EntryBound + 1 + ReplayBound + 1;
+  localparam int unsigned LastPipe = 2;
+  localparam int unsigned FirstPipe = 2 + RoundBound + LastPipe;
+  localparam int unsigned ResponseBound = 2 + RoundBound + FirstPipe;
+  localparam int unsigned GhostWidth = 10;
+
+  typedef logic [GhostWidth-1:0] ghost_t;
+
+  // Count up and stop at the top
+  function automatic ghost_t ghost_step(ghost_t count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
 
   // Map a two-bit choice onto Bare, Sv39 and Sv48
   function automatic atp_mode_t mode_of(logic [1:0] choice);
@@ -242,8 +260,7 @@ module alp_core_front_fv
     logic tag_ok;
 
     assign held_ok = !refused_q[port] || (req_valid_i[port] && req[port] == refused_req_q[port]);
-    assign tag_ok = !req_valid_i[port] || !req_watched_i[port] || !watch_busy ||
-        watch_answered || refused_q[port];
+    assign tag_ok = !req_valid_i[port] || !req_watched_i[port] || !watch_busy || watch_answered;
 
     assume_req_held :
     assume property (@(posedge clk_i) held_ok);
@@ -254,28 +271,23 @@ module alp_core_front_fv
   assume_ports_apart :
   assume property (@(posedge clk_i) ports_apart);
 
-  // Request link ready within the stall limit
-  logic [StallWidth-1:0] miss_stall_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) miss_stall_q <= '0;
-    else miss_stall_q <= (miss_valid[0] && !miss_ready_i) ? miss_stall_q + 1'b1 : '0;
-  end
-
+  // Slice side: the request link is always ready
   assume_miss_ready :
-  assume property (@(posedge clk_i) miss_stall_q < ReadyStall || miss_ready_i);
+  assume property (@(posedge clk_i) miss_ready_i);
 
-  // Slice side: every miss taken on the link is owed one fill, of its own page, in time
-  logic [       Misses-1:0] owed_q;
-  logic [     PageBits-1:0] owed_page_q [Misses];
-  logic [FillWaitWidth-1:0] owed_age_q  [Misses];
-  logic [       Misses-1:0] late;
-  logic                     fill_valid_q;
-  l1_fill_t                 fill_q;
-  logic                     fill_free;
-  logic                     fill_new;
-  logic                     same_page;
-  logic [     PageBits-1:0] fill_page;
+  // Slice side: every miss taken on the link is owed one fill, of its own page, by the
+  // FillLatency-th cycle in which the fill buffer can take one
+  logic   [  Misses-1:0] entry_store;
+  logic   [  Misses-1:0] owed_q;
+  logic   [PageBits-1:0] owed_page_q [Misses];
+  ghost_t [  Misses-1:0] owed_age_q;
+  ghost_t [  Misses-1:0] owed_wait_q;
+  logic                  fill_valid_q;
+  l1_fill_t              fill_q;
+  logic                  fill_free;
+  logic                  fill_new;
+  logic                  same_page;
+  logic   [PageBits-1:0] fill_page;
 
   assign fill_free = !fill_valid_q || fill_pop[0];
   assign fill_new  = fill_free && fill_load_i;
@@ -288,7 +300,6 @@ module alp_core_front_fv
     same_page = 1'b1;
     for (int unsigned index = 0; index < Misses; index++) begin
       if (fill_waiters_i[index] && owed_page_q[index] != fill_page) same_page = 1'b0;
-      late[index] = owed_q[index] && owed_age_q[index] >= FillLatency;
     end
   end
 
@@ -296,22 +307,26 @@ module alp_core_front_fv
     if (!rst_ni) begin
       owed_q <= '0;
       fill_valid_q <= 1'b0;
-      for (int unsigned index = 0; index < Misses; index++) owed_age_q[index] <= '0;
     end else begin
       for (int unsigned index = 0; index < Misses; index++) begin
-        if (owed_q[index] && owed_age_q[index] != FillLatency) begin
-          owed_age_q[index] <= owed_age_q[index] + 1'b1;
-        end
         if (fill_new && fill_waiters_i[index]) owed_q[index] <= 1'b0;
       end
-      if (miss_valid[0] && miss_ready_i) begin
-        owed_q[miss[0].miss_id] <= 1'b1;
-        owed_age_q[miss[0].miss_id] <= '0;
-      end
+      if (miss_valid[0] && miss_ready_i) owed_q[miss[0].miss_id] <= 1'b1;
       if (fill_free) fill_valid_q <= fill_load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < Misses; index++) begin
+      owed_age_q[index] <= ghost_step(owed_age_q[index]);
+      if (fill_free && !(fill_new && fill_waiters_i[index])) begin
+        owed_wait_q[index] <= ghost_step(owed_wait_q[index]);
+      end
     end
     if (miss_valid[0] && miss_ready_i) begin
       owed_page_q[miss[0].miss_id] <= miss[0].vpn[PageBits-1:0];
+      owed_age_q[miss[0].miss_id] <= '0;
+      owed_wait_q[miss[0].miss_id] <= '0;
     end
   end
 
@@ -323,9 +338,8 @@ module alp_core_front_fv
       fill_q.fill.entry.leaf_size <= fill_size_i;
       fill_q.fill.entry.ppn <= ppn_t'(fill_ppn_i);
       fill_q.fill.entry.global_page <= fill_global_i;
-      // Set D in both stages, as a store walk does, so that no store returns as a miss
-      fill_q.fill.entry.vs_perm <= {fill_perms_i[7:4], 1'b1};
-      fill_q.fill.entry.g_perm <= {fill_perms_i[3:1], 1'b1};
+      fill_q.fill.entry.vs_perm <= {fill_perms_i[7:4], fill_dirty_i[1]};
+      fill_q.fill.entry.g_perm <= {fill_perms_i[3:1], fill_dirty_i[0]};
       fill_q.fill.fault.kind <= fill_fault_i;
       fill_q.fill.fault.stage <= fill_stage_i;
       fill_q.fill.store_fault.kind <= fill_store_fault_i;
@@ -340,9 +354,413 @@ module alp_core_front_fv
   assume_fill_owed :
   assume property (@(posedge clk_i)
       !fill_new || (fill_waiters_i != '0 && (fill_waiters_i & ~owed_q) == '0 && same_page));
-  assume_fill_late :
+
+  // A walk started for a store sets D in both stages, else a store would miss without end
+  assume_fill_dirty :
   assume property (@(posedge clk_i)
-      !fill_free || late == '0 || (fill_load_i && (fill_waiters_i & late) != '0));
+      !fill_new || (fill_waiters_i & entry_store) == '0 || fill_dirty_i == 2'b11);
+
+  for (genvar index = 0; index < Misses; index++) begin : gen_fill_due
+    logic due;
+    assign due = owed_q[index] && fill_free && owed_wait_q[index] >= ghost_t'(FillLatency - 1);
+    assume_fill_due :
+    assume property (@(posedge clk_i) !due || (fill_load_i && fill_waiters_i[index]));
+  end
+
+  // Phases of the bound proof
+  localparam int unsigned Waits = WaitEntries;
+  localparam int unsigned WaitIndexWidth = $clog2(Waits);
+  localparam int unsigned StatePark = 1;
+  localparam int unsigned StateCand = 2;
+  localparam int unsigned StateMiss = 3;
+  localparam int unsigned StateCopy = 4;
+  localparam int unsigned StatePipe = 5;
+  localparam int unsigned StateFill = 6;
+  localparam int unsigned EntrySend = 1;
+
+  typedef logic [WaitIndexWidth-1:0] wait_index_t;
+
+  // Gather the miss entries and copies of both TLBs
+  logic        [Waits-1:0][2:0] wait_state;
+  logic        [Waits-1:0]      wait_tlb;
+  logic        [Waits-1:0]      wait_walk;
+  logic        [Waits-1:0]      wait_store;
+  miss_index_t [Waits-1:0]      wait_miss;
+  copy_index_t [Waits-1:0]      wait_copy;
+  logic        [Misses-1:0][1:0] entry_state;
+  logic        [Misses-1:0]      entry_walk;
+  logic        [Misses-1:0]      entry_home;
+  logic        [Misses-1:0]      entry_busy;
+  logic        [Misses-1:0]      entry_allocate;
+  logic        [Misses-1:0]      entry_link;
+  logic        [Misses-1:0]      entry_fill;
+  logic        [NumTlbs-1:0][CopySlots-1:0] copy_stale;
+  logic        [NumTlbs-1:0][CopySlots-1:0] copy_dirty;
+  logic        [NumTlbs-1:0][CopySlots-1:0] copy_walked;
+  logic        [NumTlbs-1:0]      cand_valid;
+  wait_index_t [NumTlbs-1:0]      cand_index;
+  logic        [NumTlbs-1:0]      cand_walk;
+  logic        [NumTlbs-1:0]      cand_home;
+  logic        [NumTlbs-1:0]      cand_store;
+  logic        [NumTlbs-1:0]      park_done;
+  logic        [L1Ports-1:0][1:0] replay_pointer;
+  logic        [NumTlbs-1:0][1:0] park_pointer;
+  logic        [L1Ports-1:0]      port_replaying;
+
+  for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_wait_view
+    assign wait_state[waiter] = dut.u_resp.state_q[waiter];
+    assign wait_tlb[waiter] = int'(dut.u_resp.waiter_q[waiter].port) >= ItlbPortIndex;
+    assign wait_walk[waiter] = dut.u_resp.waiter_q[waiter].walk_required;
+    assign wait_store[waiter] = alp_l1_is_store(dut.u_resp.waiter_q[waiter].req.access);
+    assign wait_miss[waiter] = dut.u_resp.waiter_q[waiter].miss;
+    assign wait_copy[waiter] = dut.u_resp.waiter_q[waiter].copy;
+  end
+
+  for (genvar index = 0; index < L1MissPerTlb; index++) begin : gen_entry_view
+    assign entry_state[index] = dut.u_dtlb.u_miss.state_q[index];
+    assign entry_walk[index] = dut.u_dtlb.u_miss.key_q[index].walk_required;
+    assign entry_allocate[index] = dut.u_dtlb.u_miss.allocate[index];
+    assign entry_home[index] = dut.u_dtlb.u_miss.key_q[index].slice == '0;
+    assign entry_store[index] = alp_l1_is_store(dut.u_dtlb.u_miss.key_q[index].access);
+    assign entry_store[L1MissPerTlb+index] = alp_l1_is_store(dut.u_itlb.u_miss.key_q[index].access);
+    assign entry_home[L1MissPerTlb+index] = dut.u_itlb.u_miss.key_q[index].slice == '0;
+    assign entry_state[L1MissPerTlb+index] = dut.u_itlb.u_miss.state_q[index];
+    assign entry_walk[L1MissPerTlb+index] = dut.u_itlb.u_miss.key_q[index].walk_required;
+    assign entry_allocate[L1MissPerTlb+index] = dut.u_itlb.u_miss.allocate[index];
+    assign copy_stale[0][index] = dut.u_dtlb.u_miss.copy_stale_q[index];
+    assign copy_stale[ItlbIndex][index] = dut.u_itlb.u_miss.copy_stale_q[index];
+    assign copy_dirty[0][index] = dut.u_dtlb.u_miss.copy_q[index].vs_perm.d &&
+        dut.u_dtlb.u_miss.copy_q[index].g_perm.d;
+    assign copy_dirty[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].vs_perm.d &&
+        dut.u_itlb.u_miss.copy_q[index].g_perm.d;
+    assign copy_walked[0][index] = dut.u_dtlb.u_miss.copy_q[index].gpa_valid;
+    assign copy_walked[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].gpa_valid;
+  end
+
+  for (genvar entry = 0; entry < Misses; entry++) begin : gen_entry_place
+    assign entry_busy[entry] = entry_state[entry] != '0;
+    assign entry_link[entry] = dut.link_valid_q[0] && dut.link_q[0].miss_id == l1_miss_id_t'(entry);
+    assign entry_fill[entry] = fill_valid_q && fill_q.waiters[entry];
+  end
+
+  for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_cand_view
+    assign cand_valid[tlb] = dut.u_resp.cand_valid_q[tlb];
+    assign cand_index[tlb] = dut.u_resp.cand_index_q[tlb];
+    assign cand_walk[tlb] = dut.u_resp.cand_key_q[tlb].walk_required;
+    assign cand_home[tlb] = dut.u_resp.cand_key_q[tlb].slice == '0;
+    assign cand_store[tlb] = alp_l1_is_store(dut.u_resp.cand_key_q[tlb].access);
+    assign park_done[tlb] = dut.park_done[tlb];
+  end
+
+  for (genvar port = 0; port < L1Ports; port++) begin : gen_port_view
+    assign port_replaying[port] = dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port];
+  end
+
+  assign replay_pointer[0] = dut.u_resp.gen_replay_pick[0].u_replay_arb.pointer_q;
+  assign replay_pointer[1] = dut.u_resp.gen_replay_pick[1].u_replay_arb.pointer_q;
+  assign replay_pointer[2] = dut.u_resp.gen_replay_pick[2].u_replay_arb.pointer_q;
+  assign park_pointer[0] = dut.u_resp.gen_park_pick[0].u_park_arb.pointer_q;
+  assign park_pointer[1] = dut.u_resp.gen_park_pick[1].u_park_arb.pointer_q;
+
+  // Count the cycles spent in each phase
+  ghost_t [Misses-1:0] entry_age_q;
+  ghost_t blocked_age_q;
+  ghost_t [NumTlbs-1:0] unready_age_q;
+  ghost_t [NumTlbs-1:0] cand_age_q;
+  ghost_t [Waits-1:0] park_age_q;
+  ghost_t [Waits-1:0] miss_age_q;
+  ghost_t [Waits-1:0] replay_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entry_age_q <= '0;
+      blocked_age_q <= '0;
+      unready_age_q <= '0;
+      cand_age_q <= '0;
+      park_age_q <= '0;
+      miss_age_q <= '0;
+      replay_age_q <= '0;
+    end else begin
+    for (int unsigned entry = 0; entry < Misses; entry++) begin
+      if (entry_allocate[entry]) entry_age_q[entry] <= '0;
+      else if (entry_busy[entry]) entry_age_q[entry] <= ghost_step(entry_age_q[entry]);
+    end
+    blocked_age_q <= (fill_valid_q && !fill_pop[0]) ? ghost_step(blocked_age_q) : '0;
+    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+      unready_age_q[tlb] <= !dut.copy_ready[tlb] ? ghost_step(unready_age_q[tlb]) : '0;
+      cand_age_q[tlb] <= (cand_valid[tlb] && !park_done[tlb]) ? ghost_step(cand_age_q[tlb]) : '0;
+    end
+    for (int unsigned waiter = 0; waiter < Waits; waiter++) begin
+      park_age_q[waiter] <= (wait_state[waiter] == StatePark) ? ghost_step(park_age_q[waiter]) : '0;
+      miss_age_q[waiter] <= (wait_state[waiter] == StateMiss) ? ghost_step(miss_age_q[waiter]) : '0;
+      replay_age_q[waiter] <= (wait_state[waiter] == StateCopy || wait_state[waiter] == StateFill) ?
+          ghost_step(replay_age_q[waiter]) : '0;
+    end
+    end
+  end
+
+  // Keep the invalidation side idle
+  logic epoch_idle;
+
+  always_comb begin
+    epoch_idle = !dut.u_epoch.seen_q && !dut.u_epoch.second_q && !dut.u_epoch.sweep_q &&
+        !dut.u_epoch.ack_q;
+    for (int unsigned index = 0; index <= FvCfg.InvHistory; index++) begin
+      if (dut.u_epoch.history_q[index].valid) epoch_idle = 1'b0;
+    end
+    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+      for (int unsigned index = 0; index < CopySlots; index++) begin
+        if (copy_stale[tlb][index]) epoch_idle = 1'b0;
+      end
+    end
+  end
+
+  helper_epoch_idle :
+  assert property (@(posedge clk_i) !rst_ni || epoch_idle);
+
+  // Fill buffer contents
+  logic fill_sane;
+
+  assign fill_sane = !fill_valid_q || (fill_q.waiters != '0 && fill_q.fill.epoch == '0 &&
+      ((fill_q.waiters & entry_store) == '0 ||
+       (fill_q.fill.entry.vs_perm.d && fill_q.fill.entry.g_perm.d)));
+
+  helper_fill_sane :
+  assert property (@(posedge clk_i) !rst_ni || fill_sane);
+
+  // Follow each miss entry from allocation to its fill
+  for (genvar entry = 0; entry < Misses; entry++) begin : gen_entry_bound
+    logic [2:0] link_distance;
+    logic sending;
+    int unsigned places;
+
+    assign sending = entry_state[entry] == EntrySend;
+    assign link_distance = 3'(entry) - dut.gen_link[0].u_send_arb.pointer_q;
+    assign places = int'(sending) + int'(entry_link[entry]) + int'(owed_q[entry]) +
+        int'(entry_fill[entry]);
+
+    helper_entry_state :
+    assert property (@(posedge clk_i) !rst_ni || entry_state[entry] != 2'd3);
+    helper_entry_home :
+    assert property (@(posedge clk_i) !rst_ni || !entry_busy[entry] || entry_home[entry]);
+    helper_entry_place :
+    assert property (@(posedge clk_i) !rst_ni || places == (entry_busy[entry] ? 1 : 0));
+    helper_entry_send :
+    assert property (@(posedge clk_i)
+        !rst_ni || !sending || int'(entry_age_q[entry]) + int'(link_distance) <= SendBound);
+    helper_entry_link :
+    assert property (@(posedge clk_i)
+        !rst_ni || !entry_link[entry] || int'(entry_age_q[entry]) <= SendBound + 1);
+    helper_entry_owed :
+    assert property (@(posedge clk_i)
+        !rst_ni || !owed_q[entry] ||
+        (int'(owed_wait_q[entry]) < FillLatency &&
+         int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (BlockBound + 1) + int'(blocked_age_q) &&
+         int'(entry_age_q[entry]) <= SendBound + 2 + int'(owed_age_q[entry])));
+    helper_entry_fill :
+    assert property (@(posedge clk_i)
+        !rst_ni || !entry_fill[entry] ||
+        int'(entry_age_q[entry]) <= SendBound + 2 + FillLatency * (BlockBound + 1) + int'(blocked_age_q));
+    phase_entry :
+    assert property (@(posedge clk_i)
+        !rst_ni || !entry_busy[entry] || int'(entry_age_q[entry]) <= EntryBound);
+  end
+
+  // A fill waits at most for one copy of its TLB to be released
+  logic blocked_by_copy;
+
+  assign blocked_by_copy = blocked_age_q == '0 || (fill_valid_q &&
+      ((fill_q.waiters[L1MissPerTlb-1:0] != '0 && unready_age_q[0] >= blocked_age_q) ||
+       (fill_q.waiters[Misses-1:L1MissPerTlb] != '0 && unready_age_q[ItlbIndex] >= blocked_age_q)));
+
+  helper_blocked :
+  assert property (@(posedge clk_i) !rst_ni || blocked_by_copy);
+  phase_blocked :
+  assert property (@(posedge clk_i) !rst_ni || int'(blocked_age_q) <= BlockBound);
+
+  for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_unready
+    phase_unready :
+    assert property (@(posedge clk_i) !rst_ni || int'(unready_age_q[tlb]) <= BlockBound);
+  end
+
+  // Response unit invariants, as proved on the unit alone
+  alp_resp_inv #(
+      .lookup_req_t(alp_l1_pkg::l1_req_t),
+      .Waits       (Waits)
+  ) u_resp_inv (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .watch_tag_i    (WatchTag),
+      .watch_pending_i(u_props.watch_pending_q),
+      .state_i        ('{wait_state[0], wait_state[1], wait_state[2], wait_state[3]}),
+      .waiter_req_i   ('{dut.u_resp.waiter_q[0].req, dut.u_resp.waiter_q[1].req,
+                         dut.u_resp.waiter_q[2].req, dut.u_resp.waiter_q[3].req}),
+      .waiter_port_i  ('{dut.u_resp.waiter_q[0].port, dut.u_resp.waiter_q[1].port,
+                         dut.u_resp.waiter_q[2].port, dut.u_resp.waiter_q[3].port}),
+      .s2_valid_i     (dut.u_resp.s2_valid_q),
+      .s2_replay_i    (dut.u_resp.s2_replay_q),
+      .s2_waiter_i    (dut.u_resp.s2_waiter_q),
+      .s2_req_i       (dut.u_resp.s2_req_q),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_i          (rsp),
+      .cand_valid_i   (dut.u_resp.cand_valid_q),
+      .cand_index_i   (dut.u_resp.cand_index_q)
+  );
+
+  // A candidate holds its waiter's miss, and only the candidate is in that state
+  for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_cand_bound
+    logic all_busy;
+    logic [Misses-1:0] own_entry;
+
+    always_comb begin
+      all_busy = 1'b1;
+      for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
+        own_entry[tlb*L1MissPerTlb+index] = 1'b1;
+        if (!entry_busy[tlb*L1MissPerTlb+index] ||
+            entry_age_q[tlb*L1MissPerTlb+index] < cand_age_q[tlb]) begin
+          all_busy = 1'b0;
+        end
+      end
+    end
+
+    helper_cand_key :
+    assert property (@(posedge clk_i)
+        !rst_ni || !cand_valid[tlb] ||
+        (cand_walk[tlb] == wait_walk[cand_index[tlb]] &&
+         cand_store[tlb] == wait_store[cand_index[tlb]] && cand_home[tlb]));
+    helper_cand_wait :
+    assert property (@(posedge clk_i)
+        !rst_ni || !cand_valid[tlb] || cand_age_q[tlb] == '0 || all_busy);
+    helper_cand_idle :
+    assert property (@(posedge clk_i) !rst_ni || cand_valid[tlb] || cand_age_q[tlb] == '0);
+    phase_cand :
+    assert property (@(posedge clk_i) !rst_ni || int'(cand_age_q[tlb]) <= CandBound);
+  end
+
+  // Follow every waiter through its states
+  for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_wait_bound
+    logic [2:0] state;
+    logic [MissIndexWidth:0] entry_index;
+    logic [1:0] replay_distance;
+    logic [1:0] park_distance;
+    logic [2:0] port;
+    int unsigned cand_left;
+    int unsigned park_potential;
+
+    assign state = wait_state[waiter];
+    assign port = 3'(dut.u_resp.waiter_q[waiter].port);
+    assign entry_index = {wait_tlb[waiter], wait_miss[waiter]};
+    assign replay_distance = 2'(waiter) - replay_pointer[port];
+    assign park_distance = 2'(waiter) - park_pointer[wait_tlb[waiter]];
+    assign cand_left = cand_valid[wait_tlb[waiter]] ?
+        CandBound - int'(cand_age_q[wait_tlb[waiter]]) : 0;
+    assign park_potential = (CandBound + 1) * int'(park_distance) + cand_left;
+
+    helper_wait_state :
+    assert property (@(posedge clk_i) !rst_ni || state != 3'd7);
+    helper_wait_port :
+    assert property (@(posedge clk_i) !rst_ni || state == '0 || int'(port) < L1Ports);
+    helper_wait_cand :
+    assert property (@(posedge clk_i)
+        !rst_ni || state != StateCand ||
+        (cand_valid[wait_tlb[waiter]] && cand_index[wait_tlb[waiter]] == wait_index_t'(waiter)));
+    helper_wait_miss :
+    assert property (@(posedge clk_i)
+        !rst_ni || state != StateMiss ||
+        (entry_busy[entry_index] && miss_age_q[waiter] <= entry_age_q[entry_index] &&
+         (!wait_walk[waiter] || entry_walk[entry_index]) &&
+         (!wait_store[waiter] || entry_store[entry_index])));
+    helper_wait_copy :
+    assert property (@(posedge clk_i)
+        !rst_ni || !(state == StateCopy || state == StatePipe || state == StateFill) ||
+        ((!wait_store[waiter] || copy_dirty[wait_tlb[waiter]][wait_copy[waiter]]) &&
+         (!wait_walk[waiter] || copy_walked[wait_tlb[waiter]][wait_copy[waiter]])));
+    helper_wait_fill :
+    assert property (@(posedge clk_i)
+        !rst_ni || state != StateFill || (dut.u_resp.accept_q && replay_age_q[waiter] == '0));
+    helper_wait_copy_age :
+    assert property (@(posedge clk_i)
+        !rst_ni || state != StateCopy || (replay_age_q[waiter] != '0 && port_replaying[port]));
+    helper_wait_unready :
+    assert property (@(posedge clk_i)
+        !rst_ni || unready_age_q[wait_tlb[waiter]] == '0 ||
+        (state != StateFill && (state != StateCopy ||
+                                replay_age_q[waiter] >= unready_age_q[wait_tlb[waiter]])));
+    phase_replay :
+    assert property (@(posedge clk_i)
+        !rst_ni || !(state == StateCopy || state == StateFill) ||
+        int'(replay_age_q[waiter]) + int'(replay_distance) <= ReplayBound);
+    phase_park :
+    assert property (@(posedge clk_i)
+        !rst_ni || state != StatePark || int'(park_age_q[waiter]) + park_potential <= ParkBound);
+  end
+
+  // A replay answers from its own copy
+  for (genvar port = 0; port < L1Ports; port++) begin : gen_replay_copy
+    logic replaying;
+    wait_index_t waiter;
+    copy_index_t copy;
+
+    assign replaying = dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port];
+    assign waiter = dut.u_resp.s2_waiter_q[port];
+    assign copy = dut.u_resp.s2_copy_q[port];
+
+    helper_replay_copy :
+    assert property (@(posedge clk_i) !rst_ni || !replaying || copy == wait_copy[waiter]);
+  end
+
+  // Time left to the watched response, by where the watched lookup is
+  function automatic int unsigned rounds_left(logic walk_required);
+    return walk_required ? LastPipe : FirstPipe;
+  endfunction
+
+  int unsigned watch_left;
+  logic watch_found;
+
+  always_comb begin
+    watch_left  = 0;
+    watch_found = 1'b0;
+    for (int unsigned port = 0; port < L1Ports; port++) begin
+      if (rsp_valid[port] && rsp[port].tag == WatchTag) watch_found = 1'b1;
+      if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_req_q[port].tag == WatchTag) begin
+        watch_found = 1'b1;
+        if (!dut.u_resp.s2_replay_q[port]) begin
+          watch_left = 1 + RoundBound + FirstPipe;
+        end else begin
+          watch_left = rounds_left(wait_walk[dut.u_resp.s2_waiter_q[port]]) - 1;
+        end
+      end
+    end
+    for (int unsigned waiter = 0; waiter < Waits; waiter++) begin
+      logic tlb;
+      logic [MissIndexWidth:0] entry;
+      int unsigned pipe;
+      int unsigned copy_left;
+      int unsigned miss_left;
+      int unsigned cand_left;
+      tlb = wait_tlb[waiter];
+      entry = {tlb, wait_miss[waiter]};
+      pipe = rounds_left(wait_walk[waiter]);
+      copy_left = ReplayBound + 1 + pipe;
+      miss_left = EntryBound + 1 + copy_left;
+      cand_left = CandBound + 1 + miss_left;
+      if (wait_state[waiter] != '0 && dut.u_resp.waiter_q[waiter].req.tag == WatchTag) begin
+        watch_found = 1'b1;
+        case (int'(wait_state[waiter]))
+          StatePipe: watch_left = pipe;
+          StateCopy, StateFill: watch_left = copy_left - int'(replay_age_q[waiter]);
+          StateMiss: watch_left = miss_left - int'(entry_age_q[entry]);
+          StateCand: watch_left = cand_left - int'(cand_age_q[tlb]);
+          default: watch_left = ParkBound + 1 + cand_left - int'(park_age_q[waiter]);
+        endcase
+      end
+    end
+  end
+
+  helper_watch_left :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q ||
+      (watch_found && int'(u_props.watch_age_q) + watch_left <= ResponseBound - 1));
 
   // Reachability of the cases the proofs are about
   logic watch_slow;
@@ -355,5 +773,28 @@ module alp_core_front_fv
   cover property (@(posedge clk_i) rst_ni && watch_slow);
   cover_merged_fill :
   cover property (@(posedge clk_i) rst_ni && watch_merged);
+
+  // Reach a second round and a fill sent after the buffer was free
+  logic watch_walked;
+  logic fill_late;
+
+  always_comb begin
+    watch_walked = 1'b0;
+    for (int unsigned port = 0; port < L1Ports; port++) begin
+      if (port_replaying[port] && dut.u_resp.s2_req_q[port].tag == WatchTag &&
+          dut.u_resp.need_miss[port]) begin
+        watch_walked = 1'b1;
+      end
+    end
+    fill_late = 1'b0;
+    for (int unsigned index = 0; index < Misses; index++) begin
+      if (fill_new && fill_waiters_i[index] && owed_wait_q[index] != '0) fill_late = 1'b1;
+    end
+  end
+
+  cover_second_round :
+  cover property (@(posedge clk_i) rst_ni && watch_walked);
+  cover_fill_late :
+  cover property (@(posedge clk_i) rst_ni && fill_late);
 
 endmodule

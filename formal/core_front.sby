@@ -3,24 +3,22 @@ bound
 reach
 
 [options]
-bound: mode bmc
-bound: depth 44
+bound: mode prove
+bound: depth 3
 reach: mode cover
-reach: depth 24
-timeout 900
+reach: depth 14
+timeout 600
 
 [engines]
-bound: abc bmc3
+bound: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-reach: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_fv.sv --top alp_core_front_fv -G ResponseBound=40 -G FillLatency=1 -G ReadyStall=0
-bound: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_fv.sv --top alp_core_front_fv -G ResponseBound=40 -G FillLatency=1 -G ReadyStall=0
+read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
 prep -top alp_core_front_fv
 flatten
 memory_map
 opt -fast
-bound: chformal -remove alp_core_front_fv/*expected alp_core_front_fv/*single
 reach: chformal -remove -assert
 
 [files]
@@ -37,4 +35,5 @@ reach: chformal -remove -assert
 ../rtl/alp_resp.sv
 ../rtl/alp_core_front.sv
 alp_core_front_props.sv
+alp_resp_inv.sv
 alp_core_front_fv.sv
