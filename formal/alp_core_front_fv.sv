@@ -62,7 +62,7 @@ module alp_core_front_fv
 
   // Phase bounds, each proved below, and the response bound they add up to
   localparam int unsigned SendBound = Misses - 1;
-  localparam int unsigned BlockBound = 3;
+  localparam int unsigned BlockBound = WaitEntries - 1;
   localparam int unsigned EntryBound = SendBound + 2 + FillLatency * (BlockBound + 1) + BlockBound;
   localparam int unsigned CandBound = EntryBound;
   localparam int unsigned ReplayBound = WaitEntries - 1;
@@ -72,7 +72,7 @@ module alp_core_front_fv
   localparam int unsigned LastPipe = 2;
   localparam int unsigned FirstPipe = 2 + RoundBound + LastPipe;
   localparam int unsigned ResponseBound = 2 + RoundBound + FirstPipe;
-  localparam int unsigned GhostWidth = 10;
+  localparam int unsigned GhostWidth = 12;
 
   typedef logic [GhostWidth-1:0] ghost_t;
 
@@ -403,8 +403,8 @@ module alp_core_front_fv
   logic        [NumTlbs-1:0]      cand_home;
   logic        [NumTlbs-1:0]      cand_store;
   logic        [NumTlbs-1:0]      park_done;
-  logic        [L1Ports-1:0][1:0] replay_pointer;
-  logic        [NumTlbs-1:0][1:0] park_pointer;
+  wait_index_t [L1Ports-1:0]      replay_pointer;
+  wait_index_t [NumTlbs-1:0]      park_pointer;
   logic        [L1Ports-1:0]      port_replaying;
 
   for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_wait_view
@@ -584,6 +584,16 @@ module alp_core_front_fv
   end
 
   // Response unit invariants, as proved on the unit alone
+  logic     [2:0] inv_state[Waits];
+  l1_req_t        inv_req  [Waits];
+  port_id_t       inv_port [Waits];
+
+  for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_inv_view
+    assign inv_state[waiter] = wait_state[waiter];
+    assign inv_req[waiter] = dut.u_resp.waiter_q[waiter].req;
+    assign inv_port[waiter] = dut.u_resp.waiter_q[waiter].port;
+  end
+
   alp_resp_inv #(
       .lookup_req_t(alp_l1_pkg::l1_req_t),
       .Waits       (Waits)
@@ -592,11 +602,9 @@ module alp_core_front_fv
       .rst_ni         (rst_ni),
       .watch_tag_i    (WatchTag),
       .watch_pending_i(u_props.watch_pending_q),
-      .state_i        ('{wait_state[0], wait_state[1], wait_state[2], wait_state[3]}),
-      .waiter_req_i   ('{dut.u_resp.waiter_q[0].req, dut.u_resp.waiter_q[1].req,
-                         dut.u_resp.waiter_q[2].req, dut.u_resp.waiter_q[3].req}),
-      .waiter_port_i  ('{dut.u_resp.waiter_q[0].port, dut.u_resp.waiter_q[1].port,
-                         dut.u_resp.waiter_q[2].port, dut.u_resp.waiter_q[3].port}),
+      .state_i        (inv_state),
+      .waiter_req_i   (inv_req),
+      .waiter_port_i  (inv_port),
       .s2_valid_i     (dut.u_resp.s2_valid_q),
       .s2_replay_i    (dut.u_resp.s2_replay_q),
       .s2_waiter_i    (dut.u_resp.s2_waiter_q),
@@ -641,8 +649,8 @@ module alp_core_front_fv
   for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_wait_bound
     logic [2:0] state;
     logic [MissIndexWidth:0] entry_index;
-    logic [1:0] replay_distance;
-    logic [1:0] park_distance;
+    wait_index_t replay_distance;
+    wait_index_t park_distance;
     logic [2:0] port;
     int unsigned cand_left;
     int unsigned park_potential;
@@ -650,8 +658,8 @@ module alp_core_front_fv
     assign state = wait_state[waiter];
     assign port = 3'(dut.u_resp.waiter_q[waiter].port);
     assign entry_index = {wait_tlb[waiter], wait_miss[waiter]};
-    assign replay_distance = 2'(waiter) - replay_pointer[port];
-    assign park_distance = 2'(waiter) - park_pointer[wait_tlb[waiter]];
+    assign replay_distance = wait_index_t'(waiter) - replay_pointer[port];
+    assign park_distance = wait_index_t'(waiter) - park_pointer[wait_tlb[waiter]];
     assign cand_left = cand_valid[wait_tlb[waiter]] ?
         CandBound - int'(cand_age_q[wait_tlb[waiter]]) : 0;
     assign park_potential = (CandBound + 1) * int'(park_distance) + cand_left;
@@ -677,7 +685,8 @@ module alp_core_front_fv
          (!wait_walk[waiter] || copy_walked[wait_tlb[waiter]][wait_copy[waiter]])));
     helper_wait_fill :
     assert property (@(posedge clk_i)
-        !rst_ni || state != StateFill || (dut.u_resp.accept_q && replay_age_q[waiter] == '0));
+        !rst_ni || state != StateFill ||
+        (dut.u_resp.accept_q && replay_age_q[waiter] == '0 && blocked_age_q == '0));
     helper_wait_copy_age :
     assert property (@(posedge clk_i)
         !rst_ni || state != StateCopy || (replay_age_q[waiter] != '0 && port_replaying[port]));
