@@ -20,7 +20,9 @@ FORMAL_PROOFS += shootdown-channel shootdown-order shootdown-slice_ack shootdown
 FORMAL_PROOFS += l2_way-receipt l2_way-clear
 
 # Response and walk-bound proofs
-FORMAL_PROOFS += resp-safety slice-safety slice-merge walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
+FORMAL_PROOFS += resp-safety core_front-bound
+FORMAL_PROOFS += slice-safety slice-merge
+FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
