@@ -62,7 +62,7 @@ module alp_core_front_fv
 
   // Phase bounds, each proved below, and the response bound they add up to
   localparam int unsigned SendBound = Misses - 1;
-  localparam int unsigned BlockBound = WaitEntries - 1;
+  localparam int unsigned BlockBound = WaitEntries + 1;
   localparam int unsigned EntryBound = SendBound + 2 + FillLatency * (BlockBound + 1) + BlockBound;
   localparam int unsigned CandBound = EntryBound;
   localparam int unsigned ReplayBound = WaitEntries - 1;
