@@ -477,9 +477,9 @@ Responses
 Every lookup accepted on a core port must be answered exactly once, on the
 port that took it, with its own tag. The proof splits this into two parts.
 At most one response per tag is proved at the fault and response unit
-(``alp_resp``) alone. At least one response within a bound is to be proved
-at the core front end (``alp_core_front``), which adds the L1 TLBs, the
-miss entries, the fill copies and the request link.
+(``alp_resp``) alone. At least one response within a bound is proved at the
+core front end (``alp_core_front``), which adds the L1 TLBs, the miss
+entries, the fill copies and the request link.
 
 Both harnesses follow one watched tag. The unit only carries tags, so the
 harness gives the watched request tag 0 and every other request tag 1,
@@ -526,24 +526,133 @@ the unit are proved with it:
 Bound on the response
 ~~~~~~~~~~~~~~~~~~~~~
 
-``core_front-bound`` checks that the watched lookup is answered within
-``ResponseBound`` cycles of its acceptance. The slice side is modelled in
-the harness: the request link is always ready, and every miss taken on the
-link is owed one fill, which is presented to the front end one cycle later
-at the latest. A fill names only owed misses of one page, and a fill
-buffer that empties while a miss is late must take a fill that names one
-of the late misses. A fill has D set in both stages, as a walk started for
-a store sets it, because a clean fill would send a store back as a miss
-without end. Invalidations are off, because a dropped fill repeats the
-miss. Both TLBs have two entries and the unit four waiting entries.
+``core_front-bound`` proves that the watched lookup is answered within
+``ResponseBound`` cycles of its acceptance. It is a k-induction of depth 3
+(smtbmc with Bitwuzla), so the bound holds in every reachable state and not
+only to a depth. Both TLBs have two entries, and the unit has four waiting
+entries (``core_front-bound``) or eight (``core_front-wide``). A lookup
+meets every kind of contention: full miss entries, other waiters ahead of
+it in the park and replay arbiters, and, with eight waiting entries, a fill
+held back because every copy of its TLB is in use.
 
-This bound is not proved yet. A bound of 16 cycles fails (a watched lookup
-that misses, waits for a miss entry and is answered after a fill takes
-longer), and runs with bounds of 28 and 40 cycles did not get past the
-frames where the bound can first be reached within ten minutes. The task is
-kept in ``formal/core_front.sby`` but is not part of ``make formal``. Its
-cover task ``core_front-reach`` shows that a watched lookup can be answered
-eight or more cycles after acceptance and that a fill can answer two misses.
+The harness plays the slice. The request link is always ready, and every
+miss taken on it is owed exactly one fill. A fill names only owed misses,
+all of one page, and every owed miss must be named by the ``FillLatency``-th
+cycle in which the fill buffer can take a fill. ``FillLatency`` is eight,
+one per L1 miss entry of the core, so that a slice that serves the nearest
+deadline first can always meet it. Cycles in which the front end holds a
+fill back do not count against the slice. A fill that names a store miss
+has D set in both stages, as a walk started for a store sets it, because a
+clean fill would send the store back as a miss without end. Other fills may
+have D clear. Invalidations are off, because a refused fill repeats the
+miss.
+
+The proof follows every lookup, not only the watched one, through the
+phases below. A ghost counter measures the time spent in each phase, and an
+assertion bounds it. The bound of a phase that waits for other requests is
+proved from the bounds of the phases it waits for, so the assertions hold
+together by induction. In the formulas, ``W`` is the number of waiting
+entries, ``M`` = 8 the number of L1 miss entries of the core, ``F`` =
+``FillLatency``, ``B`` = ``W`` + 1 the bound on a held fill and ``E`` the
+bound on a miss entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 10 10 38
+
+   * - Phase
+     - Bound
+     - ``W`` = 4
+     - ``W`` = 8
+     - Why it ends
+   * - miss entry waiting for the link (``SEND``)
+     - ``M`` - 1
+     - 7
+     - 7
+     - the link arbiter is round robin over the miss entries, and the link
+       takes a miss every cycle
+   * - miss on the link register
+     - 1
+     - 1
+     - 1
+     - the link is always ready
+   * - owed miss, until a fill naming it is loaded
+     - ``F`` x (``B`` + 1)
+     - 48
+     - 80
+     - the slice names it by the ``F``-th cycle in which the buffer is
+       free, and the buffer holds a fill for at most ``B`` cycles
+   * - fill held in the buffer, copies of a TLB all in use
+     - ``B``
+     - 5
+     - 9
+     - no waiter takes a copy while the fill is held, and every holder is
+       replayed within the replay bound and leaves stage 2 two cycles later
+   * - miss entry, allocation to fill (``E``)
+     - ``M`` + 1 + ``F`` x (``B`` + 1) + ``B``
+     - 62
+     - 98
+     - the phases above
+   * - park candidate
+     - ``E``
+     - 62
+     - 98
+     - a candidate waits only while every miss entry of its TLB is busy
+       and none is filled, so each of them is older than the candidate
+   * - waiting entry in ``WAIT_PARK``
+     - (``E`` + 1) x (``W`` - 1) + ``E``
+     - 251
+     - 791
+     - the park arbiter is round robin over the waiting entries and takes
+       a new candidate as soon as the last one is placed
+   * - waiting entry in ``WAIT_MISS``
+     - ``E``
+     - 62
+     - 98
+     - its miss entry stays busy until the fill that moves it on
+   * - waiting entry in ``WAIT_FILL`` or ``WAIT_COPY``
+     - ``W`` - 1
+     - 3
+     - 7
+     - the replay arbiter of each port is round robin over the waiting
+       entries, and a replay goes ahead of a new lookup
+   * - one round, from a miss in stage 2 to its replay in stage 2
+     - the park, candidate, ``WAIT_MISS`` and replay bounds, plus one
+       cycle after each
+     - 382
+     - 998
+     -
+   * - ``ResponseBound``
+     - two rounds plus six cycles
+     - 770
+     - 2002
+     -
+
+A lookup can miss twice. A replay that is not answered from its copy needs
+a walk for the guest-physical address, and its second miss is marked
+walk-required, so the copy that answers it carries that address and the
+next replay is answered. The helper assertions state this: a waiting entry
+that needs a walk waits on a miss entry that needs one, and its copy holds
+the guest-physical address, and a waiting store has a store miss entry and
+a copy with D set. The watched lookup carries the time it has left as a sum
+over the phases still ahead of it, and the induction checks that its age
+plus that remainder never exceeds ``ResponseBound`` - 1.
+
+The remaining helper assertions tie the phases together. Each miss entry
+is in exactly one place (waiting to be sent, on the link, owed by the slice
+or named by the fill in the buffer), a candidate is the only waiting entry
+in ``WAIT_CAND`` and carries its waiter's miss, a waiting entry in
+``WAIT_COPY`` has a replay of its port in stage 2, a waiting entry in
+``WAIT_FILL`` follows a fill popped in the cycle before, and the
+invalidation logic stays idle. The invariants of ``resp-safety`` are proved
+again here on the whole front end.
+
+The cover task ``core_front-reach`` shows that the cases the bound is about
+occur: a watched lookup answered eight or more cycles after acceptance, a
+fill that answers two misses, a watched replay that misses again and a fill
+that names a miss after the buffer was free without it. With four waiting
+entries and four copies per TLB a fill is not held back in practice,
+because a waiter alone on its port is replayed at once.
 
 Walk bound
 ----------
@@ -653,16 +762,53 @@ The walk bounds assume that the memory port answers within ``N`` cycles.
 ``mem_port-bound`` proves that the port answers every accepted request
 within 15 cycles when the AXI subordinate and the check port answer within
 one or two cycles and every ready is asserted. With that figure as ``N``,
-the formulas above give the walk bound for that memory port. The front-end
-bound assumes that every miss is answered by one fill. ``slice-safety``
-proves the at-most-one half of that on the slice, to a depth of 20 cycles.
+the formulas above give the walk bound for that memory port.
+
+The front-end bound rests on these obligations of the slice, each of which
+must be proved on the slice for the composition to hold:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 60 32
+
+   * - No.
+     - Obligation on the slice, per core
+     - Proved by
+   * - S1
+     - A fill names only misses that the slice has popped and not yet
+       filled, and each popped miss is named by at most one fill.
+     - ``slice-safety``, to a depth of 20 cycles
+   * - S2
+     - The misses that one fill names are of one page and one walk context.
+     - not proved
+   * - S3
+     - Every popped miss is named by a fill by the eighth cycle in which
+       the core's fill receive buffer can take a fill.
+     - not proved (``slice-bound`` has fill links that are always ready)
+   * - S4
+     - The request link is ready in every cycle.
+     - not proved
+   * - S5
+     - A fill that names a store miss has D set in both stages.
+     - not proved
+
+S3 counts only cycles in which the buffer is free, because the front end
+can hold a fill for up to ``B`` cycles while its copies are in use. A slice
+bound proved with an always-ready fill link meets S3 only if the slice also
+keeps its order when the link stalls. S4 is stronger than the credit flow
+of the link, which can stall a miss, so the send bound above holds only for
+a slice that takes a miss in every cycle. S5 leaves out store fills that
+carry a store fault with D clear (Svade), which the front end answers with
+the fault.
 
 The file list ``formal/sim/top_sva.f`` binds the core front-end, walk
 scheduler and slice property modules into the top-level testbench, and
 ``formal/sim/tests.list`` runs it in the random, merge and A/D race tests.
 There every tag, miss and walk is followed, and each bound is 65,535 cycles
 unless a define sets it (``ALP_CORE_RESPONSE_BOUND``,
-``ALP_SLICE_FILL_BOUND``, ``ALP_WALK_CONTEXT_BOUND``).
+``ALP_SLICE_FILL_BOUND``, ``ALP_WALK_CONTEXT_BOUND``). With
+``ALP_CORE_RESPONSE_BOUND`` set to 3, ``formal_sva_top_random`` fails on
+``alp_core_front_rsp_in_time``, so the simulation form can fail.
 
 Not covered by the response and walk proofs
 -------------------------------------------
@@ -676,7 +822,8 @@ Not covered by the response and walk proofs
   the delay from a walk in the other context is bounded only through the
   step grant bound.
 * The bound formulas are proved at ``N`` = 2 only.
-* Every lookup answered within a bound, at the core front end, is not
-  proved (see above). In simulation the bound is 65,535 cycles.
+* The bound on every lookup at the core front end holds only under the
+  slice obligations S2 to S5 above, which are not proved on the slice, and
+  with invalidations off. In simulation the bound is 65,535 cycles.
 * The slice proof of at most one fill per miss is bounded (20 cycles), and
   the bound on the fill of every miss is not proved.
