@@ -1491,4 +1491,7 @@ The following properties have no proof yet:
   of four, and beyond 15 cycles,
 * the walk scheduler properties beyond 20 cycles, and the bound on a whole
   two-stage walk or on a walk while the other context walks too,
-* every core lookup answered within a bound.
+* every core lookup answered within a bound while invalidations run, and
+  the slice obligations that the proved bound at the core front end rests
+  on (the formal proofs document lists them under "Composition of the
+  response and walk proofs").
