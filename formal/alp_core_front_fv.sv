@@ -19,31 +19,31 @@ module alp_core_front_fv
     input logic rst_ni,
 
     // Lookups, built from a few free bits each
-    input logic                req_valid_i [L1Ports],
-    input logic                req_watched_i[L1Ports],
-    input logic [PageBits-1:0] req_page_i  [L1Ports],
-    input logic                req_high_i  [L1Ports],
-    input access_e             req_access_i[L1Ports],
-    input logic                req_hlvx_i  [L1Ports],
-    input priv_e               req_priv_i  [L1Ports],
-    input logic                req_virt_i  [L1Ports],
-    input logic [         1:0] req_modes_i [L1Ports][3],
-    input logic                req_asid_i  [L1Ports],
-    input logic                req_vmid_i  [L1Ports],
-    input logic [         7:0] req_bits_i  [L1Ports],
+    input logic                   req_valid_i  [L1Ports],
+    input logic                   req_watched_i[L1Ports],
+    input logic    [PageBits-1:0] req_page_i   [L1Ports],
+    input logic                   req_high_i   [L1Ports],
+    input access_e                req_access_i [L1Ports],
+    input logic                   req_hlvx_i   [L1Ports],
+    input priv_e                  req_priv_i   [L1Ports],
+    input logic                   req_virt_i   [L1Ports],
+    input logic    [         1:0] req_modes_i  [L1Ports][3],
+    input logic                   req_asid_i   [L1Ports],
+    input logic                   req_vmid_i   [L1Ports],
+    input logic    [         7:0] req_bits_i   [L1Ports],
 
     // Request link and fill buffer
-    input logic                miss_ready_i,
-    input logic                fill_load_i,
-    input logic [Misses-1:0]   fill_waiters_i,
-    input page_size_e          fill_size_i,
-    input logic [PageBits-1:0] fill_ppn_i,
-    input logic [         7:0] fill_perms_i,
-    input logic [         1:0] fill_dirty_i,
-    input logic                fill_global_i,
-    input fault_e              fill_fault_i,
-    input fault_stage_e        fill_stage_i,
-    input fault_e              fill_store_fault_i
+    input logic                        miss_ready_i,
+    input logic                        fill_load_i,
+    input logic         [  Misses-1:0] fill_waiters_i,
+    input page_size_e                  fill_size_i,
+    input logic         [PageBits-1:0] fill_ppn_i,
+    input logic         [         7:0] fill_perms_i,
+    input logic         [         1:0] fill_dirty_i,
+    input logic                        fill_global_i,
+    input fault_e                      fill_fault_i,
+    input fault_stage_e                fill_stage_i,
+    input fault_e                      fill_store_fault_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -119,27 +119,27 @@ module alp_core_front_fv
   end
 
   // Unit under proof
-  logic        dtlb_req_valid[DtlbLookupPorts];
-  lookup_req_t dtlb_req      [DtlbLookupPorts];
-  logic        dtlb_req_ready[DtlbLookupPorts];
-  logic        dtlb_rsp_valid[DtlbLookupPorts];
-  lookup_rsp_t dtlb_rsp      [DtlbLookupPorts];
-  logic        itlb_req_valid[ItlbLookupPorts];
-  lookup_req_t itlb_req      [ItlbLookupPorts];
-  logic        itlb_req_ready[ItlbLookupPorts];
-  logic        itlb_rsp_valid[ItlbLookupPorts];
-  lookup_rsp_t itlb_rsp      [ItlbLookupPorts];
-  logic        miss_valid    [1];
-  miss_req_t   miss          [1];
-  logic        miss_ready    [1];
-  logic        fill_valid    [1];
-  l1_fill_t    fill          [1];
-  logic        fill_pop      [1];
-  logic        inv_ack;
-  logic [1:0]  dtlb_hits;
-  logic [1:0]  dtlb_misses;
-  logic        itlb_hit;
-  logic        itlb_miss;
+  logic              dtlb_req_valid[DtlbLookupPorts];
+  lookup_req_t       dtlb_req      [DtlbLookupPorts];
+  logic              dtlb_req_ready[DtlbLookupPorts];
+  logic              dtlb_rsp_valid[DtlbLookupPorts];
+  lookup_rsp_t       dtlb_rsp      [DtlbLookupPorts];
+  logic              itlb_req_valid[ItlbLookupPorts];
+  lookup_req_t       itlb_req      [ItlbLookupPorts];
+  logic              itlb_req_ready[ItlbLookupPorts];
+  logic              itlb_rsp_valid[ItlbLookupPorts];
+  lookup_rsp_t       itlb_rsp      [ItlbLookupPorts];
+  logic              miss_valid    [              1];
+  miss_req_t         miss          [              1];
+  logic              miss_ready    [              1];
+  logic              fill_valid    [              1];
+  l1_fill_t          fill          [              1];
+  logic              fill_pop      [              1];
+  logic              inv_ack;
+  logic        [1:0] dtlb_hits;
+  logic        [1:0] dtlb_misses;
+  logic              itlb_hit;
+  logic              itlb_miss;
 
   for (genvar port = 0; port < DtlbLookupPorts; port++) begin : gen_dtlb
     assign dtlb_req_valid[port] = req_valid_i[port];
@@ -223,8 +223,8 @@ module alp_core_front_fv
   assume property (@(posedge clk_i) !started_q || rst_ni);
 
   // The core holds a refused lookup and reuses the watched tag only after its response
-  logic        refused_q [L1Ports];
-  lookup_req_t refused_req_q [L1Ports];
+  logic        refused_q      [L1Ports];
+  lookup_req_t refused_req_q  [L1Ports];
   logic        watch_busy;
   logic        watch_answered;
   logic        ports_apart;
@@ -260,7 +260,7 @@ module alp_core_front_fv
     logic tag_ok;
 
     assign held_ok = !refused_q[port] || (req_valid_i[port] && req[port] == refused_req_q[port]);
-    assign tag_ok = !req_valid_i[port] || !req_watched_i[port] || !watch_busy || watch_answered;
+    assign tag_ok  = !req_valid_i[port] || !req_watched_i[port] || !watch_busy || watch_answered;
 
     assume_req_held :
     assume property (@(posedge clk_i) held_ok);
@@ -277,17 +277,17 @@ module alp_core_front_fv
 
   // Slice side: every miss taken on the link is owed one fill, of its own page, by the
   // FillLatency-th cycle in which the fill buffer can take one
-  logic   [  Misses-1:0] entry_store;
-  logic   [  Misses-1:0] owed_q;
-  logic   [PageBits-1:0] owed_page_q [Misses];
-  ghost_t [  Misses-1:0] owed_age_q;
-  ghost_t [  Misses-1:0] owed_wait_q;
-  logic                  fill_valid_q;
-  l1_fill_t              fill_q;
-  logic                  fill_free;
-  logic                  fill_new;
-  logic                  same_page;
-  logic   [PageBits-1:0] fill_page;
+  logic     [  Misses-1:0] entry_store;
+  logic     [  Misses-1:0] owed_q;
+  logic     [PageBits-1:0] owed_page_q  [Misses];
+  ghost_t   [  Misses-1:0] owed_age_q;
+  ghost_t   [  Misses-1:0] owed_wait_q;
+  logic                    fill_valid_q;
+  l1_fill_t                fill_q;
+  logic                    fill_free;
+  logic                    fill_new;
+  logic                    same_page;
+  logic     [PageBits-1:0] fill_page;
 
   assign fill_free = !fill_valid_q || fill_pop[0];
   assign fill_new  = fill_free && fill_load_i;
@@ -325,7 +325,7 @@ module alp_core_front_fv
     end
     if (miss_valid[0] && miss_ready_i) begin
       owed_page_q[miss[0].miss_id] <= miss[0].vpn[PageBits-1:0];
-      owed_age_q[miss[0].miss_id] <= '0;
+      owed_age_q[miss[0].miss_id]  <= '0;
       owed_wait_q[miss[0].miss_id] <= '0;
     end
   end
@@ -381,39 +381,39 @@ module alp_core_front_fv
   typedef logic [WaitIndexWidth-1:0] wait_index_t;
 
   // Gather the miss entries and copies of both TLBs
-  logic        [Waits-1:0][2:0] wait_state;
-  logic        [Waits-1:0]      wait_tlb;
-  logic        [Waits-1:0]      wait_walk;
-  logic        [Waits-1:0]      wait_store;
-  miss_index_t [Waits-1:0]      wait_miss;
-  copy_index_t [Waits-1:0]      wait_copy;
-  logic        [Misses-1:0][1:0] entry_state;
-  logic        [Misses-1:0]      entry_walk;
-  logic        [Misses-1:0]      entry_home;
-  logic        [Misses-1:0]      entry_busy;
-  logic        [Misses-1:0]      entry_allocate;
-  logic        [Misses-1:0]      entry_link;
-  logic        [Misses-1:0]      entry_fill;
+  logic        [  Waits-1:0][          2:0] wait_state;
+  logic        [  Waits-1:0]                wait_tlb;
+  logic        [  Waits-1:0]                wait_walk;
+  logic        [  Waits-1:0]                wait_store;
+  miss_index_t [  Waits-1:0]                wait_miss;
+  copy_index_t [  Waits-1:0]                wait_copy;
+  logic        [ Misses-1:0][          1:0] entry_state;
+  logic        [ Misses-1:0]                entry_walk;
+  logic        [ Misses-1:0]                entry_home;
+  logic        [ Misses-1:0]                entry_busy;
+  logic        [ Misses-1:0]                entry_allocate;
+  logic        [ Misses-1:0]                entry_link;
+  logic        [ Misses-1:0]                entry_fill;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_stale;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_dirty;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_walked;
-  logic        [NumTlbs-1:0]      cand_valid;
-  wait_index_t [NumTlbs-1:0]      cand_index;
-  logic        [NumTlbs-1:0]      cand_walk;
-  logic        [NumTlbs-1:0]      cand_home;
-  logic        [NumTlbs-1:0]      cand_store;
-  logic        [NumTlbs-1:0]      park_done;
-  wait_index_t [L1Ports-1:0]      replay_pointer;
-  wait_index_t [NumTlbs-1:0]      park_pointer;
-  logic        [L1Ports-1:0]      port_replaying;
+  logic        [NumTlbs-1:0]                cand_valid;
+  wait_index_t [NumTlbs-1:0]                cand_index;
+  logic        [NumTlbs-1:0]                cand_walk;
+  logic        [NumTlbs-1:0]                cand_home;
+  logic        [NumTlbs-1:0]                cand_store;
+  logic        [NumTlbs-1:0]                park_done;
+  wait_index_t [L1Ports-1:0]                replay_pointer;
+  wait_index_t [NumTlbs-1:0]                park_pointer;
+  logic        [L1Ports-1:0]                port_replaying;
 
   for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_wait_view
     assign wait_state[waiter] = dut.u_resp.state_q[waiter];
-    assign wait_tlb[waiter] = int'(dut.u_resp.waiter_q[waiter].port) >= ItlbPortIndex;
-    assign wait_walk[waiter] = dut.u_resp.waiter_q[waiter].walk_required;
+    assign wait_tlb[waiter]   = int'(dut.u_resp.waiter_q[waiter].port) >= ItlbPortIndex;
+    assign wait_walk[waiter]  = dut.u_resp.waiter_q[waiter].walk_required;
     assign wait_store[waiter] = alp_l1_is_store(dut.u_resp.waiter_q[waiter].req.access);
-    assign wait_miss[waiter] = dut.u_resp.waiter_q[waiter].miss;
-    assign wait_copy[waiter] = dut.u_resp.waiter_q[waiter].copy;
+    assign wait_miss[waiter]  = dut.u_resp.waiter_q[waiter].miss;
+    assign wait_copy[waiter]  = dut.u_resp.waiter_q[waiter].copy;
   end
 
   for (genvar index = 0; index < L1MissPerTlb; index++) begin : gen_entry_view
@@ -446,10 +446,10 @@ module alp_core_front_fv
   for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_cand_view
     assign cand_valid[tlb] = dut.u_resp.cand_valid_q[tlb];
     assign cand_index[tlb] = dut.u_resp.cand_index_q[tlb];
-    assign cand_walk[tlb] = dut.u_resp.cand_key_q[tlb].walk_required;
-    assign cand_home[tlb] = dut.u_resp.cand_key_q[tlb].slice == '0;
+    assign cand_walk[tlb]  = dut.u_resp.cand_key_q[tlb].walk_required;
+    assign cand_home[tlb]  = dut.u_resp.cand_key_q[tlb].slice == '0;
     assign cand_store[tlb] = alp_l1_is_store(dut.u_resp.cand_key_q[tlb].access);
-    assign park_done[tlb] = dut.park_done[tlb];
+    assign park_done[tlb]  = dut.park_done[tlb];
   end
 
   for (genvar port = 0; port < L1Ports; port++) begin : gen_port_view
@@ -459,8 +459,8 @@ module alp_core_front_fv
   assign replay_pointer[0] = dut.u_resp.gen_replay_pick[0].u_replay_arb.pointer_q;
   assign replay_pointer[1] = dut.u_resp.gen_replay_pick[1].u_replay_arb.pointer_q;
   assign replay_pointer[2] = dut.u_resp.gen_replay_pick[2].u_replay_arb.pointer_q;
-  assign park_pointer[0] = dut.u_resp.gen_park_pick[0].u_park_arb.pointer_q;
-  assign park_pointer[1] = dut.u_resp.gen_park_pick[1].u_park_arb.pointer_q;
+  assign park_pointer[0]   = dut.u_resp.gen_park_pick[0].u_park_arb.pointer_q;
+  assign park_pointer[1]   = dut.u_resp.gen_park_pick[1].u_park_arb.pointer_q;
 
   // Count the cycles spent in each phase
   ghost_t [Misses-1:0] entry_age_q;
@@ -481,21 +481,27 @@ module alp_core_front_fv
       miss_age_q <= '0;
       replay_age_q <= '0;
     end else begin
-    for (int unsigned entry = 0; entry < Misses; entry++) begin
-      if (entry_allocate[entry]) entry_age_q[entry] <= '0;
-      else if (entry_busy[entry]) entry_age_q[entry] <= ghost_step(entry_age_q[entry]);
-    end
-    blocked_age_q <= (fill_valid_q && !fill_pop[0]) ? ghost_step(blocked_age_q) : '0;
-    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
-      unready_age_q[tlb] <= !dut.copy_ready[tlb] ? ghost_step(unready_age_q[tlb]) : '0;
-      cand_age_q[tlb] <= (cand_valid[tlb] && !park_done[tlb]) ? ghost_step(cand_age_q[tlb]) : '0;
-    end
-    for (int unsigned waiter = 0; waiter < Waits; waiter++) begin
-      park_age_q[waiter] <= (wait_state[waiter] == StatePark) ? ghost_step(park_age_q[waiter]) : '0;
-      miss_age_q[waiter] <= (wait_state[waiter] == StateMiss) ? ghost_step(miss_age_q[waiter]) : '0;
-      replay_age_q[waiter] <= (wait_state[waiter] == StateCopy || wait_state[waiter] == StateFill) ?
-          ghost_step(replay_age_q[waiter]) : '0;
-    end
+      for (int unsigned entry = 0; entry < Misses; entry++) begin
+        if (entry_allocate[entry]) entry_age_q[entry] <= '0;
+        else if (entry_busy[entry]) entry_age_q[entry] <= ghost_step(entry_age_q[entry]);
+      end
+      blocked_age_q <= (fill_valid_q && !fill_pop[0]) ? ghost_step(blocked_age_q) : '0;
+      for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+        unready_age_q[tlb] <= !dut.copy_ready[tlb] ? ghost_step(unready_age_q[tlb]) : '0;
+        cand_age_q[tlb] <= (cand_valid[tlb] && !park_done[tlb]) ? ghost_step(cand_age_q[tlb]) : '0;
+      end
+      for (int unsigned waiter = 0; waiter < Waits; waiter++) begin
+        park_age_q[waiter] <= (wait_state[waiter] == StatePark) ? ghost_step(
+            park_age_q[waiter]
+        ) : '0;
+        miss_age_q[waiter] <= (wait_state[waiter] == StateMiss) ? ghost_step(
+            miss_age_q[waiter]
+        ) : '0;
+        replay_age_q[waiter] <= (wait_state[waiter] == StateCopy || wait_state[waiter] == StateFill) ?
+          ghost_step(
+            replay_age_q[waiter]
+        ) : '0;
+      end
     end
   end
 
@@ -590,8 +596,8 @@ module alp_core_front_fv
 
   for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_inv_view
     assign inv_state[waiter] = wait_state[waiter];
-    assign inv_req[waiter] = dut.u_resp.waiter_q[waiter].req;
-    assign inv_port[waiter] = dut.u_resp.waiter_q[waiter].port;
+    assign inv_req[waiter]   = dut.u_resp.waiter_q[waiter].req;
+    assign inv_port[waiter]  = dut.u_resp.waiter_q[waiter].port;
   end
 
   alp_resp_inv #(
@@ -775,7 +781,7 @@ module alp_core_front_fv
   logic watch_slow;
   logic watch_merged;
 
-  assign watch_slow = u_props.watch_pending_q && watch_answered && u_props.watch_age_q >= 8;
+  assign watch_slow   = u_props.watch_pending_q && watch_answered && u_props.watch_age_q >= 8;
   assign watch_merged = fill_new && $countones(fill_waiters_i) >= 2;
 
   cover_slow_answer :
