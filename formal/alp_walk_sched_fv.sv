@@ -12,7 +12,8 @@ module alp_walk_sched_fv
     parameter int unsigned CacheEntries = 2,
     parameter int unsigned ReadyStall = 2,
     parameter int unsigned MemLatency = 3,
-    // Regime of every walk: 0 any, 1 Sv39, 2 Sv48, 3 Sv39x4 alone, 4 Sv48x4 alone
+    // Regime of every walk: 0 any, 1 Sv39, 2 Sv48, 3 Sv39x4 alone, 4 Sv48x4 alone,
+    // 5 Sv39 over Sv39x4, 6 Sv48 over Sv48x4
     parameter int unsigned Regime = 0,
     parameter bit Invalidations = 1'b1,
     // Refused compares allowed in a run, counted only when limited
@@ -195,6 +196,11 @@ module alp_walk_sched_fv
         regime_ok = walk_in.ctx.priv != PRIV_M && walk_in.ctx.virt &&
             walk_in.ctx.vsatp_mode == AtpBare &&
             walk_in.ctx.hgatp_mode == ((Regime == 3) ? AtpSv39 : AtpSv48);
+      end
+      5, 6: begin
+        regime_ok = walk_in.ctx.priv != PRIV_M && walk_in.ctx.virt &&
+            walk_in.ctx.vsatp_mode == ((Regime == 5) ? AtpSv39 : AtpSv48) &&
+            walk_in.ctx.hgatp_mode == ((Regime == 5) ? AtpSv39 : AtpSv48);
       end
       default: regime_ok = 1'b1;
     endcase

@@ -24,6 +24,9 @@ FORMAL_PROOFS += resp-safety core_front-bound
 FORMAL_PROOFS += slice-safety slice-merge
 FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
+# Walk progress by induction, both contexts walking
+FORMAL_PROOFS += walk_bound-progress
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))

@@ -19,3 +19,5 @@ dv/unit/walk/alp_walk_tb_pkg.sv
 dv/unit/walk/tb_walk.sv
 formal/alp_walk_sched_props.sv
 formal/alp_walk_sched_bind.sv
+formal/alp_walk_bound_props.sv
+formal/alp_walk_bound_bind.sv

@@ -1,0 +1,751 @@
+// Walk progress properties
+module alp_walk_bound_props
+  import alp_pkg::*;
+  import alp_walk_pkg::*;
+#(
+    parameter alp_cfg_t Cfg = AlpDefaultCfg,
+    parameter type walk_req_t = alp_pkg::walk_req_t,
+    parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
+    parameter type mem_req_t = alp_pkg::mem_req_t,
+    parameter type mem_rsp_t = alp_pkg::mem_rsp_t,
+    parameter type walk_ctx_t = alp_walk_pkg::walk_ctx_t,
+    parameter int unsigned GrantBound = 255,
+    parameter int unsigned SegmentBound = 1023,
+    parameter int unsigned MemLatency = 2,
+    localparam int unsigned Walkers = Cfg.NumWalkers,
+    localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Walk requests and results
+    input logic      walk_valid_i  [Cfg.NumSlices],
+    input walk_req_t walk_i        [Cfg.NumSlices],
+    input logic      walk_ready_i  [Cfg.NumSlices],
+    input logic      result_valid_i,
+    input walk_rsp_t result_i,
+    input logic      result_ready_i,
+
+    // Memory port
+    input logic     mem_req_valid_i,
+    input mem_req_t mem_req_i,
+    input logic     mem_req_ready_i,
+    input logic     mem_rsp_valid_i,
+    input mem_rsp_t mem_rsp_i,
+
+    // Intake and contexts
+    input logic                         intake_valid_i,
+    input walk_req_t                    intake_i,
+    input logic                         alloc_valid_i,
+    input logic      [ContextWidth-1:0] alloc_index_i,
+    input walk_ctx_t                    ctx_i         [Walkers],
+    input logic      [     Walkers-1:0] marked_i,
+    input logic      [     Walkers-1:0] step_ready_i,
+    input logic      [     Walkers-1:0] grant_i,
+    input logic      [     Walkers-1:0] in_pipe_i,
+
+    // Step pipeline
+    input logic                         p1_valid_i,
+    input logic      [ContextWidth-1:0] p1_index_i,
+    input step_op_e                     p1_op_i,
+    input walk_ctx_t                    p1_ctx_i,
+    input logic                         p2_valid_i,
+    input logic      [ContextWidth-1:0] p2_index_i,
+    input step_op_e                     p2_op_i,
+    input walk_ctx_t                    p2_ctx_i,
+    input logic                         p2_amo_match_i,
+    input logic                         p3_valid_i,
+    input logic      [ContextWidth-1:0] p3_index_i,
+    input step_op_e                     p3_op_i,
+    input walk_ctx_t                    p3_ctx_i,
+    input logic                         p3_amo_match_i,
+    input logic                         mem_push_i,
+    input logic                         result_push_i
+);
+
+  localparam int unsigned KeyWidth = SliceIdWidth + SliceMissIdWidth;
+  localparam int unsigned Keys = 1 << KeyWidth;
+  localparam int unsigned CostWidth = 16;
+  localparam int unsigned HoldWidth = 16;
+  localparam int unsigned SegmentWidth = $clog2(SegmentBound + 2);
+  localparam int unsigned WaitWidth = $clog2(GrantBound + 2);
+  localparam int unsigned AgeWidth = $clog2(MemLatency + 2);
+
+  typedef logic [KeyWidth-1:0] key_t;
+  typedef logic [CostWidth-1:0] cost_t;
+  typedef logic [HoldWidth-1:0] hold_t;
+  typedef logic [SegmentWidth-1:0] segment_t;
+  typedef logic [WaitWidth-1:0] wait_t;
+  typedef logic [AgeWidth-1:0] age_t;
+
+  // Helpers read a few fields of whole contexts
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Table depths
+  function automatic cost_t first_top(walk_ctx_t walk);
+    return walk.vs_wide ? cost_t'(3) : cost_t'(2);
+  endfunction
+
+  function automatic cost_t guest_top(walk_ctx_t walk);
+    return walk.g_wide ? cost_t'(3) : cost_t'(2);
+  endfunction
+
+  // One G-stage translation from the root: a read a level and one A/D update
+  function automatic cost_t guest_walk(walk_ctx_t walk);
+    return guest_top(walk) + cost_t'(2);
+  endfunction
+
+  // After a first-stage leaf is read: A update, final translation and D update
+  function automatic cost_t leaf_tail(walk_ctx_t walk);
+    return cost_t'(3) * guest_walk(walk) + cost_t'(2);
+  endfunction
+
+  // After the first-stage PTE of a level is read
+  function automatic cost_t first_from(walk_ctx_t walk, level_t level);
+    return cost_t'(level) * (guest_walk(walk) + cost_t'(1)) + leaf_tail(walk);
+  endfunction
+
+  // Answer of an update that differs from the compared PTE, as the step will see it
+  function automatic logic refused(walk_ctx_t walk);
+    return !walk.rsp_fault && walk.rsp_data != (walk.g_stage ? walk.g_pte : walk.vs_pte);
+  endfunction
+
+  // Whether a two-stage walk has read its first-stage leaf
+  function automatic logic leaf_known(walk_ctx_t walk);
+    case (walk.phase)
+      PH_START: return 1'b0;
+      PH_GLOOKUP: return walk.purpose != GP_TABLE_READ;
+      PH_WAIT, PH_DECODE: return walk.g_stage && walk.purpose != GP_TABLE_READ;
+      PH_AMO_WAIT: return !walk.g_stage || walk.purpose != GP_TABLE_READ;
+      PH_AMO_CHECK: return walk.g_stage ? walk.purpose != GP_TABLE_READ : !refused(walk);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Accesses after the G-stage translation in progress
+  function automatic cost_t after_guest(walk_ctx_t walk);
+    case (walk.purpose)
+      GP_TABLE_READ: return cost_t'(1) + first_from(walk, walk.vs_level);
+      GP_TABLE_WRITE: begin
+        return walk.final_done ? cost_t'(1) : cost_t'(2) * guest_walk(walk) + cost_t'(2);
+      end
+      default: return guest_walk(walk) + cost_t'(1);
+    endcase
+  endfunction
+
+  // Most accesses still to come if no further compare is refused
+  function automatic cost_t remaining(walk_ctx_t walk);
+    cost_t  top;
+    level_t level;
+    level = walk.g_stage ? walk.g_level : walk.vs_level;
+    top   = (walk.regime == REGIME_SINGLE) ? first_top(walk) : guest_top(walk);
+    case (walk.regime)
+      REGIME_SINGLE, REGIME_GONLY: begin
+        case (walk.phase)
+          PH_START: return top + cost_t'(2);
+          PH_WAIT, PH_DECODE: return cost_t'(level) + cost_t'(1);
+          PH_AMO_CHECK: return refused(walk) ? cost_t'(level) + cost_t'(2) : '0;
+          default: return '0;
+        endcase
+      end
+      REGIME_TWO: begin
+        case (walk.phase)
+          PH_START: begin
+            return guest_walk(walk) + cost_t'(1) + first_from(walk, level_t'(first_top(walk)));
+          end
+          PH_GLOOKUP: return guest_walk(walk) + after_guest(walk);
+          PH_WAIT, PH_DECODE: begin
+            if (!walk.g_stage) return first_from(walk, walk.vs_level);
+            return cost_t'(walk.g_level) + cost_t'(1) + after_guest(walk);
+          end
+          PH_AMO_WAIT, PH_AMO_CHECK: begin
+            if (walk.g_stage) begin
+              if (walk.phase == PH_AMO_CHECK && refused(walk)) begin
+                return cost_t'(walk.g_level) + cost_t'(2) + after_guest(walk);
+              end
+              return after_guest(walk);
+            end
+            if (walk.phase == PH_AMO_CHECK && refused(walk)) begin
+              return cost_t'(1) + first_from(walk, walk.vs_level);
+            end
+            return walk.final_done ? '0 : cost_t'(2) * guest_walk(walk) + cost_t'(1);
+          end
+          default: return '0;
+        endcase
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  // Most accesses that one refused compare can add from here
+  function automatic cost_t refusal_cost(walk_ctx_t walk);
+    level_t level;
+    level = walk.g_stage ? walk.g_level : walk.vs_level;
+    case (walk.regime)
+      REGIME_SINGLE, REGIME_GONLY: begin
+        case (walk.phase)
+          PH_START, PH_WAIT, PH_DECODE: return cost_t'(2);
+          PH_AMO_WAIT: return cost_t'(level) + cost_t'(2);
+          PH_AMO_CHECK: return refused(walk) ? cost_t'(2) : '0;
+          default: return '0;
+        endcase
+      end
+      REGIME_TWO: begin
+        if (walk.phase == PH_IDLE) return '0;
+        if (leaf_known(walk)) return cost_t'(1) + first_from(walk, walk.vs_level);
+        return leaf_tail(walk) + cost_t'(1);
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  // Accesses of a whole walk without and with a refused compare
+  function automatic walk_ctx_t fresh(walk_ctx_t walk);
+    walk_ctx_t start;
+    start = walk;
+    start.phase = PH_START;
+    return start;
+  endfunction
+
+  function automatic cost_t walk_accesses(walk_ctx_t walk);
+    return remaining(fresh(walk));
+  endfunction
+
+  function automatic cost_t refusal_accesses(walk_ctx_t walk);
+    return refusal_cost(fresh(walk));
+  endfunction
+
+  // Most steps before the next access or the result
+  function automatic cost_t steps_left(walk_ctx_t walk);
+    if (walk.regime != REGIME_TWO) return cost_t'(1);
+    case (walk.phase)
+      PH_START, PH_DECODE: return cost_t'(2);
+      PH_GLOOKUP: return (walk.purpose == GP_FINAL) ? cost_t'(2) : cost_t'(1);
+      PH_AMO_CHECK: return (!walk.g_stage && !walk.final_done) ? cost_t'(3) : cost_t'(2);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Cycles from an answer to the next access or the result: five a step, with a cycle's wait
+  // for the other context, and two for the memory queue
+  function automatic cost_t segment_limit(walk_ctx_t walk);
+    return (walk.regime == REGIME_TWO) ? cost_t'(17) : cost_t'(7);
+  endfunction
+
+  // A result is pushed in the last step, so it needs no cycles of the memory queue
+  function automatic cost_t result_limit(walk_ctx_t walk);
+    return segment_limit(walk) - cost_t'(2);
+  endfunction
+
+  // Cycles from allocation to the result
+  function automatic hold_t walk_limit(walk_ctx_t walk);
+    return hold_t'((walk_accesses(walk) + refusal_accesses(walk)) *
+                   (cost_t'(MemLatency) + segment_limit(walk)) + result_limit(walk));
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Port events
+  logic accept;
+  key_t accept_key;
+  logic result_take;
+  key_t result_key;
+  logic mem_take;
+
+  always_comb begin
+    accept = 1'b0;
+    accept_key = '0;
+    for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+      if (walk_valid_i[slice] && walk_ready_i[slice]) begin
+        accept = 1'b1;
+        accept_key = {walk_i[slice].slice, walk_i[slice].miss_id};
+      end
+    end
+  end
+
+  assign result_take = result_valid_i && result_ready_i;
+  assign result_key = {result_i.slice, result_i.miss_id};
+  assign mem_take = mem_req_valid_i && mem_req_ready_i;
+
+  // Context events
+  logic [Walkers-1:0] take;
+  logic [Walkers-1:0] restart;
+  logic [Walkers-1:0] answer;
+  logic [Walkers-1:0] issue;
+  logic [Walkers-1:0] push;
+  logic [Walkers-1:0] finish;
+  logic [Walkers-1:0] refusal;
+  logic [Walkers-1:0] idle;
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      take[walker] = alloc_valid_i && alloc_index_i == ContextWidth'(walker);
+      answer[walker] = mem_rsp_valid_i && int'(mem_rsp_i.src) == walker;
+      restart[walker] = marked_i[walker] &&
+          ((p3_valid_i && p3_index_i == ContextWidth'(walker)) || answer[walker]);
+      issue[walker] = mem_take && int'(mem_req_i.src) == walker;
+      push[walker] = mem_push_i && p3_index_i == ContextWidth'(walker);
+      finish[walker] = p3_valid_i && p3_index_i == ContextWidth'(walker) && result_push_i;
+      refusal[walker] = answer[walker] && ctx_i[walker].phase == PH_AMO_WAIT &&
+          !mem_rsp_i.fault &&
+          mem_rsp_i.data != (ctx_i[walker].g_stage ? ctx_i[walker].g_pte : ctx_i[walker].vs_pte);
+      idle[walker] = ctx_i[walker].phase == PH_IDLE;
+    end
+  end
+
+  // Walks accepted and not yet answered
+  logic [Keys-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      for (int unsigned key = 0; key < Keys; key++) begin
+        if (result_take && result_key == key_t'(key)) pending_q[key] <= 1'b0;
+        if (accept && accept_key == key_t'(key)) pending_q[key] <= 1'b1;
+      end
+    end
+  end
+
+  // Per context: accesses, answers and refused compares of the walk, accesses owed by memory
+  cost_t               accesses_q[Walkers];
+  cost_t               answers_q [Walkers];
+  cost_t               refusals_q[Walkers];
+  logic  [Walkers-1:0] owed_q;
+  age_t                age_q     [Walkers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        accesses_q[walker] <= '0;
+        answers_q[walker] <= '0;
+        refusals_q[walker] <= '0;
+        age_q[walker] <= '0;
+      end
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (owed_q[walker] && age_q[walker] != age_t'(MemLatency + 1)) begin
+          age_q[walker] <= age_q[walker] + age_t'(1);
+        end
+        if (answer[walker]) owed_q[walker] <= 1'b0;
+        if (issue[walker]) begin
+          owed_q[walker] <= 1'b1;
+          age_q[walker]  <= age_t'(1);
+        end
+        if (take[walker] || restart[walker]) begin
+          accesses_q[walker] <= '0;
+          answers_q[walker]  <= '0;
+          refusals_q[walker] <= '0;
+        end else begin
+          if (push[walker] && accesses_q[walker] != '1) begin
+            accesses_q[walker] <= accesses_q[walker] + cost_t'(1);
+          end
+          if (answer[walker] && answers_q[walker] != '1) begin
+            answers_q[walker] <= answers_q[walker] + cost_t'(1);
+          end
+          if (refusal[walker] && refusals_q[walker] != '1) begin
+            refusals_q[walker] <= refusals_q[walker] + cost_t'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // Per context: cycles waiting for a grant, in the current segment and since allocation
+  wait_t                  wait_q       [Walkers];
+  logic     [Walkers-1:0] segment_q;
+  segment_t               segment_age_q[Walkers];
+  hold_t                  hold_q       [Walkers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_q <= '0;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        wait_q[walker] <= '0;
+        segment_age_q[walker] <= '0;
+        hold_q[walker] <= '0;
+      end
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!step_ready_i[walker] || grant_i[walker]) wait_q[walker] <= '0;
+        else if (wait_q[walker] != '1) wait_q[walker] <= wait_q[walker] + wait_t'(1);
+
+        if (take[walker] || answer[walker] || restart[walker]) begin
+          segment_q[walker] <= 1'b1;
+          segment_age_q[walker] <= segment_t'(1);
+        end else if (issue[walker] || finish[walker]) begin
+          segment_q[walker] <= 1'b0;
+        end else if (segment_q[walker] && segment_age_q[walker] != '1) begin
+          segment_age_q[walker] <= segment_age_q[walker] + segment_t'(1);
+        end
+
+        if (take[walker] || restart[walker]) hold_q[walker] <= hold_t'(1);
+        else if (!idle[walker] && hold_q[walker] != '1)
+          hold_q[walker] <= hold_q[walker] + hold_t'(1);
+      end
+    end
+  end
+
+  // Conditions checked every cycle
+  logic [Walkers-1:0] within_accesses;
+  logic [Walkers-1:0] grant_in_time;
+  logic [Walkers-1:0] segment_in_time;
+  logic [Walkers-1:0] result_in_time;
+  logic [Walkers-1:0] walk_in_time;
+  logic               result_owed;
+
+  assign result_owed = !result_take || pending_q[result_key];
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      within_accesses[walker] = idle[walker] || accesses_q[walker] <=
+          walk_accesses(ctx_i[walker]) + refusals_q[walker] * refusal_accesses(ctx_i[walker]);
+      grant_in_time[walker] = wait_q[walker] <= wait_t'(GrantBound);
+      segment_in_time[walker] = !segment_q[walker] ||
+          cost_t'(segment_age_q[walker]) <= segment_limit(ctx_i[walker]);
+      result_in_time[walker] = !finish[walker] ||
+          cost_t'(segment_age_q[walker]) <= result_limit(ctx_i[walker]);
+      walk_in_time[walker] = !finish[walker] || hold_q[walker] <= walk_limit(ctx_i[walker]);
+    end
+  end
+
+`ifdef FORMAL
+  // Environment as seen from the contexts: memory answers only what it owes, within the
+  // latency, refuses at most one compare a walk, and a slice sends a miss again only after
+  // its result
+  for (genvar walker = 0; walker < Walkers; walker++) begin : gen_environment
+    assume_answer_owed :
+    assume property (@(posedge clk_i) !answer[walker] || owed_q[walker]);
+    assume_answer_latency :
+    assume property (@(posedge clk_i)
+        !owed_q[walker] || age_q[walker] < age_t'(MemLatency) || answer[walker]);
+    assume_one_refusal :
+    assume property (@(posedge clk_i) !refusal[walker] || refusals_q[walker] == '0);
+  end
+
+  assume_walk_not_pending :
+  assume property (@(posedge clk_i) !accept || !pending_q[accept_key]);
+
+  // Step pipeline copies
+  logic [Walkers-1:0] staged;
+  logic               pipe_ok;
+
+  always_comb begin
+    pipe_ok = 1'b1;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      staged[walker] = (p1_valid_i && p1_index_i == ContextWidth'(walker)) ||
+          (p2_valid_i && p2_index_i == ContextWidth'(walker)) ||
+          (p3_valid_i && p3_index_i == ContextWidth'(walker));
+    end
+    if (in_pipe_i != staged) pipe_ok = 1'b0;
+    for (int unsigned row = 0; row < Walkers; row++) begin
+      for (int unsigned column = row + 1; column < Walkers; column++) begin
+        if (alp_walk_sched.u_age.older_q[row][column] == alp_walk_sched.u_age.older_q[column][row]) begin
+          pipe_ok = 1'b0;
+        end
+      end
+    end
+    if (p1_valid_i && p2_valid_i && p1_index_i == p2_index_i) pipe_ok = 1'b0;
+    if (p1_valid_i && p3_valid_i && p1_index_i == p3_index_i) pipe_ok = 1'b0;
+    if (p2_valid_i && p3_valid_i && p2_index_i == p3_index_i) pipe_ok = 1'b0;
+    if (p1_valid_i && (p1_ctx_i != ctx_i[p1_index_i] || p1_op_i != step_of(
+            p1_ctx_i
+        ) || !phase_steps(
+            p1_ctx_i.phase
+        ))) begin
+      pipe_ok = 1'b0;
+    end
+    if (p2_valid_i && (p2_ctx_i != ctx_i[p2_index_i] || p2_op_i != step_of(
+            p2_ctx_i
+        ) || !phase_steps(
+            p2_ctx_i.phase
+        ) || p2_amo_match_i !=
+            (p2_ctx_i.rsp_data == (p2_ctx_i.g_stage ? p2_ctx_i.g_pte : p2_ctx_i.vs_pte)))) begin
+      pipe_ok = 1'b0;
+    end
+    if (p3_valid_i && (p3_ctx_i != ctx_i[p3_index_i] || p3_op_i != step_of(
+            p3_ctx_i
+        ) || !phase_steps(
+            p3_ctx_i.phase
+        ) || p3_amo_match_i !=
+            (p3_ctx_i.rsp_data == (p3_ctx_i.g_stage ? p3_ctx_i.g_pte : p3_ctx_i.vs_pte)))) begin
+      pipe_ok = 1'b0;
+    end
+  end
+
+  // Memory queue: each context has at most one access, queued or owed, while it waits
+  localparam int unsigned QueueDepth = MemQueueDepth;
+
+  int unsigned queued   [Walkers];
+  int unsigned position [Walkers];
+  logic        queue_ok;
+
+  always_comb begin
+    queue_ok = int'(alp_walk_sched.u_mem_queue.count_q) <= QueueDepth &&
+        int'(alp_walk_sched.u_mem_queue.tail_q) ==
+        (int'(alp_walk_sched.u_mem_queue.head_q) + int'(alp_walk_sched.u_mem_queue.count_q)) %
+        QueueDepth;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      queued[walker]   = 0;
+      position[walker] = 0;
+    end
+    for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+      if (slot < int'(alp_walk_sched.u_mem_queue.count_q)) begin
+        if (int'(alp_walk_sched.u_mem_queue.slots_q[
+            (int'(alp_walk_sched.u_mem_queue.head_q) + slot) % QueueDepth].src) >= Walkers) begin
+          queue_ok = 1'b0;
+        end
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (int'(alp_walk_sched.u_mem_queue.slots_q[
+              (int'(alp_walk_sched.u_mem_queue.head_q) + slot) % QueueDepth].src) == walker) begin
+            queued[walker]   = queued[walker] + 1;
+            position[walker] = slot;
+          end
+        end
+      end
+    end
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (queued[walker] + int'(owed_q[walker]) !=
+          int'(ctx_i[walker].phase inside {PH_WAIT, PH_AMO_WAIT})) begin
+        queue_ok = 1'b0;
+      end
+    end
+  end
+
+  // Result queue: every pending walk is held in exactly one place
+  logic results_ok;
+
+  always_comb begin
+    int unsigned holders;
+    results_ok = int'(alp_walk_sched.u_result_queue.count_q) <= 1 &&
+        int'(alp_walk_sched.u_result_queue.tail_q) ==
+        (int'(alp_walk_sched.u_result_queue.head_q) +
+         int'(alp_walk_sched.u_result_queue.count_q)) % ResultQueueDepth;
+    for (int unsigned key = 0; key < Keys; key++) begin
+      holders = 0;
+      if (intake_valid_i && {intake_i.slice, intake_i.miss_id} == key_t'(key)) holders++;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!idle[walker] && {ctx_i[walker].slice, ctx_i[walker].miss_id} == key_t'(key)) begin
+          holders++;
+        end
+      end
+      if (alp_walk_sched.u_result_queue.count_q != '0 &&
+          {alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].slice,
+           alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].miss_id} ==
+          key_t'(key)) begin
+        holders++;
+      end
+      if (holders != int'(pending_q[key])) results_ok = 1'b0;
+    end
+  end
+
+  // Contexts keep the shape of their regime, and no operation marks them
+  logic contexts_ok;
+
+  always_comb begin
+    contexts_ok = marked_i == '0;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (ctx_i[walker].phase > PH_AMO_CHECK || ctx_i[walker].purpose > GP_FINAL) begin
+        contexts_ok = 1'b0;
+      end
+      if (!idle[walker]) begin
+        case (ctx_i[walker].regime)
+          REGIME_BARE: if (ctx_i[walker].phase != PH_START) contexts_ok = 1'b0;
+          REGIME_SINGLE: begin
+            if (ctx_i[walker].g_stage || ctx_i[walker].phase == PH_GLOOKUP) contexts_ok = 1'b0;
+          end
+          REGIME_GONLY: begin
+            if (ctx_i[walker].purpose != GP_FINAL || ctx_i[walker].phase == PH_GLOOKUP ||
+                (ctx_i[walker].phase != PH_START && !ctx_i[walker].g_stage)) begin
+              contexts_ok = 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Non-leaf walk caches answer only levels that have a level below
+  localparam int unsigned Slots = Cfg.VsNonLeafEntries;
+
+  if (Cfg.GNonLeafEntries != Slots) begin : gen_slots_differ
+    $error("both non-leaf walk caches need the same number of entries here");
+  end
+
+  function automatic logic levels_ok(logic [Slots-1:0] valid, logic [Slots-1:0] match,
+                                     wc_key_t keys[Slots], logic [3:0] level_any,
+                                     logic install_valid, wc_key_t install_key, logic hit,
+                                     wc_key_t hit_key);
+    logic ok;
+    logic [3:0] levels;
+    ok = !(install_valid && install_key.level == '0) && !(hit && hit_key.level == '0);
+    levels = '0;
+    for (int unsigned entry = 0; entry < Slots; entry++) begin
+      if ((valid[entry] || match[entry]) && keys[entry].level == '0) ok = 1'b0;
+      if (match[entry]) levels[keys[entry].level] = 1'b1;
+    end
+    return ok && levels == level_any;
+  endfunction
+
+  logic caches_ok;
+
+  assign caches_ok = levels_ok(
+      alp_walk_sched.u_vs_nonleaf.valid_q,
+      alp_walk_sched.u_vs_nonleaf.match_q,
+      alp_walk_sched.u_vs_nonleaf.keys_q,
+      alp_walk_sched.u_vs_nonleaf.level_any_q,
+      alp_walk_sched.u_vs_nonleaf.install_valid_q,
+      alp_walk_sched.u_vs_nonleaf.install_key_q,
+      alp_walk_sched.u_vs_nonleaf.hit_q,
+      alp_walk_sched.u_vs_nonleaf.hit_key_q
+  ) && levels_ok(
+      alp_walk_sched.u_g_nonleaf.valid_q,
+      alp_walk_sched.u_g_nonleaf.match_q,
+      alp_walk_sched.u_g_nonleaf.keys_q,
+      alp_walk_sched.u_g_nonleaf.level_any_q,
+      alp_walk_sched.u_g_nonleaf.install_valid_q,
+      alp_walk_sched.u_g_nonleaf.install_key_q,
+      alp_walk_sched.u_g_nonleaf.hit_q,
+      alp_walk_sched.u_g_nonleaf.hit_key_q
+  );
+
+  // Potentials: accesses left, cycles left in the segment, and time spent so far
+  logic [Walkers-1:0] access_budget_ok;
+  logic [Walkers-1:0] segment_budget_ok;
+  logic [Walkers-1:0] walk_budget_ok;
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      automatic walk_ctx_t walk = ctx_i[walker];
+      automatic cost_t spent = accesses_q[walker];
+      automatic cost_t left = remaining(walk);
+      automatic cost_t whole = walk_accesses(walk);
+      automatic cost_t spare = refusal_accesses(walk);
+      automatic cost_t stage = '0;
+      automatic cost_t cycles = '0;
+      automatic cost_t per_access = cost_t'(MemLatency) + segment_limit(walk);
+
+      // Accesses
+      access_budget_ok[walker] = idle[walker] || (refusals_q[walker] <= cost_t'(1) &&
+          (refusals_q[walker] != '0 || spent + left <= whole) &&
+          (refusals_q[walker] != '0 || spent + left + refusal_cost(walk) <= whole + spare) &&
+          spent + left <= whole + spare && answers_q[walker] <= spent &&
+          answers_q[walker] + cost_t'(queued[walker]) + cost_t'(owed_q[walker]) == spent);
+
+      // Segment: five cycles a step, less the cycles already in the pipeline or waited
+      if (p1_valid_i && p1_index_i == ContextWidth'(walker)) stage = cost_t'(1);
+      if (p2_valid_i && p2_index_i == ContextWidth'(walker)) stage = cost_t'(2);
+      if (p3_valid_i && p3_index_i == ContextWidth'(walker)) stage = cost_t'(3);
+      if (stage != '0) cycles = cost_t'(5) * steps_left(walk) - stage;
+      else if (phase_steps(walk.phase))
+        cycles = cost_t'(5) * steps_left(walk) + cost_t'(1) - cost_t'(wait_q[walker]);
+      else cycles = cost_t'(position[walker]);
+      segment_budget_ok[walker] = wait_q[walker] <= wait_t'(1) &&
+          (wait_q[walker] == '0 || (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&
+          segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
+          (!segment_q[walker] || (steps_left(walk) != '0 || !phase_steps(walk.phase)) &&
+          cost_t'(segment_age_q[walker]) + cycles <= segment_limit(walk)) &&
+          (!owed_q[walker] || (age_q[walker] != '0 && age_q[walker] <= age_t'(MemLatency)));
+
+      // Whole walk: each answered access costs at most the latency and one segment
+      walk_budget_ok[walker] = idle[walker] ||
+          (segment_q[walker] &&
+           cost_t'(hold_q[walker]) <= answers_q[walker] * per_access + cost_t'(segment_age_q[walker])) ||
+          (owed_q[walker] && cost_t'(hold_q[walker]) <=
+           answers_q[walker] * per_access + segment_limit(walk) + cost_t'(age_q[walker]));
+    end
+  end
+
+  helper_pipeline :
+  assert property (@(posedge clk_i) !rst_ni || pipe_ok);
+  helper_memory_queue :
+  assert property (@(posedge clk_i) !rst_ni || queue_ok);
+  helper_result_holders :
+  assert property (@(posedge clk_i) !rst_ni || results_ok);
+  helper_contexts :
+  assert property (@(posedge clk_i) !rst_ni || contexts_ok);
+  helper_cache_levels :
+  assert property (@(posedge clk_i) !rst_ni || caches_ok);
+  helper_access_budget :
+  assert property (@(posedge clk_i) !rst_ni || access_budget_ok == '1);
+  helper_segment_budget :
+  assert property (@(posedge clk_i) !rst_ni || segment_budget_ok == '1);
+  helper_walk_budget :
+  assert property (@(posedge clk_i) !rst_ni || walk_budget_ok == '1);
+
+  // One-expression forms for the property checker
+  result_once :
+  assert property (@(posedge clk_i) !rst_ni || result_owed);
+  accesses_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || within_accesses == '1);
+  grant_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || grant_in_time == '1);
+  segment_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || segment_in_time == '1);
+  result_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || result_in_time == '1);
+  walk_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || walk_in_time == '1);
+
+`ifdef ALP_WALK_COVER
+  // Behaviour the proofs must not rule out
+  logic two_stage_result;
+  logic refused_result;
+  logic both_walking;
+  logic slow_segment;
+
+  always_comb begin
+    two_stage_result = 1'b0;
+    refused_result = 1'b0;
+    slow_segment = 1'b0;
+    both_walking = !idle[0] && !idle[1] && accesses_q[0] != '0 && accesses_q[1] != '0;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (finish[walker] && ctx_i[walker].regime == REGIME_TWO && accesses_q[walker] >= cost_t'(2)) begin
+        two_stage_result = 1'b1;
+      end
+      if (issue[walker] && refusals_q[walker] != '0) refused_result = 1'b1;
+      if (issue[walker] && segment_age_q[walker] >= segment_t'(8)) slow_segment = 1'b1;
+    end
+  end
+
+  cover_two_stage_result :
+  cover property (@(posedge clk_i) rst_ni && two_stage_result);
+  cover_refused_result :
+  cover property (@(posedge clk_i) rst_ni && refused_result);
+  cover_both_walking :
+  cover property (@(posedge clk_i) rst_ni && both_walking);
+  cover_grant_wait :
+  cover property (@(posedge clk_i) rst_ni && wait_q[0] != '0);
+  cover_slow_segment :
+  cover property (@(posedge clk_i) rst_ni && slow_segment);
+`endif
+`else
+  // One result per walk taken, for that walk
+  alp_walk_bound_result_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_take |-> pending_q[result_key]);
+
+  for (genvar walker = 0; walker < Walkers; walker++) begin : gen_checks
+    // Accesses of a walk, with one allowance for each compare that memory refused
+    alp_walk_bound_accesses :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push[walker] |-> accesses_q[walker] < walk_accesses(
+        ctx_i[walker]
+    ) + refusals_q[walker] * refusal_accesses(
+        ctx_i[walker]
+    ));
+
+    // A context ready to step is granted within the bound
+    alp_walk_bound_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        step_ready_i[walker] |-> ##[0:GrantBound] grant_i[walker] || !step_ready_i[walker]);
+
+    // The next access or the result follows an answer within the bound
+    alp_walk_bound_segment :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        answer[walker] && !marked_i[walker] |-> ##[1:SegmentBound] issue[walker] || finish[walker]);
+  end
+`endif
+
+endmodule

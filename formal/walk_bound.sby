@@ -1,0 +1,36 @@
+[tasks]
+progress checked
+reach checked
+cover
+
+[options]
+progress: mode prove
+progress: depth 3
+reach: mode bmc
+reach: depth 16
+cover: mode cover
+cover: depth 32
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+checked: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+cover: read_slang -D FORMAL -D ALP_WALK_COVER -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+prep -top alp_walk_sched_fv
+flatten
+memory_map
+opt -fast
+
+[files]
+../rtl/alp_pkg.sv
+../rtl/alp_walk_pkg.sv
+../rtl/alp_walk_age.sv
+../rtl/alp_walk_cache.sv
+../rtl/alp_walk_queue.sv
+../rtl/alp_walk_step.sv
+../rtl/alp_walk_sched.sv
+alp_walk_bound_props.sv
+alp_walk_bound_bind.sv
+alp_walk_sched_fv.sv
