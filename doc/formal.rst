@@ -660,22 +660,216 @@ Walk bound
 A walk must finish within a bound that depends on its regime, once the
 memory port answers every access within ``N`` cycles. The bound counts from
 the cycle a walk context takes the walk to the cycle it pushes the result.
-The walk proofs (``walk_sched-sv39`` and the others) check this on the walk
-scheduler with two contexts, one walk in flight at a time. Memory answers
-every access one or two cycles after it is taken (``N`` = 2), the result and
-memory-request ports are always ready, and invalidations are off, because a
-marked walk restarts. Any PTE may come back (valid or not, leaf or pointer,
-A and D set or clear, with or without an access fault), so a walk can take
-any path, including the AtomicCompare A/D updates with Svadu on and the
-faults with it off. The memory model may refuse one compare in the whole
-run (it returns a PTE that differs from the compared value), so each bound
-also covers the re-read of the PTE and the repeated update. The walk caches
-have two entries each.
+It is built from three pieces, each proved without a depth limit by
+``walk_bound-progress``:
 
-To keep the proofs small, the harness passes only the bits of a request and
-of a PTE that steer a walk: the lowest bit of each table index, the top
-address bit, one bit of the ASID and VMID, all PTE flags, PBMT, N, one
-reserved bit and the low four page-number bits. The table roots are zero.
+* a walk of a regime makes at most ``A`` memory accesses, counting the
+  G-stage lookups of every first-stage PTE address and of the final guest
+  page, the AtomicCompare A/D updates and the re-read after a refused
+  compare,
+* the next access is taken by the memory port, or the result is pushed, at
+  most ``C`` cycles after the answer to the last access (or after the
+  allocation), whatever the other context does meanwhile,
+* the result is pushed at most ``D`` = ``C`` - 2 cycles after the last
+  answer.
+
+Each access then costs at most ``N`` + ``C`` cycles, so a walk ends within
+``A`` x (``N`` + ``C``) + ``D`` cycles. This whole-walk bound is asserted
+and proved in the same run, not only derived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 10 10 20 22
+
+   * - Regime
+     - ``A``
+     - ``C``
+     - ``D``
+     - Bound at ``N`` = 2
+     - Bound at ``N`` = 15
+   * - Bare
+     - 0
+     - 7
+     - 5
+     - 5
+     - 5
+   * - Sv39, or Sv39x4 alone
+     - 6
+     - 7
+     - 5
+     - 59
+     - 137
+   * - Sv48, or Sv48x4 alone
+     - 7
+     - 7
+     - 5
+     - 68
+     - 159
+   * - Sv39 over Sv39x4
+     - 44
+     - 17
+     - 15
+     - 851
+     - 1,423
+   * - Sv48 over Sv48x4
+     - 59
+     - 17
+     - 15
+     - 1,136
+     - 1,903
+
+The access count of a two-stage walk follows from the table depths. With
+``V`` first-stage levels and a G-stage translation of ``g`` accesses (one
+read a G-stage level and one A/D update, so 4 for Sv39x4 and 5 for
+Sv48x4), a walk without a refused compare makes ``V`` x (``g`` + 1)
+accesses down to its leaf, then ``g`` + 1 for the A update, ``g`` for the
+final guest page and ``g`` + 1 for the D update. A refused compare is
+followed by a re-read of the PTE and the rest of the walk from that level,
+which adds at most 3 x ``g`` + 3 accesses, whatever level it happens at.
+A single-stage or G-stage-only walk makes one read a level and one update,
+and a refused compare adds two accesses. The proof also covers the mixed
+regimes (Sv39 over Sv48x4 gives ``A`` = 53, Sv48 over Sv39x4 gives 49).
+
+``C`` is five cycles for every step between an answer and the next access
+(at most three steps in a two-stage walk, one otherwise), plus two cycles
+in the memory queue. A step takes four cycles in the step pipeline, and a
+context that is ready to step waits at most one cycle, while the other
+context takes the grant. This grant bound is proved as its own property,
+and it replaces for this setting the bounded grant proof of
+``walk_sched-safety``.
+
+How the induction works
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The property module ``formal/alp_walk_bound_props.sv`` is bound into the
+walk scheduler. For each context it counts the accesses, answers and
+refused compares of the walk and the cycles of the current segment and of
+the whole walk. From the context state it computes the most accesses still
+to come (with and without a refused compare) and the most steps before the
+next access. The proof shows that every access lowers the first figure by
+at least one and every cycle lowers the remaining segment time by one.
+These helper invariants are proved with it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_pipeline``
+     - each step pipeline stage holds an exact copy of its context, in a
+       phase that steps, no context is in two stages, the in-pipeline flags
+       match the stages, the compare results of P2 and P3 match their
+       copies, and the age matrix orders every pair one way
+   * - ``helper_memory_queue``
+     - a context in a wait phase has exactly one access, queued or owed,
+       and no other context has one
+   * - ``helper_result_holders``
+     - every walk that was taken and has no result is held in exactly one
+       place (intake register, context or result queue), and no other is
+   * - ``helper_contexts``
+     - phases and purposes are legal encodings, single-stage walks never
+       enter the G stage, G-stage-only walks stay in it, and no context is
+       marked
+   * - ``helper_cache_levels``
+     - the non-leaf walk caches hold, compare and answer no level-0 entry
+   * - ``helper_access_budget``
+     - accesses made plus accesses still to come fit in ``A``
+   * - ``helper_segment_budget``
+     - cycles of the segment plus cycles still to come fit in ``C``, a
+       waiting context was passed over for the other context in the cycle
+       before, and memory answers within ``N``
+   * - ``helper_walk_budget``
+     - cycles since allocation are at most ``N`` + ``C`` for every answered
+       access plus the current segment or memory wait
+
+One result per walk
+~~~~~~~~~~~~~~~~~~~
+
+``result_once`` in the same proof shows that the scheduler pushes a result
+only for a walk that it took and has not yet answered, which with the
+whole-walk bound gives exactly one result per walk request. Every request
+key (slice and miss entry) is followed, not one watched key. The proof
+relies on the slice rule that a miss entry sends no second walk before its
+result. The older ``result_for_walk`` of ``walk_sched-safety`` states the
+same at most one result, to a depth of 20 cycles.
+
+Environment
+~~~~~~~~~~~
+
+The harness ``formal/alp_walk_sched_fv.sv`` runs two contexts with two
+entries in each walk cache. Any regime, any table format and any PTE can
+come (valid or not, leaf or pointer, A and D set or clear, with or without
+an access fault), so every path of a walk is taken, including the
+AtomicCompare updates with Svadu on and the faults with it off. Both
+contexts walk at once. The property module adds these rules of the
+environment:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Rule
+     - Statement
+   * - memory
+     - an access is answered once, one to ``N`` cycles after the port takes
+       it
+   * - refused compares
+     - memory refuses at most one compare a walk, by returning a PTE that
+       differs from the compared value
+   * - walk requests
+     - a slice sends a miss entry again only after its result
+   * - ports
+     - the result and memory-request ports are always ready, and
+       invalidations are off, because a marked walk restarts
+
+The task ``walk_bound-cover`` shows that both contexts can walk at once,
+that a ready context waits for the other, that a segment can take eight
+cycles or more, that a walk issues an access after a refused compare and
+that a two-stage walk with an access reaches its result.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 14 14 14
+
+   * - Proof
+     - Engine
+     - Depth
+     - CPU time
+     - Wall time
+   * - ``walk_bound-progress`` (``N`` = 2)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 60 s
+     - 84 s
+   * - ``walk_bound-latency`` (``N`` = 15)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 61 s
+     - 63 s
+
+The times were measured with one other proof running beside each on a
+shared machine. Every assertion of the module failed when the RTL was
+mutated in a scratch copy: a result pushed with every A/D update (a real
+trace at step 15 in ``walk_bound-reach``, a 16-cycle BMC run), a re-read
+after every matching compare (``accesses_in_bound`` fails), a G-stage
+pointer that does not step down a level (``helper_access_budget`` fails)
+and step credits cut to one (grant and segment bounds fail).
+
+Bounded proofs of one walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier proofs ``walk_sched-sv39``, ``-sv48``, ``-sv39x4`` and
+``-sv48x4`` check by BMC that one walk in flight ends within 56 cycles
+(Sv39 and Sv39x4) or 64 cycles (Sv48 and Sv48x4) at ``N`` = 2, with one
+refused compare allowed in the run. They are kept. Their harness passes
+only the bits of a request and of a PTE that steer a walk (the lowest bit of
+each table index, the top address bit, one bit of the ASID and VMID, all
+PTE flags, PBMT, N, one reserved bit and the low four page-number bits),
+and the table roots are zero. The induction proofs use the same narrowing.
 
 .. list-table::
    :header-rows: 1
@@ -714,24 +908,10 @@ reserved bit and the low four page-number bits. The table roots are zero.
 
 The BMC engine is abc ``bmc3``. The CPU times were measured with three proofs
 in parallel on a shared machine, where wall times were three to four times
-longer.
-
-The first walk can be taken five cycles after reset. With a depth of the
-bound plus eight cycles, every walk taken in the first three cycles in which
-a walk can start is followed to its bound, so the bound is proved for walks
-that start near reset, with empty walk caches. The bounds are not tight.
-Proofs with both contexts walking did not get through their last frames in
-twelve minutes, so the delay that one walk causes the other is not part of
-these bounds. It is limited by the step
-grant bound of ``walk_sched-safety`` (a context ready to step is granted
-within 14 cycles), proved to a depth of 20 cycles.
-
-A walk of the worst path takes one access per level, the A/D update, the
-re-read and the repeated update: six dependent accesses for Sv39 and
-Sv39x4 and seven for Sv48 and Sv48x4. Each access waits for memory, so with
-a slower memory the bound grows by that count for every added cycle of
-``N``. This gives 44 + 6 x ``N`` cycles for Sv39 and Sv39x4 and 50 + 7 x
-``N`` cycles for Sv48 and Sv48x4. Only the value at ``N`` = 2 is proved.
+longer. The first walk can be taken five cycles after reset, and with a
+depth of the bound plus eight cycles every walk taken in the first three
+cycles in which a walk can start is followed to its bound, with empty walk
+caches.
 
 Slice fills
 -----------
@@ -761,8 +941,9 @@ Composition of the response and walk proofs
 The walk bounds assume that the memory port answers within ``N`` cycles.
 ``mem_port-bound`` proves that the port answers every accepted request
 within 15 cycles when the AXI subordinate and the check port answer within
-one or two cycles and every ready is asserted. With that figure as ``N``,
-the formulas above give the walk bound for that memory port.
+one or two cycles and every ready is asserted. ``walk_bound-latency``
+proves the walk bounds with that figure as ``N`` (the last column of the
+table above).
 
 The front-end bound rests on these obligations of the slice, each of which
 must be proved on the slice for the composition to hold:
@@ -810,18 +991,37 @@ unless a define sets it (``ALP_CORE_RESPONSE_BOUND``,
 ``ALP_CORE_RESPONSE_BOUND`` set to 3, ``formal_sva_top_random`` fails on
 ``alp_core_front_rsp_in_time``, so the simulation form can fail.
 
+Both file lists of the walk scheduler also bind the walk progress module,
+which the walk unit tests (random, invalidation, two-stage and A/D) and the
+top-level tests run. In simulation it checks that a result comes only for a
+walk that is owed one, that a walk makes no more than ``A`` accesses plus
+the refused-compare allowance for every compare that memory refused, that
+a ready context is granted within ``ALP_WALK_GRANT_BOUND`` cycles (255
+unless set) and that the next access or the result follows every answer
+within ``ALP_WALK_SEGMENT_BOUND`` cycles (1,023 unless set). The defaults
+are loose because the tests run up to sixteen contexts, whose waits the
+proofs do not bound. A walk restarted by an invalidation starts its counts
+again. Each check was seen to fail: the grant check with a bound of 0 in
+the top-level random test, the segment check with a bound of 3 in the walk
+random test, the access check in ``walk_ad`` with a scratch copy of the RTL
+that re-reads the PTE after every matching compare (a fault the test itself
+did not notice), and the result check with a copy that pushes a result with
+every A/D update.
+
 Not covered by the response and walk proofs
 -------------------------------------------
 
-* Two-stage walks (Sv39 or Sv48 over Sv39x4 or Sv48x4) have no whole-walk
-  bound. Their worst path has about 25 dependent accesses, and no proof of
-  that depth was attempted, because the single-stage proofs with seven
-  accesses already take minutes.
 * The walk bounds exclude invalidations, which restart a marked walk, and
-  allow one refused compare per run. They cover one walk in flight, and
-  the delay from a walk in the other context is bounded only through the
-  step grant bound.
-* The bound formulas are proved at ``N`` = 2 only.
+  allow one refused compare per walk. The proofs assume that the result and
+  memory-request ports are always ready.
+* The unbounded grant bound holds for two contexts with those ports ready.
+  With ready stalls and invalidations, the grant bound of
+  ``walk_sched-safety`` (14 cycles) is proved to a depth of 20 cycles only.
+* The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
+  ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
+* The bound counts from the cycle a context takes the walk. The wait of a
+  walk request in the intake register for a free context is not bounded by
+  a proof.
 * The bound on every lookup at the core front end holds only under the
   slice obligations S2 to S5 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.

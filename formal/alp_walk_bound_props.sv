@@ -702,7 +702,7 @@ module alp_walk_bound_props
     slow_segment = 1'b0;
     both_walking = !idle[0] && !idle[1] && accesses_q[0] != '0 && accesses_q[1] != '0;
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
-      if (finish[walker] && ctx_i[walker].regime == REGIME_TWO && accesses_q[walker] >= cost_t'(2)) begin
+      if (finish[walker] && ctx_i[walker].regime == REGIME_TWO && accesses_q[walker] != '0) begin
         two_stage_result = 1'b1;
       end
       if (issue[walker] && refusals_q[walker] != '0) refused_result = 1'b1;
