@@ -99,6 +99,7 @@ task automatic test_smoke();
 endtask
 
 `include "tb_tests_faults.svh"
+`include "tb_tests_gstage.svh"
 `include "tb_tests_paths.svh"
 `include "tb_tests_random.svh"
 `include "tb_tests_bench.svh"
@@ -112,6 +113,7 @@ task automatic run_test(string name);
     "pte_faults": fork test_pte_faults(); join_none
     "perms": fork test_perms(); join_none
     "guest_faults": fork test_guest_faults(); join_none
+    "g_pte_faults": fork test_g_pte_faults(); join_none
     "superpages": fork test_superpages(); join_none
     "merges": fork test_merges(); join_none
     "exhaustion": fork test_exhaustion(); join_none
