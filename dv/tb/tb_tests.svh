@@ -103,6 +103,7 @@ endtask
 `include "tb_tests_paths.svh"
 `include "tb_tests_random.svh"
 `include "tb_tests_bench.svh"
+`include "tb_tests_ids.svh"
 
 // Dispatch a test by name
 // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -126,6 +127,7 @@ task automatic run_test(string name);
     "random": fork test_random(); join_none
     "reset": fork test_reset(); join_none
     "bench_l2hit": fork test_bench_l2hit(); join_none
+    "axi_ids": fork test_axi_ids(); join_none
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test %s", name);

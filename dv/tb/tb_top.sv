@@ -11,6 +11,9 @@
 `ifndef ALP_DTLB
 `define ALP_DTLB 48
 `endif
+`ifndef ALP_AXI_IDS
+`define ALP_AXI_IDS 32
+`endif
 
 module tb;
   import alp_pkg::*;
@@ -25,6 +28,7 @@ module tb;
     cfg.NumSlices = `ALP_SLICES;
     cfg.NumWalkers = `ALP_WALKERS;
     cfg.DtlbEntries = `ALP_DTLB;
+    cfg.AxiIds = `ALP_AXI_IDS;
     return cfg;
   endfunction
 
@@ -375,8 +379,8 @@ module tb;
     if ($test$plusargs("verbose")) sb.verbose = 1;
     dry_run = $test$plusargs("dry_run");
     trace_mem = $test$plusargs("trace_mem");
-    $display("%s: %0d cores, %0d slices, %0d walkers, %0d DTLB entries", test_name, NumCores,
-             Cfg.NumSlices, Cfg.NumWalkers, Cfg.DtlbEntries);
+    $display("%s: %0d cores, %0d slices, %0d walkers, %0d DTLB entries, %0d AXI IDs", test_name,
+             NumCores, Cfg.NumSlices, Cfg.NumWalkers, Cfg.DtlbEntries, Cfg.AxiIds);
     rst_n = 1'b0;
     run_test(test_name);
     finish_test();
