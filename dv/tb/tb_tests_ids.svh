@@ -51,6 +51,8 @@ task automatic test_axi_ids();
   vaddr_t pages[NumCores][$];
   vaddr_t error_pages[$];
   alp_lookup victims[$];
+  vaddr_t loads[NumCores][$];
+  vaddr_t fetches[NumCores][$];
   int bound = (Cfg.AxiIds < Cfg.NumWalkers) ? Cfg.AxiIds : Cfg.NumWalkers;
   int atomics;
 
@@ -138,39 +140,39 @@ task automatic test_axi_ids();
   model.clear_denials();
   axi_knobs.error_rules.delete();
 
-  // Walk more pages than the L1 holds, then look them up again from every port
-  // The second pass misses in the L1 and hits in the slices, so fills from
-  // several slices meet at each core.
+  // Walk more pages than the L1 holds, then look them up again
+  // Each core loads from one 2 MiB region and fetches from the next, which
+  // lives in another slice. In the second pass each core runs alone, so two
+  // slices answer it at their full rate while it takes one fill per cycle.
   axi_knobs.set_fixed_latency(4);
-  phase("walks to 64 pages per core with fast memory");
+  phase("loads and fetches over 64 pages per TLB, fast memory");
   for (int core = 0; core < NumCores; core++) begin
-    for (int page = 0; page < 48; page++) begin
-      vaddr_t va = spaces[core].random_va(SIZE_4K);
-      spaces[core].map_page(va, random_ppn(), SIZE_4K, alp_pte_flags("VRWXAD"));
-      pages[core].push_back(va);
+    vaddr_t region = spaces[core].canonical(vaddr_t'(core + 1) << 30);
+    loads[core] = {};
+    fetches[core] = {};
+    for (int page = 0; page < 64; page++) begin
+      vaddr_t offset = vaddr_t'(core * 64 + page) << PageOffsetWidth;
+      spaces[core].map_page(region + offset, random_ppn(), SIZE_4K, alp_pte_flags("VRWXAD"));
+      spaces[core].map_page(region + (vaddr_t'(1) << 21) + offset, random_ppn(), SIZE_4K,
+                            alp_pte_flags("VRWXAD"));
+      loads[core].push_back(region + offset);
+      fetches[core].push_back(region + (vaddr_t'(1) << 21) + offset);
     end
   end
-  for (int core = 0; core < NumCores; core++) begin
-    for (int page = 0; page < pages[core].size(); page++) begin
-      if (page < 8 || page >= 12) begin
-        void'(want(core, pages[core][page] + 12'h30, ACC_LOAD, spaces[core].ctx, FAULT_NONE,
-                   "fill walk"));
-      end
-    end
-  end
-  drain();
-  phase("every page again, fetches and loads, L2 hits");
-  for (int round = 0; round < 2; round++) begin
+  for (int pass = 0; pass <= NumCores; pass++) begin
+    int hits = l2_hits;
     for (int core = 0; core < NumCores; core++) begin
-      for (int page = 0; page < pages[core].size(); page++) begin
-        if (page < 8 || page >= 12) begin
-          void'(want(core, pages[core][page] + 12'h40, round == 0 ? ACC_FETCH : ACC_LOAD,
-                     spaces[core].ctx, FAULT_NONE, "slice hit"));
-        end
+      if (pass > 0 && core != pass - 1) continue;
+      for (int page = 0; page < 64; page++) begin
+        void'(want(core, loads[core][page] + 12'h40, ACC_LOAD, spaces[core].ctx, FAULT_NONE,
+                   "load pass"));
+        void'(want(core, fetches[core][page] + 12'h80, ACC_FETCH, spaces[core].ctx, FAULT_NONE,
+                   "fetch pass"));
       end
     end
+    drain();
+    if (pass == 0) phase("every core walked its pages");
+    else phase($sformatf("core %0d alone: %0d L2 hits", pass - 1, l2_hits - hits));
   end
-  drain();
-  phase($sformatf("L2 %0d hits, %0d misses", l2_hits, l2_misses));
   check(l2_hits > 0, "no lookup hit in the slices");
 endtask
