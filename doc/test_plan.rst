@@ -507,6 +507,15 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
    * - ``top_guest_faults``
      - guest-page faults with ``htval`` and implicit flags, MXR, Svade and
        Svadu in each stage, HLVX, G-stage only
+   * - ``top_g_pte_faults``, ``top_g_pte_faults_c2s2w4d16``
+     - every G-stage PTE rule (W without R, reserved bits, PBMT with PBMTE
+       clear, PBMT = 3 and PBMT on a pointer, N on a pointer, on a 2 MiB leaf
+       and with a bad PPN, A, D or U on a pointer, a pointer at level 0) broken
+       in three places: the final guest-physical address with the G stage
+       alone, the same under a VS stage, and the G-stage mapping of a VS
+       table page. Each case has its own G-stage tables and VMID. The test
+       checks the model's cause, ``gpa`` and implicit flag against its own
+       prediction, and the design's responses against the model
    * - ``top_superpages``
      - 64 KiB, 2 MiB and 1 GiB pages in the L1 and the L2, Sv39, Sv48 and
        Sv39 over Sv48x4
@@ -518,6 +527,15 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
        full under slow memory
    * - ``top_axi_error``
      - SLVERR on one leaf read among 48 walks
+   * - ``top_axi_ids``, ``top_axi_ids8``
+     - 128 walks of eight cores against memory of 150 to 250 cycles, with A
+       and D updates and SLVERR or DECERR on four leaf reads, then L2 hits
+       from every port of every core. The AXI IDs held at once are counted at
+       the ports and must reach the smaller of ``AxiIds`` and
+       ``NumWalkers``, never exceed ``NumWalkers`` plus ``TagContexts``, and
+       with more than eight IDs exceed eight at an error response.
+       ``top_axi_ids8`` is built with eight IDs (``ALP_AXI_IDS``), so walks
+       wait for a free ID
    * - ``top_ad_race``
      - an A update that loses to a software PTE write
    * - ``top_svadu_svade``
@@ -812,7 +830,8 @@ Entries without defines use the default configuration (8 cores, 4 slices,
      - ``ALP_CORES``, ``ALP_SLICES``, ``ALP_WALKERS``, ``ALP_DTLB`` in five
        sets (1/1/4/16, 2/2/4/64, 8/2/16/16, 2/4/16/48, 8/1/4/64), each running
        smoke, PTE faults, guest faults, superpages, exhaustion, AXI error,
-       random and reset
+       random and reset. The G-stage PTE test also runs at 2/2/4/16, and the
+       AXI ID test with ``ALP_AXI_IDS`` at 8
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
        review, tag-policy, register and reset tests
@@ -910,25 +929,25 @@ PTE checks
      - ``top_guest_faults`` (leaf), ``ref_consistency``
    * - W = 1 with R = 0
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``ref_consistency``, design test not yet written
+     - ``top_g_pte_faults``, ``ref_consistency``
    * - reserved bits 60:54
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``ref_consistency``, design test not yet written
+     - ``top_g_pte_faults``, ``ref_consistency``
    * - PBMT with PBMTE clear, PBMT = 3, PBMT on a pointer
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``ref_consistency``, design test not yet written
+     - ``top_g_pte_faults``, ``ref_consistency``
    * - N on a pointer, above level 0, with a bad PPN
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``ref_selftest`` (Svnapot 64 KiB), design test not yet written
+     - ``top_g_pte_faults``, ``ref_selftest`` (Svnapot 64 KiB)
    * - A, D or U on a pointer
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``ref_consistency``, design test not yet written
+     - ``top_g_pte_faults``, ``ref_consistency``
    * - misaligned superpage
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``top_guest_faults`` (2 MiB)
    * - pointer at level 0
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
-     - ``ref_consistency``
+     - ``top_g_pte_faults``, ``ref_consistency``
    * - non-canonical address, address beyond the G-stage range
      - ``top_pte_faults``, ``walk_sv39``, ``walk_sv48``
      - ``top_guest_faults``
@@ -987,9 +1006,11 @@ Merges, resources and errors
    * - L1, slice and walk-cache replacement
      - ``plru`` (core front end), ``slice_plru``, ``walk_cache_fill``
    * - more walks than contexts, all AXI IDs out
-     - ``walk_exhaust``, ``walk_exhaust_ids8``, ``mem_port``
+     - ``walk_exhaust``, ``walk_exhaust_ids8``, ``mem_port``,
+       ``top_axi_ids8`` (eight IDs)
    * - AXI error on one walk among many
-     - ``top_axi_error``, ``top_random_errors``, ``walk_error``
+     - ``top_axi_error``, ``top_random_errors``, ``walk_error``,
+       ``top_axi_ids`` (more than eight IDs held)
    * - AXI error on one walk while a shootdown is pending
      - ``walk_error`` (unit), ``sys_axi_error_walks``
    * - APB register map, queue full, refused accesses
@@ -1223,6 +1244,11 @@ own, and the C++ is compiled at ``-O0`` in split files. Each build compiles
 with a quarter of ``JOBS`` (at least one), as many builds run at once as
 ``JOBS`` allows, and then up to ``JOBS`` runs.
 
+To measure part of the list, run ``python3 dv/coverage/run.py --list FILE
+--build DIR --jobs N`` with a list of your own lines. ``--build-jobs`` sets
+the compile jobs of one build, and ``--keep`` adds the runs to the data
+already in ``DIR``.
+
 Only the files under ``rtl/`` count. A line is hit when any coverage point on
 it was reached, and the branches are Verilator's ``if``, ``else``, ``elsif``,
 ``case`` and ``?:`` arms. Every exclusion stands in
@@ -1342,6 +1368,11 @@ not write covergroup bins into its coverage data, so no covergroups are used.
        (``alp_cover_tag``), ``cp_guest_implicit_read``,
        ``cp_error_among_fifteen``, ``cp_axi_error_during_shootdown``,
        ``cp_amo_lost_race``
+
+In ``alp_cover_mem`` an AXI ID counts as held from its AR or AW until its
+last response, which is R for a read and the later of R and B for an
+AtomicCompare, so ``cp_all_ids_out`` and ``cp_error_among_many`` count IDs and
+not beats.
 
 Some cover points are not events of the design and have no cover property:
 R12 and the targets are figures of synthesis and of the benchmarks, the
