@@ -4,6 +4,9 @@ module alp_ram_sp #(
     parameter int unsigned Width = 128,
     // Arrays over 4,096 bits map to the PDK's RAM macros, smaller ones stay in flops
     parameter bit FlopArray = Depth * Width <= 4096,
+    // Without the output register the read data comes straight from the array in the cycle
+    // after the request and is good in that cycle only, because a macro write leaves it unknown
+    parameter bit RegisterOutput = 1'b1,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -60,19 +63,24 @@ module alp_ram_sp #(
     assign array_rdata = padded_rdata[Width-1:0];
   end
 
-  // Register the read data in the second stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q   <= 1'b0;
-      rvalid_o <= 1'b0;
-    end else begin
-      read_q   <= req_i && !we_i;
-      rvalid_o <= read_q;
-    end
+    if (!rst_ni) read_q <= 1'b0;
+    else read_q <= req_i && !we_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_q) rdata_o <= array_rdata;
+  if (RegisterOutput) begin : gen_output_register
+    // Register the read data in the second stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rvalid_o <= 1'b0;
+      else rvalid_o <= read_q;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) rdata_o <= array_rdata;
+    end
+  end else begin : gen_direct_output
+    assign rvalid_o = read_q;
+    assign rdata_o  = array_rdata;
   end
 
 `ifndef SYNTHESIS

@@ -6,6 +6,11 @@ module tb;
 `else
   localparam int unsigned Width = 125;
 `endif
+`ifdef RAM_TB_DIRECT
+  localparam bit RegisterOutput = 1'b0;
+`else
+  localparam bit RegisterOutput = 1'b1;
+`endif
   localparam int unsigned Depth = 128;
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int RandomCycles = 20_000;
@@ -26,8 +31,9 @@ module tb;
 
   // Macro form, as synthesized, and the flop form beside it
   alp_ram_sp #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth         (Depth),
+      .Width         (Width),
+      .RegisterOutput(RegisterOutput)
   ) u_macro (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -40,9 +46,10 @@ module tb;
   );
 
   alp_ram_sp #(
-      .Depth    (Depth),
-      .Width    (Width),
-      .FlopArray(1'b1)
+      .Depth         (Depth),
+      .Width         (Width),
+      .FlopArray     (1'b1),
+      .RegisterOutput(RegisterOutput)
   ) u_flops (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -98,7 +105,8 @@ module tb;
         last_read = expected;
         seen_read = 1'b1;
       end
-      if (seen_read) begin
+      // Without the output register only the cycle after a read is compared
+      if (seen_read && (RegisterOutput || was_read)) begin
         if (macro_rdata !== flop_rdata) begin
           fail($sformatf("read data differs: macro %h, flops %h", macro_rdata, flop_rdata));
         end
@@ -137,9 +145,15 @@ module tb;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    read_at = '{0, 0};
-    expect_at = '{0, 0};
-    $display("ram_sp: %0d x %0d, macro form against flop form", Depth, Width);
+    if (RegisterOutput) begin
+      read_at   = '{0, 0};
+      expect_at = '{0, 0};
+    end else begin
+      read_at   = '{0};
+      expect_at = '{0};
+    end
+    $display("ram_sp: %0d x %0d, macro form against flop form, %s output", Depth, Width,
+             RegisterOutput ? "registered" : "direct");
 
     $display("ram_sp: write every word");
     for (int unsigned index = 0; index < Depth; index++) begin
