@@ -12,9 +12,9 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-vs_nonleaf: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_walk_cache.sv alp_walk_cache_props.sv alp_walk_cache_bind.sv alp_walk_cache_fv.sv --top alp_walk_cache_fv -G KindIndex=0
-g_nonleaf: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_walk_cache.sv alp_walk_cache_props.sv alp_walk_cache_bind.sv alp_walk_cache_fv.sv --top alp_walk_cache_fv -G KindIndex=1
-g_leaf: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_walk_cache.sv alp_walk_cache_props.sv alp_walk_cache_bind.sv alp_walk_cache_fv.sv --top alp_walk_cache_fv -G KindIndex=2
+vs_nonleaf: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_cache_props.sv alp_walk_cache_bind.sv alp_walk_cache_fv.sv --top alp_walk_cache_fv -G KindIndex=0
+g_nonleaf: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_cache_props.sv alp_walk_cache_bind.sv alp_walk_cache_fv.sv --top alp_walk_cache_fv -G KindIndex=1
+g_leaf: read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_cache_props.sv alp_walk_cache_bind.sv alp_walk_cache_fv.sv --top alp_walk_cache_fv -G KindIndex=2
 prep -top alp_walk_cache_fv
 flatten
 memory_map
@@ -23,6 +23,7 @@ opt -fast
 [files]
 ../rtl/alp_pkg.sv
 ../rtl/alp_walk_pkg.sv
+../rtl/alp_ram_sp.sv
 ../rtl/alp_walk_cache.sv
 alp_walk_cache_props.sv
 alp_walk_cache_bind.sv

@@ -44,7 +44,6 @@ module alp_walk_cache
 
   logic     [       Entries-1:0] valid_q;
   wc_key_t                       keys_q          [       Entries];
-  wc_data_t                      data_q          [       Entries];
   logic     [       Entries-1:0] match;
   logic     [       Entries-1:0] match_q;
   logic     [       Entries-1:0] covered;
@@ -67,6 +66,9 @@ module alp_walk_cache
   slot_t                         same_slot;
   logic                          repeated;
   logic                          install;
+  logic                          install_drop;
+  logic                          install_stalled;
+  logic                          install_accept;
   slot_t                         install_slot;
   logic                          install_valid_q;
   slot_t                         install_slot_q;
@@ -75,7 +77,11 @@ module alp_walk_cache
   logic     [RecentInstalls-1:0] recent_valid_q;
   wc_key_t                       recent_key_q    [RecentInstalls];
   wc_key_t                       answer_key;
-  wc_data_t                      answer_data;
+  logic                          data_read;
+  logic                          data_request;
+  slot_t                         data_slot;
+  logic                          data_valid;
+  wc_data_t                      data_read_word;
   logic                          hit_q;
   level_t                        probe_level_q;
   logic     [       Entries-1:0] same;
@@ -83,7 +89,6 @@ module alp_walk_cache
   slot_t                         same_slot_q;
   slot_t                         hit_slot_q;
   wc_key_t                       hit_key_q;
-  wc_data_t                      hit_data_q;
 
   // Both functions read part of each key
   // verilator lint_off UNUSEDSIGNAL
@@ -201,7 +206,7 @@ module alp_walk_cache
     end
   end
 
-  // The slot written in this cycle does not match, so no entry changes under a lookup
+  // The slot of a waiting install does not match, so no entry changes under a lookup
   always_comb begin
     written = '0;
     if (install_valid_q) written[install_slot_q] = 1'b1;
@@ -227,21 +232,26 @@ module alp_walk_cache
     end
   end
 
-  // Register the install with its slot, so the wide write starts from flops
+  // Register the install with its slot, so the wide write starts from flops. An install
+  // waits there while the data array is read, and a newer one that finds it waiting is
+  // dropped, which only costs the entry.
+  assign install_accept = install_valid_i && (!install_valid_q || install || install_drop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) install_valid_q <= 1'b0;
-    else install_valid_q <= install_valid_i;
+    else install_valid_q <= install_accept || install_stalled;
   end
 
   always_ff @(posedge clk_i) begin
-    if (install_valid_i) begin
+    if (install_accept) begin
       install_slot_q <= victim;
       install_key_q  <= install_key_i;
       install_data_q <= install_data_i;
     end
   end
 
-  // Installs of the last three cycles, which a compare made before them could not see
+  // Installs of the last three cycles, which a compare made before them could not see. The
+  // list stands still while an install waits, so it keeps the cycles after that compare.
   function automatic logic same_entry(wc_key_t recent, wc_key_t key, logic shared_ids);
     return entry_matches(recent, key, shared_ids) && recent.level == key.level &&
         recent.napot == key.napot;
@@ -255,23 +265,27 @@ module alp_walk_cache
     end
   end
 
-  // An operation that starts in the write cycle cancels the install, because its clear
-  // would otherwise come first and leave the new entry behind
-  assign install = install_valid_q && !repeated && !inv_start_i;
+  // An operation that starts while an install waits cancels it, because its clear would
+  // otherwise come first and leave the new entry behind
+  assign install_drop = install_valid_q && (repeated || inv_start_i);
+  assign install = install_valid_q && !repeated && !inv_start_i && !data_read;
+  assign install_stalled = install_valid_q && !install && !install_drop;
   assign install_slot = install_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
-    end else begin
-      recent_valid_q <= {recent_valid_q[RecentInstalls-2:0], install_valid_q && !inv_start_i};
+    end else if (!install_stalled) begin
+      recent_valid_q <= {recent_valid_q[RecentInstalls-2:0], install};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    recent_key_q[0] <= install_key_q;
-    for (int unsigned age = 1; age < RecentInstalls; age++) begin
-      recent_key_q[age] <= recent_key_q[age-1];
+    if (!install_stalled) begin
+      recent_key_q[0] <= install_key_q;
+      for (int unsigned age = 1; age < RecentInstalls; age++) begin
+        recent_key_q[age] <= recent_key_q[age-1];
+      end
     end
   end
 
@@ -286,13 +300,10 @@ module alp_walk_cache
     end
   end
 
-  // Entry contents in flops, read only through a valid bit
+  // Keys in flops, read only through a valid bit
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entries
     always_ff @(posedge clk_i) begin
-      if (install && install_slot == slot_t'(entry)) begin
-        keys_q[entry] <= install_key_q;
-        data_q[entry] <= install_data_q;
-      end
+      if (install && install_slot == slot_t'(entry)) keys_q[entry] <= install_key_q;
     end
   end
 
@@ -311,14 +322,31 @@ module alp_walk_cache
     winner = first_hot(winners);
     same_first = first_hot(same);
     answer_key = '0;
-    answer_data = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (winner[entry]) begin
-        answer_key  = answer_key | keys_q[entry];
-        answer_data = answer_data | data_q[entry];
-      end
+      if (winner[entry]) answer_key = answer_key | keys_q[entry];
     end
   end
+
+  // Read the winner's data in the select cycle, ahead of a waiting install. The data array
+  // has one port, so a large cache maps onto a RAM macro.
+  assign data_read = level_any_q != '0;
+  assign data_slot = data_read ? encode(winner) : install_slot_q;
+  assign data_request = data_read || install;
+
+  alp_ram_sp #(
+      .Depth         (Entries),
+      .Width         ($bits(wc_data_t)),
+      .RegisterOutput(1'b0)
+  ) u_data (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (data_request),
+      .we_i    (!data_read),
+      .addr_i  (data_slot),
+      .wdata_i (install_data_q),
+      .rvalid_o(data_valid),
+      .rdata_o (data_read_word)
+  );
 
   // Register the answer, and any entry of the probed level unless an install writes that
   // slot in this cycle or the next
@@ -342,13 +370,12 @@ module alp_walk_cache
   end
 
   always_ff @(posedge clk_i) begin
-    hit_key_q  <= answer_key;
-    hit_data_q <= answer_data;
+    hit_key_q <= answer_key;
   end
 
   assign hit_o      = hit_q;
   assign hit_key_o  = hit_key_q;
-  assign hit_data_o = hit_data_q;
+  assign hit_data_o = data_valid ? data_read_word : '0;
 
 `ifndef SYNTHESIS
   alp_walk_cache_no_install_in_clear :

@@ -2,6 +2,8 @@
 +incdir+dv/unit/walk
 rtl/alp_pkg.sv
 rtl/alp_walk_pkg.sv
+rtl/alp_ram_sp.sv
+rtl/macros/fakeram7_128x64.sv
 rtl/alp_walk_age.sv
 rtl/alp_walk_cache.sv
 rtl/alp_walk_queue.sv
