@@ -70,7 +70,9 @@ default values.
    * - walk caches
      - ``alp_walk_cache``
      - VS non-leaf, G non-leaf, G leaf
-     - 32, 32 and 128 entries in flops
+     - 32, 32 and 128 entries. Keys and valid bits in flops, data of
+       52 bits an entry in ``alp_ram_sp`` (flops in the non-leaf caches, one
+       ``fakeram7_128x64`` macro in the G leaf cache)
    * - tag-attribute engine
      - ``alp_tag_engine``, ``alp_tag_cache``, ``alp_tag_epoch``,
        ``alp_tag_out``, ``alp_tag_arb``
@@ -92,9 +94,12 @@ default values.
      - none
 
 Arrays larger than 4,096 bits go through the RAM wrapper ``alp_ram_sp``,
-which maps them to the PDK's RAM macros. Only the L2 way arrays are that
-large. Associative searches are CAMs in flops, and no unit searches a RAM
-with a loop.
+which maps them to the PDK's RAM macros. The L2 way arrays and the G leaf
+cache data (128 x 52 bits) are that large. Associative searches are CAMs in
+flops, and no unit searches a RAM with a loop. The waiting requests of a
+fault and response unit (16 x 219 = 3,504 bits) are under the limit and stay
+in flops. The walk contexts (16 x 750 bits) are state registers rather than
+an array, as described under Walk contexts below.
 
 Translation entries
 -------------------
@@ -340,6 +345,11 @@ from a flop. A macro's read data is unknown in a write cycle, and the
 wrapper never registers it then. The macros need 50 ps of setup on every
 input.
 
+With ``RegisterOutput`` cleared, the wrapper has no output register and
+``rdata_o`` is the macro's own output, good only in the cycle after the read
+(``rvalid_o``). The G leaf cache uses this form. The wrapper test runs it at
+52 bits (``ram_sp_52_direct``).
+
 The simulation model of the macro is ``rtl/macros/fakeram7_128x64.sv``,
 listed in ``rtl/macros.f``. It has the platform's module and pin names, so
 synthesis and layout bind the real macro, and it is read only by
@@ -459,11 +469,13 @@ pipeline twice.
      - The walk caches compare all entries. The PTE checks, the range checks
        and the AtomicCompare result are computed.
    * - P2
-     - The walk caches select the deepest matching level.
+     - The walk caches select the deepest matching level and read the
+       winner's data.
    * - P3
-     - The cache answer is registered. The step is resolved, written back to
-       the context and, where it needs one, a memory access or the result is
-       pushed and a walk cache is installed.
+     - The cache answer arrives (the key from a register, the data from the
+       data array). The step is resolved, written back to the context and,
+       where it needs one, a memory access or the result is pushed and a
+       walk cache is installed.
 
 A step is a walk-cache lookup and the next address, a PTE decode, the check
 of an A/D update, or a Bare translation. In a two-stage walk, the decode of a
@@ -522,21 +534,62 @@ tag-attribute engine through the result queue, which frees the context.
 Walk caches
 ~~~~~~~~~~~
 
-The three caches are fully associative CAMs in flops. A lookup compares in
-one cycle, selects the deepest matching level in the next and registers the
-answer in the third. The G leaf cache takes the first matching entry instead,
-because every leaf it holds for a page is a translation of that page. The key
-is the regime, the ASID (VS non-leaf only, unless global), the VMID, the core
-(while IDs are private), the mode width, the level and the page. An install
-replaces an entry of the same page and level that its step found, else takes
-a victim chosen a cycle ahead (an invalid entry, else the next entry of the
-deepest level held). The install is registered with its slot and written in
-the cycle after the step, and a lookup in that cycle does not match the slot
-being written. An install that repeats one of the last three installs is
-dropped, and one whose write cycle starts an invalidation is cancelled. The
+The three caches are fully associative. The keys and valid bits are a CAM in
+flops, and the data (a PPN, R, W, X, U, A, D and PBMT, 52 bits) sits in a
+one-port ``alp_ram_sp`` addressed by entry. A lookup compares in P1. In P2
+it selects the deepest matching level, registers the winner's key and reads
+the winner's data, so the data arrives in P3 beside the key. The G leaf cache
+takes the first matching entry instead, because every leaf it holds for a page
+is a translation of that page. The key is the regime, the ASID (VS non-leaf
+only, unless global), the VMID, the core (while IDs are private), the mode
+width, the level and the page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cache
+     - Entries
+     - Data array
+   * - VS non-leaf
+     - 32
+     - 32 x 52 bits in flops
+   * - G non-leaf
+     - 32
+     - 32 x 52 bits in flops
+   * - G leaf
+     - 128
+     - one ``fakeram7_128x64`` macro, output not registered
+
+The G leaf cache's data comes straight from the macro into the step
+resolution, 218 ps after the clock edge instead of a flop's clock to output,
+so no cycle is added to a step. The macro's address is the encoded winner of
+the registered match vector.
+
+An install replaces an entry of the same page and level that its step found,
+else takes a victim chosen a cycle ahead (an invalid entry, else the next
+entry of the deepest level held). The install is registered with its slot and
+written, key and data together, in the first cycle after the step in which
+the data array is not read. A lookup never matches the slot of a waiting
+install. An install that arrives while another still waits is dropped, which
+only costs the entry. An install that repeats one of the last three installs
+is dropped, and one that is waiting when an invalidation starts is cancelled.
+The list of recent installs does not move while an install waits. The
 non-leaf caches hold pointers only. A G-stage leaf at level 3 goes into the G
 leaf cache with its level, and a hit on it gives the page inside the 512 GiB
 leaf.
+
+Walk contexts
+~~~~~~~~~~~~~
+
+Each context holds 750 bits: the request and its settings (190 bits), the
+progress of the walk with its addresses and the last memory answer (252), the
+two leaf PTEs with their A/D updates (132) and the translation found so far
+(176). The contexts are state registers rather than an addressed array, and no
+single-port RAM macro can hold them. In one cycle, allocation, the P3
+write-back and a memory answer can each write a different context, and the
+first cycle of an invalidation compares the address, ASID, VMID and regime of
+all sixteen at once. Little of the state is a copy, because an AtomicCompare
+needs both leaf PTEs and the last answer together.
 
 Tag-attribute engine
 --------------------
