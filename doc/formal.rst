@@ -116,8 +116,9 @@ Walk caches
    * - ``walk_cache-vs_nonleaf``, ``walk_cache-g_nonleaf``,
        ``walk_cache-g_leaf``
      - From a clear until the next install, no valid entry is covered by the
-       operation. A fence without an address takes the matching pointers, and
-       a GVMA takes the guest-physical leaves it names.
+       operation and no install waits for the data array. A fence without an
+       address takes the matching pointers, and a GVMA takes the
+       guest-physical leaves it names.
      - No install in the cycle of the clear (``walk_inv-closed``)
    * - ``walk_inv-closed``
      - The walk scheduler clears all three caches in the first cycle of every

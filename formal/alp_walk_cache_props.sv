@@ -85,13 +85,24 @@ module alp_walk_cache_props
     end
   end
 
+  // An install waiting for the data array is cancelled by the clear
+  logic install_waiting;
+
+  assign install_waiting = alp_walk_cache.install_valid_q;
+
 `ifdef FORMAL
   walk_cache_cleared :
   assert property (@(posedge clk_i) !rst_ni || !open_q || remaining == '0);
+
+  walk_cache_no_waiting_install :
+  assert property (@(posedge clk_i) !rst_ni || !open_q || !install_waiting);
 `else
   // Nothing the operation covers is valid from its clear until the next install
   alp_walk_cache_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> remaining == '0);
+
+  alp_walk_cache_no_waiting_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> !install_waiting);
 `endif
 
 endmodule
