@@ -266,6 +266,56 @@ highest, and the ITLB port takes whichever of the two is left over, else the
 entry above the lowest. The ready rule guarantees that these are distinct for
 every port that needs one.
 
+Area
+~~~~
+
+The core front ends make up 57% of the cells of the whole top (eight of
+152,001 out of 2,146,385, ``make synth``). Synthesized alone at full size
+(``make synth-unit``), with each part's ports budgeted as for a unit, the
+parts are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Area (um2)
+   * - ``alp_core_front`` (whole)
+     - 152,001
+     - 23,524
+     - 20,798.1
+   * - ``alp_l1_tlb`` as the DTLB (48 entries, two ports)
+     - 61,798
+     - 9,632
+     - 8,401.3
+   * - of which ``alp_l1_cam``
+     - 48,355
+     - 7,155
+     - 6,588.4
+   * - of which ``alp_l1_miss``
+     - 13,530
+     - 2,339
+     - 1,802.0
+   * - ``alp_resp``
+     - 38,563
+     - 5,269
+     - 5,033.0
+   * - ``alp_l1_epoch``
+     - 4,713
+     - 1,083
+     - 765.3
+   * - rest, by difference (ITLB, request links, arbiters)
+     - 46,927
+     - 7,540
+     - 6,598.5
+
+The CAMs dominate. The DTLB CAM alone is a third of the front end, because
+each of its 48 entries of 143 bits is a register with a hold multiplexer (the
+cell library has no enable flop) and is compared for two lookups every cycle.
+The next largest part is the response unit, whose 16 waiting requests of 219
+bits are read by index for the replays.
+
 Crossbar
 --------
 
@@ -975,8 +1025,10 @@ clock figure is the synthesis tool's own estimate of the layout.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - met by the synthesis estimate at the whole top and in every unit
-       synthesized alone at full size (``make synth``). Layout not run
+     - met by the synthesis estimate at the whole top (+138 ps, 2,146,385
+       cells, 387,138 flops, 315,175 um2, 33 ``fakeram7_128x64`` macros)
+       and in every unit synthesized alone at full size (``make synth``).
+       Layout not run
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
@@ -990,26 +1042,26 @@ clock figure is the synthesis tool's own estimate of the layout.
        latency 8 cycles or less
      - 5 cycles unloaded (receive buffer, S1, S2, S3 into the fill-link
        register, L1 fill buffer), and a 6-cycle loop per miss entry
-     - 3.63 fills per cycle while every core sends misses, median 6 cycles,
+     - 3.61 fills per cycle while every core sends misses, median 6 cycles,
        5 cycles unloaded (``top_bench_l2hit``)
    * - walks
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
-     - one fill every 17.9 cycles with IDs shared across cores, 3.99 reads
-       per walk. With per-core IDs 27.4 cycles, and with 4 KiB pages in both
-       stages and spread tables 64.3 cycles, both reported as misses
+     - one fill every 18.0 cycles with IDs shared across cores, 4.00 reads
+       per walk. With per-core IDs 27.6 cycles, and with 4 KiB pages in both
+       stages and spread tables 63.4 cycles, both reported as misses
        (``sys_bench_walks``)
    * - single-page global shootdown
      - acknowledged within 48 cycles
      - a single set read in each slice, the other targets in one to three
        cycles
-     - 11 cycles for SFENCE.VMA and HFENCE.VVMA and 10 for HFENCE.GVMA
-       under the L2-hit workload (``sys_bench_shootdown``)
+     - 12 cycles for SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA under the
+       L2-hit workload (``sys_bench_shootdown``)
    * - 1 GiB tag-policy invalidation
      - within 400 cycles, lookups keeping half their peak rate
      - 128 set reads per slice in parallel, paced as described under
        Slices
-     - 325 cycles with slice lookups at 0.64 of their workload rate under
+     - 323 cycles with slice lookups at 0.64 of their workload rate under
        the L2-hit workload (``sys_bench_tag_policy``), and 320 cycles with
        0.600 lookups per cycle in one slice (``slice_throughput``)
