@@ -99,6 +99,9 @@ has such a line:
    * - ``ram_sp_125_random_start``
      - ``ram_sp_125``
      - ``alp_ram_sp``
+   * - ``ram_sp_52_direct_random_start``
+     - ``ram_sp_52_direct``
+     - ``alp_ram_sp`` without its output register
 
 Every testbench checks its design's outputs around reset, in the top-level
 harness ``alp_top_harness`` and with ``alp_reset_check`` in the unit
