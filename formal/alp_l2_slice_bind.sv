@@ -2,10 +2,14 @@
 `ifndef ALP_SLICE_FILL_BOUND
 `define ALP_SLICE_FILL_BOUND 65535
 `endif
+`ifndef ALP_SLICE_ENTRY_BOUND
+`define ALP_SLICE_ENTRY_BOUND 65535
+`endif
 
 bind alp_l2_slice alp_l2_slice_props #(
-    .Cfg      (Cfg),
-    .FillBound(`ALP_SLICE_FILL_BOUND)
+    .Cfg       (Cfg),
+    .FillBound (`ALP_SLICE_FILL_BOUND),
+    .EntryBound(`ALP_SLICE_ENTRY_BOUND)
 ) u_l2_slice_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -23,6 +27,8 @@ bind alp_l2_slice alp_l2_slice_props #(
     .join_index_i (u_miss.merge ? u_miss.merge_index : u_miss.free_index),
     .alloc_i      (u_miss.alloc),
     .alloc_index_i(u_miss.free_index),
+    .free_i       (free),
+    .free_index_i (free_index),
     .watch_core_i ('0),
     .watch_miss_i ('0),
     .pair_core_i  ('0),

@@ -194,6 +194,8 @@ module alp_l2_slice_fv
       .join_index_i (dut.u_miss.merge ? dut.u_miss.merge_index : dut.u_miss.free_index),
       .alloc_i      (dut.u_miss.alloc),
       .alloc_index_i(dut.u_miss.free_index),
+      .free_i       (dut.free),
+      .free_index_i (dut.free_index),
       .watch_core_i (watch_core_i),
       .watch_miss_i (watch_miss_i),
       .pair_core_i  (pair_core_i),
@@ -329,6 +331,9 @@ module alp_l2_slice_fv
   localparam int unsigned ParkSlots = alp_l2_pkg::ParkEntries;
   localparam int unsigned QueueDepth = alp_l2_pkg::FillQueueDepth;
   localparam logic [2:0] HoldIdle = 3'd0;
+  localparam logic [2:0] HoldCheck = 3'd1;
+  localparam logic [2:0] HoldRead = 3'd2;
+  localparam logic [2:0] HoldFlight = 3'd3;
   localparam logic [2:0] HoldClose = 3'd4;
   localparam logic [2:0] HoldSend = 3'd5;
 
@@ -629,6 +634,137 @@ module alp_l2_slice_fv
        u_props.joined_q[1] ? (u_props.received_valid_q[0] && u_props.expect_valid_q[1] &&
                               u_props.expect_q[1] == u_props.received_q[0]) : 1'b1));
 
+  // Time bounds of the miss entries and the walk fill
+
+  localparam int unsigned HoldBound = 12;
+  localparam int unsigned EntryBound = 40;
+
+  typedef logic [7:0] count_t;
+
+  count_t hold_age_q;
+  count_t [MissEntries-1:0] entry_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_age_q  <= '0;
+      entry_age_q <= '0;
+    end else begin
+      if (!hold_busy) hold_age_q <= '0;
+      else if (hold_age_q != '1) hold_age_q <= hold_age_q + 1'b1;
+      for (int unsigned entry = 0; entry < MissEntries; entry++) begin
+        if (dut.u_miss.alloc && dut.u_miss.free_index == slice_miss_id_t'(entry)) begin
+          entry_age_q[entry] <= '0;
+        end else if (dut.u_miss.valid_q[entry] && entry_age_q[entry] != '1) begin
+          entry_age_q[entry] <= entry_age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Age in the walk-fill state and since each walk was taken
+  count_t state_count_q;
+  count_t state_age;
+  logic [2:0] hold_state_q;
+  count_t [MissEntries-1:0] owed_age_q;
+
+  assign state_age = hold_state != hold_state_q ? '0 : state_count_q;
+
+  always_ff @(posedge clk_i) begin
+    hold_state_q <= hold_state;
+    if (!rst_ni) state_count_q <= '0;
+    else if (state_age != '1) state_count_q <= state_age + 1'b1;
+    for (int unsigned entry = 0; entry < MissEntries; entry++) begin
+      if (!rst_ni || (walk_valid && walk_ready_i && walk.miss_id == slice_miss_id_t'(entry))) begin
+        owed_age_q[entry] <= '0;
+      end else if (owed_age_q[entry] != '1) begin
+        owed_age_q[entry] <= owed_age_q[entry] + 1'b1;
+      end
+    end
+  end
+
+  // Step through check, install and answer in fixed cycles, waiting only to send
+  logic install_in_s2;
+  logic install_in_s3;
+
+  assign install_in_s2 = dut.s2_valid_q && dut.s2_op_q == alp_l2_pkg::OP_INSTALL;
+  assign install_in_s3 = dut.s3_valid_q && dut.s3_op_q == alp_l2_pkg::OP_INSTALL;
+
+  logic hold_steps;
+
+  always_comb begin
+    case (hold_state)
+      HoldIdle:  hold_steps = !install_in_s2 && !install_in_s3;
+      HoldCheck: hold_steps = hold_age_q == 8'd0 && !install_in_s2 && !install_in_s3;
+      HoldRead:  hold_steps = hold_age_q == 8'd1 && !install_in_s2 && !install_in_s3;
+      HoldFlight: begin
+        hold_steps = (hold_age_q == 8'd2 && install_in_s2 && !install_in_s3) ||
+            (hold_age_q == 8'd3 && !install_in_s2 && install_in_s3);
+      end
+      HoldClose: begin
+        hold_steps = (hold_age_q == 8'd4 || hold_age_q == 8'd1) && !install_in_s2 && !install_in_s3;
+      end
+      default: begin
+        hold_steps = hold_age_q <= 8'd5 + state_age && state_age <= 8'd4 && !install_in_s2 &&
+            !install_in_s3;
+      end
+    endcase
+  end
+
+  hold_steps_in_time :
+  assert property (@(posedge clk_i) !rst_ni || hold_steps);
+
+  // A core waiting for its walk fill gets no new lookups, and its queue drains
+  for (genvar core = 0; core < NumCores; core++) begin : gen_send_bounds
+    logic wanted;
+    logic [1:0] count;
+
+    assign wanted = dut.send_want[core];
+    assign count  = dut.gen_queue[core].u_queue.count_q;
+
+    send_drain_in_time :
+    assert property (@(posedge clk_i)
+        !rst_ni || !wanted ||
+        ((state_age == '0 || !(s2_lookup && dut.s2_req_q.core == core_id_t'(core))) &&
+         (state_age <= 8'd1 || (!(s3_lookup && dut.s3_req_q.core == core_id_t'(core)) &&
+                                  8'(count) + state_age <= 8'd5))));
+  end
+
+  // Each step of an entry ends in time, waiting at most for the other entry's fill
+  for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_entry_steps
+    count_t age;
+    logic held;
+    logic [WaitWidth-1:0] walk_age;
+
+    assign age = entry_age_q[entry];
+    assign walk_age = walk_age_q[entry];
+    assign held = hold_busy && hold_index == slice_miss_id_t'(entry);
+
+    entry_steps_in_time :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.u_miss.valid_q[entry] ||
+        ((!dut.u_miss.pending_q[entry] || age <= 8'd5) &&
+         (!(dut.u_miss.walk_valid_q && dut.u_miss.walk_index_q == slice_miss_id_t'(entry)) ||
+          age <= 8'd7) &&
+         (!walk_owed_q[entry] || (owed_age_q[entry] <= 8'd3 && age <= 8'd8 + owed_age_q[entry] &&
+                                  32'(walk_age) ==
+                                  (32'(owed_age_q[entry]) < WalkLatency ?
+                                   32'(owed_age_q[entry]) : WalkLatency))) &&
+         (!(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
+          age <= 8'd12 + hold_age_q) &&
+         (!held || age <= 8'd25 + hold_age_q)));
+  end
+
+  // The walk fill finishes a result within its bound
+  hold_in_time :
+  assert property (@(posedge clk_i) !rst_ni || !hold_busy || hold_age_q < HoldBound);
+
+  // Every miss entry is freed within its bound
+  for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_entry_bounds
+    entry_in_time :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.u_miss.valid_q[entry] || entry_age_q[entry] < EntryBound);
+  end
+
   // Reachability of a watched miss answered by a walk
   logic watch_walked;
 
@@ -645,6 +781,36 @@ module alp_l2_slice_fv
     if (!rst_ni || u_props.watched_taken[0]) was_parked_q <= 1'b0;
     else if (gen_watch_helpers[0].at_park != '0) was_parked_q <= 1'b1;
   end
+
+  // A watched miss that never parks is filled within its bound
+  localparam int unsigned UnparkedBound = 3 + EntryBound + 1;
+
+  count_t watch_age_q;
+  logic   unparked;
+
+  assign unparked = !was_parked_q && gen_watch_helpers[0].at_park == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_props.watched_taken[0]) watch_age_q <= '0;
+    else if (watch_age_q != '1) watch_age_q <= watch_age_q + 1'b1;
+  end
+
+  unparked_steps_in_time :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q[0] || !unparked ||
+      ((!gen_watch_helpers[0].at_s2 || watch_age_q == 8'd0) &&
+       (!gen_watch_helpers[0].at_s3 || watch_age_q == 8'd1) &&
+       (!gen_watch_helpers[0].at_s4 || watch_age_q == 8'd2) &&
+       (!u_props.joined_q[0] || !gen_watch_helpers[0].at_entry[u_props.joined_index_q[0]] ||
+        watch_age_q <= 8'd3 + entry_age_q[u_props.joined_index_q[0]]) &&
+       (!u_props.joined_q[0] || !gen_watch_helpers[0].at_head ||
+        32'(watch_age_q) <= UnparkedBound - 1) &&
+       (u_props.joined_q[0] || !(gen_watch_helpers[0].at_head ||
+                                 gen_watch_helpers[0].at_tail != '0) || watch_age_q <= 8'd4)));
+
+  unparked_fill_in_time :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q[0] || !unparked || 32'(watch_age_q) < UnparkedBound);
 
   cover_merged_fill :
   cover property (@(posedge clk_i)

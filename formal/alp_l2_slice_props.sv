@@ -7,6 +7,7 @@ module alp_l2_slice_props
     parameter type l1_fill_t = alp_pkg::l1_fill_t,
     parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
     parameter int unsigned FillBound = 4096,
+    parameter int unsigned EntryBound = 4096,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned Entries = Cfg.SliceMissEntries,
     localparam int unsigned CoreWidth = NumCores > 1 ? $clog2(NumCores) : 1
@@ -33,6 +34,8 @@ module alp_l2_slice_props
     input slice_miss_id_t join_index_i,
     input logic           alloc_i,
     input slice_miss_id_t alloc_index_i,
+    input logic           free_i,
+    input slice_miss_id_t free_index_i,
 
     // Misses followed by the proofs, any values held from reset
     input logic        [CoreWidth-1:0] watch_core_i,
@@ -380,6 +383,17 @@ module alp_l2_slice_props
           fill_i[core].fill
       ) == group_fill_q[index]);
     end
+  end
+
+  // Every miss entry is freed within the bound of its allocation
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry_checks
+    logic allocated;
+    logic freed;
+    assign allocated = alloc_i && alloc_index_i == slice_miss_id_t'(entry);
+    assign freed = free_i && free_index_i == slice_miss_id_t'(entry);
+
+    alp_l2_slice_entry_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) allocated |-> ##[1:EntryBound] freed);
   end
 `endif
 

@@ -2,6 +2,7 @@
 safety
 merge
 bound
+whole
 reach
 
 [options]
@@ -9,8 +10,10 @@ safety: mode prove
 safety: depth 4
 merge: mode prove
 merge: depth 4
-bound: mode bmc
-bound: depth 46
+bound: mode prove
+bound: depth 4
+whole: mode bmc
+whole: depth 46
 reach: mode cover
 reach: depth 24
 timeout 900
@@ -18,7 +21,8 @@ timeout 900
 [engines]
 safety: smtbmc bitwuzla
 merge: smtbmc bitwuzla
-bound: abc bmc3
+bound: smtbmc bitwuzla
+whole: abc bmc3
 reach: smtbmc yices
 
 [script]
@@ -31,6 +35,16 @@ safety: chformal -remove alp_l2_slice_fv/*in_time
 safety: chformal -remove alp_l2_slice_fv/*merge_same*
 merge: chformal -remove alp_l2_slice_fv/*in_time
 bound: chformal -remove alp_l2_slice_fv/*expected
+bound: chformal -remove alp_l2_slice_fv/*merge_same*
+bound: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+whole: chformal -remove alp_l2_slice_fv/*expected
+whole: chformal -remove alp_l2_slice_fv/*merge_same*
+whole: chformal -remove alp_l2_slice_fv/*helper_*
+whole: chformal -remove alp_l2_slice_fv/*steps_in_time
+whole: chformal -remove alp_l2_slice_fv/*drain_in_time
+whole: chformal -remove alp_l2_slice_fv/hold_in_time
+whole: chformal -remove alp_l2_slice_fv/*entry_in_time
+whole: chformal -remove alp_l2_slice_fv/unparked_fill_in_time
 reach: chformal -remove -assert
 
 [files]
