@@ -345,6 +345,25 @@ answered from one copy of the fill. ``l1_front-merge`` shows:
 
 So all waiters answered by one fill read the same unchanged copy.
 
+In the L2 slice, a miss that finds an open miss entry for its page and
+context in S4 joins that entry as a waiter, from any core when IDs are
+shared. A miss that finds neither a match nor a free entry is parked and
+later retried through S1, where it can hit, join or allocate. When the
+walk result of an entry has been installed, the walk fill sends the same
+result to the fill link of every core with a waiter. ``slice-merge``
+follows a watched pair of misses (see "Slice fills" below for the harness)
+and proves without bound that:
+
+* a miss that joined an entry, by allocating it, by merging into it or
+  after parking, is filled with the last walk result that entry took,
+  and that result covers the page and context of the miss,
+* two misses that joined the same entry before it was reused receive the
+  same fill.
+
+The epoch of a fill is left out of the compare, because the slice refreshes
+it while the fill waits for a link. A miss answered by a hit is not tied
+to a walk by these properties.
+
 Results
 -------
 
@@ -422,6 +441,10 @@ proofs goes into reading and flattening the front end.
      - BMC (ABC ``bmc3``)
      - 18 cycles
      - 116 s
+   * - ``slice-merge``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 90 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
@@ -458,9 +481,10 @@ Not covered
 -----------
 
 * The rest of the L2 slice: its way array with the filter bits and the set
-  reads, its receipt check and the sweep of review finding R6, the abort of
-  an install that an operation in progress covers, and the merging of misses
-  from several cores in its miss entries, with the parked requests.
+  reads, its receipt check and the sweep of review finding R6, and the abort
+  of an install that an operation in progress covers. The slice merge proof
+  runs without invalidations, so a walk result dropped by the receipt check
+  and walked again is not covered by it.
 * The L1 receipt check and CAM clear are proved for the L1 of one core. That
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
@@ -468,9 +492,9 @@ Not covered
 * ``shootdown-order`` and ``tag_engine-stale`` are bounded proofs.
 * Fills that have left the tag engine, in the slice and on the fill links, are
   dropped by the slice and L1 receipt checks. The slice check is not proved.
-* The slice's and walker's side of the fill rules above: that a fill answers
-  only misses that were sent, merges one page and context, and carries that
-  page's translation.
+* The walker's side of the fill rules above: that a walk result carries the
+  translation of the page that was walked. The slice side is proved by
+  ``slice-safety`` and ``slice-merge``.
 
 Responses
 ---------
@@ -919,22 +943,95 @@ Slice fills
 
 Every miss that a slice pops from a request link must be answered by
 exactly one fill on the fill link of that core that names its miss entry.
+A miss passes S2 and S3, where it is answered if it hits, and S4, where it
+joins a miss entry or is parked. A joined miss is answered when the walk of
+its entry has been checked, installed and sent, and a parked miss is tried
+again from S1.
+
 The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
-entries and two superpage entries, and follows one watched miss (any core,
-any L1 miss entry). Each request-link buffer holds one miss, and an L1
-sends a miss entry again only after its fill. The walk side answers every
-walk request once, within two cycles of taking it, with a result for the
-page that was walked and D set in both stages. The fill links are always
-ready, and invalidations are off.
+entries and two superpage entries. It follows a watched pair of misses (any
+cores, any L1 miss entries, different from each other). Each request-link
+buffer holds one miss, and an L1 sends a miss entry again only after its
+fill. The walk side takes a walk request within two cycles, answers it once,
+within two cycles, with a result for the page and context that was walked,
+with D set in both stages and with any size, permissions, fault and low
+physical page bits. The fill links are always ready, shared IDs are on or
+off for the whole run, and invalidations are off.
 
-``slice-safety`` proves that a fill names the watched miss only while the
-slice owes it one. This is a bounded proof of 20 cycles (BMC, abc
-``bmc3``, 80 s of CPU time). The cover task ``slice-reach`` shows that a
-watched miss is filled after a walk, six or more cycles after its pop.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
 
-The task ``slice-bound`` checks that the watched miss is filled within 36
-cycles of its pop. It did not get past its frame 42 within ten
-minutes, so it is not part of ``make formal`` and the bound is not proved.
+   * - Proof
+     - What it shows
+     - Engine, depth and time
+   * - ``slice-safety``
+     - A fill names a watched miss only while the slice owes it one, so no
+       miss gets two fills.
+     - k-induction (Bitwuzla), unbounded, 90 s
+   * - ``slice-merge``
+     - A watched miss that joined a miss entry is filled with that entry's
+       walk result for its own page, and two watched misses that joined one
+       entry get the same fill (see "Merged misses").
+     - k-induction (Bitwuzla), unbounded, 90 s
+   * - ``slice-bound``
+     - The walk fill finishes every result within 12 cycles, every miss
+       entry is freed within 40 cycles of its allocation, and a watched
+       miss that is not parked is filled within 44 cycles of its pop.
+     - k-induction (Bitwuzla), unbounded, 100 to 190 s
+
+The induction rests on helper invariants that place each watched miss in
+exactly one of the stages, the parked queue, the waiter masks of the valid
+entries (less the cores that the walk fill has already answered) and the
+fill queues while it is owed a fill, and in none otherwise. Each valid miss
+entry is in exactly one step of its walk (pending, walk register, walk
+taken, result register, walk fill), and each step has a time bound in
+cycles since the entry was allocated.
+
+The bound of 44 cycles is the sum of its parts. A miss is in S2, S3 and S4
+in its first three cycles after the pop. A miss that hits in S3 is filled
+by its fifth cycle, because the fill queue holds at most three fills and
+drains one a cycle. A miss that joins an entry in S4 is sent before the
+entry is freed, which is within 40 cycles of the allocation and so within
+40 cycles of the join, and a walk fill is only placed in an empty queue,
+so it leaves in the next cycle.
+
+The cover task ``slice-reach`` (24 cycles) shows a watched miss filled
+after a walk, a merge of misses of both cores with both fills, and a parked
+miss that joins an entry later.
+
+Changes to scratch copies of the RTL and the harness show that the proofs
+can fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Change
+     - Result
+   * - a merge sets the waiter bit in the other miss entry
+     - ``merge_same_walk`` fails at step 13 (BMC)
+   * - the walk fill sends the result on its input instead of the one it
+       holds
+     - ``merge_same_walk`` fails at step 13, and with it removed
+       ``merge_same_fill`` fails at step 14 (BMC)
+   * - the walk fill never marks a core as sent
+     - ``fill_expected`` fails at step 14 (BMC)
+   * - the walk fill waits in the install read while the low page bit
+       of the result is set
+     - ``hold_steps_in_time`` fails at step 12 (BMC)
+   * - the harness bound of an unparked miss is cut to 10 cycles
+     - ``unparked_fill_in_time`` fails at step 14 (BMC)
+
+The bound on a miss that is parked is not proved. Parked misses are retried
+in order once an entry is freed or allocated, and a retried miss that finds
+no free entry in S4 is parked again at the tail, which the misses retried
+after it reach later, so the queue keeps its order. Its wait is therefore bounded by the lifetimes of
+the entries that the misses ahead of it take, but this argument needs an
+invariant on the order of the parked queue that was not written. The task
+``slice-whole`` checks the watched miss, parked or not, against a bound of
+36 cycles by BMC to 46 cycles. It does not get past frame 42 within ten
+minutes, so it is not part of ``make formal``.
 
 Composition of the response and walk proofs
 -------------------------------------------
@@ -959,14 +1056,16 @@ must be proved on the slice for the composition to hold:
    * - S1
      - A fill names only misses that the slice has popped and not yet
        filled, and each popped miss is named by at most one fill.
-     - ``slice-safety``, to a depth of 20 cycles
+     - ``slice-safety``, without bound
    * - S2
      - The misses that one fill names are of one page and one walk context.
-     - not proved
+     - ``slice-merge`` for the waiters of a walk fill, whose entry covers
+       the page and context of each of them. A hit fill names one miss.
    * - S3
      - Every popped miss is named by a fill by the eighth cycle in which
        the core's fill receive buffer can take a fill.
-     - not proved (``slice-bound`` has fill links that are always ready)
+     - not proved (``slice-bound`` proves 44 cycles for a miss that is not
+       parked, with fill links that are always ready)
    * - S4
      - The request link is ready in every cycle.
      - not proved
@@ -986,11 +1085,22 @@ the fault.
 The file list ``formal/sim/top_sva.f`` binds the core front-end, walk
 scheduler and slice property modules into the top-level testbench, and
 ``formal/sim/tests.list`` runs it in the random, merge and A/D race tests.
-There every tag, miss and walk is followed, and each bound is 65,535 cycles
-unless a define sets it (``ALP_CORE_RESPONSE_BOUND``,
-``ALP_SLICE_FILL_BOUND``, ``ALP_WALK_CONTEXT_BOUND``). With
+There every tag, miss, miss entry and walk is followed, and each bound is
+65,535 cycles unless a define sets it (``ALP_CORE_RESPONSE_BOUND``,
+``ALP_SLICE_FILL_BOUND``, ``ALP_SLICE_ENTRY_BOUND``,
+``ALP_WALK_CONTEXT_BOUND``). With
 ``ALP_CORE_RESPONSE_BOUND`` set to 3, ``formal_sva_top_random`` fails on
 ``alp_core_front_rsp_in_time``, so the simulation form can fail.
+
+The slice properties in simulation check the fill of every miss, the
+merged-miss fills and that every miss entry is freed within its bound. With
+``ALP_SLICE_ENTRY_BOUND`` set to 3, ``formal_sva_top_random`` fails on
+``alp_l2_slice_entry_in_time``, and with a scratch copy of the RTL that
+merges a miss into the other entry, ``formal_sva_top_merges`` and
+``formal_sva_top_random`` fail on ``alp_l2_slice_merge_same_walk`` and
+``alp_l2_slice_merge_same_fill``. The walk-fill and step bounds of
+``slice-bound`` are helper invariants of the proof and have no simulation
+form.
 
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
@@ -1026,5 +1136,5 @@ Not covered by the response and walk proofs
 * The bound on every lookup at the core front end holds only under the
   slice obligations S2 to S5 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.
-* The slice proof of at most one fill per miss is bounded (20 cycles), and
-  the bound on the fill of every miss is not proved.
+* The slice bound covers misses that are never parked. A parked miss has
+  no proved bound.

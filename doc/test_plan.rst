@@ -1516,9 +1516,9 @@ Not yet proved
 
 The following properties have no proof yet:
 
-* the L2 slice fills every popped miss within a bound (at most one fill
-  per miss is proved to 20 cycles), and merged misses sent to several
-  cores in one cycle carry the same fill,
+* the L2 slice fills a miss that was parked within a bound (at most one
+  fill per miss, the merged-miss fills and the bound on a miss that is not
+  parked are proved),
 * the slice's clear and receipt check around an invalidation, and the other
   parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue

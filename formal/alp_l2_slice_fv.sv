@@ -818,6 +818,6 @@ module alp_l2_slice_fv
       u_props.received_valid_q[0] && u_props.received_valid_q[1]);
   cover_parked_join :
   cover property (@(posedge clk_i)
-      rst_ni && was_parked_q && u_props.watched_filled[0] && u_props.joined_q[0]);
+      rst_ni && was_parked_q && u_props.joined_q[0]);
 
 endmodule

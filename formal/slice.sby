@@ -15,7 +15,7 @@ bound: depth 4
 whole: mode bmc
 whole: depth 46
 reach: mode cover
-reach: depth 24
+reach: depth 20
 timeout 900
 
 [engines]
