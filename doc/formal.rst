@@ -444,7 +444,7 @@ proofs goes into reading and flattening the front end.
    * - ``slice-merge``
      - k-induction (Bitwuzla)
      - unbounded
-     - 90 s
+     - 150 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
@@ -943,10 +943,10 @@ Slice fills
 
 Every miss that a slice pops from a request link must be answered by
 exactly one fill on the fill link of that core that names its miss entry.
-A miss passes S2 and S3, where it is answered if it hits, and S4, where it
-joins a miss entry or is parked. A joined miss is answered when the walk of
-its entry has been checked, installed and sent, and a parked miss is tried
-again from S1.
+A miss passes the pipeline stages S2 and S3, where it is answered if it
+hits, and S4, where it joins a miss entry or is parked. A joined miss is
+answered when the walk of its entry has been checked, installed and sent,
+and a parked miss is tried again from S1.
 
 The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
 entries and two superpage entries. It follows a watched pair of misses (any
@@ -968,17 +968,17 @@ off for the whole run, and invalidations are off.
    * - ``slice-safety``
      - A fill names a watched miss only while the slice owes it one, so no
        miss gets two fills.
-     - k-induction (Bitwuzla), unbounded, 90 s
+     - k-induction (Bitwuzla), unbounded, 90 to 130 s
    * - ``slice-merge``
      - A watched miss that joined a miss entry is filled with that entry's
        walk result for its own page, and two watched misses that joined one
        entry get the same fill (see "Merged misses").
-     - k-induction (Bitwuzla), unbounded, 90 s
+     - k-induction (Bitwuzla), unbounded, 90 to 150 s
    * - ``slice-bound``
      - The walk fill finishes every result within 12 cycles, every miss
        entry is freed within 40 cycles of its allocation, and a watched
        miss that is not parked is filled within 44 cycles of its pop.
-     - k-induction (Bitwuzla), unbounded, 100 to 190 s
+     - k-induction (Bitwuzla), unbounded, 90 to 190 s
 
 The induction rests on helper invariants that place each watched miss in
 exactly one of the stages, the parked queue, the waiter masks of the valid
@@ -996,9 +996,9 @@ entry is freed, which is within 40 cycles of the allocation and so within
 40 cycles of the join, and a walk fill is only placed in an empty queue,
 so it leaves in the next cycle.
 
-The cover task ``slice-reach`` (24 cycles) shows a watched miss filled
-after a walk, a merge of misses of both cores with both fills, and a parked
-miss that joins an entry later.
+The cover task ``slice-reach`` (20 cycles, 145 s) reaches a watched miss
+filled after a walk at step 13, a merge of misses of both cores with both
+fills at step 14, and a parked miss that joins an entry later at step 17.
 
 Changes to scratch copies of the RTL and the harness show that the proofs
 can fail:
@@ -1026,9 +1026,10 @@ can fail:
 The bound on a miss that is parked is not proved. Parked misses are retried
 in order once an entry is freed or allocated, and a retried miss that finds
 no free entry in S4 is parked again at the tail, which the misses retried
-after it reach later, so the queue keeps its order. Its wait is therefore bounded by the lifetimes of
-the entries that the misses ahead of it take, but this argument needs an
-invariant on the order of the parked queue that was not written. The task
+after it reach later, so the queue keeps its order. The wait of a parked
+miss is therefore bounded by the lifetimes of the entries that the misses
+ahead of it take, but this argument needs an invariant on the order of the
+parked queue that was not written. The task
 ``slice-whole`` checks the watched miss, parked or not, against a bound of
 36 cycles by BMC to 46 cycles. It does not get past frame 42 within ten
 minutes, so it is not part of ``make formal``.
@@ -1093,7 +1094,11 @@ There every tag, miss, miss entry and walk is followed, and each bound is
 ``alp_core_front_rsp_in_time``, so the simulation form can fail.
 
 The slice properties in simulation check the fill of every miss, the
-merged-miss fills and that every miss entry is freed within its bound. With
+merged-miss fills and that every miss entry is freed within its bound.
+``formal/sim/slice_sys_sva.f`` also binds them into the system testbench,
+where ``formal_sva_slice_fence`` and ``formal_sva_slice_r2`` run them under
+fences and the stale-fill race, so that walk results dropped by the receipt
+check and walked again are covered in simulation. With
 ``ALP_SLICE_ENTRY_BOUND`` set to 3, ``formal_sva_top_random`` fails on
 ``alp_l2_slice_entry_in_time``, and with a scratch copy of the RTL that
 merges a miss into the other entry, ``formal_sva_top_merges`` and
@@ -1134,7 +1139,7 @@ Not covered by the response and walk proofs
   walk request in the intake register for a free context is not bounded by
   a proof.
 * The bound on every lookup at the core front end holds only under the
-  slice obligations S2 to S5 above, which are not proved on the slice, and
+  slice obligations S3 to S5 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.
 * The slice bound covers misses that are never parked. A parked miss has
   no proved bound.
