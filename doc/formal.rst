@@ -980,10 +980,11 @@ off for the whole run, and invalidations are off.
        miss that is not parked is filled within 44 cycles of its pop.
      - k-induction (Bitwuzla), unbounded, 90 to 190 s
 
-The induction rests on helper invariants that place each watched miss in
-exactly one of the stages, the parked queue, the waiter masks of the valid
-entries (less the cores that the walk fill has already answered) and the
-fill queues while it is owed a fill, and in none otherwise. Each valid miss
+The three proofs use k-induction with k = 4. The induction rests on helper
+invariants that place each watched miss in exactly one of the stages, the
+parked queue, the waiter masks of the valid entries (less the cores that
+the walk fill has already answered) and the fill queues while it is owed a
+fill, and in none otherwise. Each valid miss
 entry is in exactly one step of its walk (pending, walk register, walk
 taken, result register, walk fill), and each step has a time bound in
 cycles since the entry was allocated.
@@ -1029,10 +1030,10 @@ no free entry in S4 is parked again at the tail, which the misses retried
 after it reach later, so the queue keeps its order. The wait of a parked
 miss is therefore bounded by the lifetimes of the entries that the misses
 ahead of it take, but this argument needs an invariant on the order of the
-parked queue that was not written. The task
-``slice-whole`` checks the watched miss, parked or not, against a bound of
-36 cycles by BMC to 46 cycles. It does not get past frame 42 within ten
-minutes, so it is not part of ``make formal``.
+parked queue that was not written. The task ``slice-whole`` checks the
+watched miss, parked or not, against a bound of 36 cycles by BMC to 46
+cycles. It does not get past frame 42 within ten minutes, so it is not part
+of ``make formal``.
 
 Composition of the response and walk proofs
 -------------------------------------------
