@@ -552,9 +552,9 @@ Bound on the response
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``core_front-bound`` proves that the watched lookup is answered within
-``ResponseBound`` cycles of its acceptance. It is a k-induction of depth 3
-(smtbmc with Bitwuzla), so the bound holds in every reachable state and not
-only to a depth. Both TLBs have two entries, and the unit has four waiting
+``ResponseBound`` cycles of its acceptance. It is a k-induction (smtbmc
+with Bitwuzla) of depth 2, and of depth 3 for ``core_front-wide``, so the
+bound holds in every reachable state and not only to a depth. Both TLBs have two entries, and the unit has four waiting
 entries (``core_front-bound``) or eight (``core_front-wide``). A lookup
 meets every kind of contention: full miss entries, other waiters ahead of
 it in the park and replay arbiters, and, with eight waiting entries, a fill

@@ -585,6 +585,20 @@ module alp_core_front_fv
   assert property (@(posedge clk_i) !rst_ni || int'(blocked_age_q) <= BlockBound);
 
   for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_unready
+    logic holder;
+
+    always_comb begin
+      holder = 1'b0;
+      for (int unsigned waiter = 0; waiter < Waits; waiter++) begin
+        if (wait_tlb[waiter] == 1'(tlb) &&
+            (wait_state[waiter] == StateCopy || wait_state[waiter] == StatePipe)) begin
+          holder = 1'b1;
+        end
+      end
+    end
+
+    helper_unready_holder :
+    assert property (@(posedge clk_i) !rst_ni || unready_age_q[tlb] == '0 || holder);
     phase_unready :
     assert property (@(posedge clk_i) !rst_ni || int'(unready_age_q[tlb]) <= BlockBound);
   end

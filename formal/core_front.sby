@@ -5,7 +5,7 @@ reach
 
 [options]
 bound: mode prove
-bound: depth 3
+bound: depth 2
 wide: mode prove
 wide: depth 3
 reach: mode cover
