@@ -556,9 +556,10 @@ Bound on the response
 with Bitwuzla) of depth 2, and of depth 3 for ``core_front-wide``, so the
 bound holds in every reachable state and not only to a depth. Both TLBs have two entries, and the unit has four waiting
 entries (``core_front-bound``) or eight (``core_front-wide``). A lookup
-meets every kind of contention: full miss entries, other waiters ahead of
-it in the park and replay arbiters, and, with eight waiting entries, a fill
-held back because every copy of its TLB is in use.
+meets full miss entries and other waiters ahead of it in the park and
+replay arbiters. With eight waiting entries, more than the four fill copies
+of a TLB, the proof also covers a fill held back because every copy of its
+TLB is in use, but no cover shows that case yet.
 
 The harness plays the slice. The request link is always ready, and every
 miss taken on it is owed exactly one fill. A fill names only owed misses,
