@@ -58,7 +58,10 @@ module alp_l2_way_fv
     input logic                   inv_vmid_i,
     input logic    [HostBits-1:0] inv_first_i,
     input logic    [HostBits-1:0] inv_last_i,
-    input logic                   inv_full_i
+    input logic                   inv_full_i,
+
+    // Operation that the receipt check follows after it leaves
+    input logic follow_i
 );
 
   function automatic alp_cfg_t small_cfg();

@@ -330,6 +330,70 @@ module alp_l2_way_props
   ) == INV_READ_SWEEP) && (!alp_l2_slice.u_inv.reads_left_q || !alp_l2_slice.u_inv.sweep_q ||
                            alp_l2_slice.u_inv.sweep_set_q < set_index_t'(Sets))));
 
+  // Follow one operation, picked by the harness at its flash clear, through the next
+  // acknowledgments. Items older than it are too old for the receipt check by the fifth.
+  localparam int unsigned History = Cfg.InvHistory + 1;
+  localparam logic [3:0] SinceLimit = 4'd15;
+
+  logic       followed_q;
+  logic       followed_acked_q;
+  inv_t       followed_op_q;
+  logic [3:0] since_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      followed_q <= 1'b0;
+      followed_acked_q <= 1'b0;
+      since_q <= '0;
+    end else begin
+      if (flash_i && !followed_q && alp_l2_way_fv.follow_i) followed_q <= 1'b1;
+      if (followed_q && inv_ack_i) begin
+        if (!followed_acked_q) followed_acked_q <= 1'b1;
+        else if (since_q != SinceLimit) since_q <= since_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flash_i && !followed_q) followed_op_q <= inv_i;
+  end
+
+  logic   followed_live;
+  logic   followed_older;
+  logic   followed_covers_install;
+  logic   followed_covers_held;
+  epoch_t followed_gap;
+
+  assign followed_live = followed_q && since_q != SinceLimit;
+  assign followed_older = alp_epoch_after(followed_op_q.epoch, item_epoch_i);
+  assign followed_covers_install = covers(followed_op_q, entry_i, gpa_vpn_i, g_leaf_512g_i);
+  assign followed_covers_held = held_leaf && covers(
+      followed_op_q, held_entry, gpa_vpn_i, g_leaf_512g_i
+  );
+  assign followed_gap = alp_l2_slice.epoch_i + epoch_t'(acked_i && inv_valid_i) -
+      followed_op_q.epoch;
+
+  l2_receipt_after_no_old_install :
+  assert property (@(posedge clk_i) !rst_ni || !followed_live || since_q > 4'd8 || !commit ||
+      !followed_older || !followed_covers_install);
+
+  l2_receipt_after_helper_live :
+  assert property (@(posedge clk_i) !rst_ni || (followed_acked_q ? followed_q :
+      (since_q == '0 && (!followed_q || (busy_q && inv_valid_i && inv_i == followed_op_q)))));
+
+  l2_receipt_after_helper_history :
+  assert property (@(posedge clk_i) !rst_ni || !followed_acked_q || since_q >= 4'(History) ||
+      (alp_l2_slice.u_inv.hist_valid_q[since_q] &&
+       alp_l2_slice.u_inv.hist_q[since_q] == followed_op_q));
+
+  l2_receipt_after_helper_gap :
+  assert property (@(posedge clk_i) !rst_ni || !followed_acked_q || !followed_live ||
+      (followed_gap == epoch_t'(since_q) && !(busy_q && inv_i == followed_op_q)));
+
+  l2_receipt_after_helper_stale :
+  assert property (@(posedge clk_i) !rst_ni || !followed_live || !holding || !followed_older ||
+      !followed_covers_held || alp_l2_slice.u_fill.stale);
+
   l2_receipt_no_old_install :
   assert property (@(posedge clk_i) !rst_ni || !old_install);
 
@@ -343,6 +407,48 @@ module alp_l2_way_props
   alp_l2_receipt_no_old_install :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window && commit |->
       !(item_older && install_covered));
+
+  // Keep the last operations that started, newest first
+  localparam int unsigned Followed = 8;
+
+  logic started_valid_q [Followed];
+  inv_t started_q       [Followed];
+  logic old_for_started;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < Followed; slot++) started_valid_q[slot] <= 1'b0;
+    end else if (flash_i) begin
+      started_valid_q[0] <= 1'b1;
+      for (int unsigned slot = 1; slot < Followed; slot++) begin
+        started_valid_q[slot] <= started_valid_q[slot-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flash_i) begin
+      started_q[0] <= inv_i;
+      for (int unsigned slot = 1; slot < Followed; slot++) started_q[slot] <= started_q[slot-1];
+    end
+  end
+
+  always_comb begin
+    old_for_started = 1'b0;
+    for (int unsigned slot = 0; slot < Followed; slot++) begin
+      if (started_valid_q[slot] && alp_epoch_after(
+              started_q[slot].epoch, item_epoch_i
+          ) && covers(
+              started_q[slot], entry_i, gpa_vpn_i, g_leaf_512g_i
+          )) begin
+        old_for_started = 1'b1;
+      end
+    end
+  end
+
+  // No item older than one of the last operations that covers it installs, after they leave
+  alp_l2_receipt_after_no_old_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !old_for_started);
 
   // Nothing installs in the flash cycle
   alp_l2_receipt_no_install_in_flash :

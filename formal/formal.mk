@@ -17,7 +17,7 @@ FORMAL_PROOFS += tag_cache-clear tag_engine-clear l2_super-clear
 FORMAL_PROOFS += shootdown-channel shootdown-order shootdown-slice_ack shootdown-walk_ack shootdown-l1_ack tag_engine-stale
 
 # Slice way array clear and receipt check
-FORMAL_PROOFS += l2_way-receipt l2_way-clear
+FORMAL_PROOFS += l2_way-receipt l2_way-after l2_way-clear
 
 # Response and walk-bound proofs
 FORMAL_PROOFS += resp-safety core_front-bound
