@@ -53,6 +53,9 @@ test or run that covers the case, or says that none exists yet.
        older overlapping fill is refused, however many operations later),
        ``l1_front-glue`` (only a fill that passed the check installs) and
        ``l1_front-merge`` (a refused fill answers no waiter, 8 cycles deep).
+       In the slice, ``l2_way-receipt`` and ``l2_way-after`` (no walk result
+       older than an operation that covers it installs once the operation has
+       started, followed through eight later operations).
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -95,8 +98,11 @@ test or run that covers the case, or says that none exists yet.
        every operation kind, and at each sweep position), slice pipeline model
        (``make model``). The same rule in the L1 is proved by
        ``l1_epoch-receipt`` and ``l1_front-glue`` (no fill taken or installed
-       in the first two cycles, the operation in the check from the second). The
-       slice sweep itself is not proved yet.
+       in the first two cycles, the operation in the check from the second). In
+       the slice, ``l2_way-receipt`` (a result older than the operation in
+       progress is aborted at install) and ``l2_way-clear`` (nothing covered
+       from before the operation is left in the way array at the
+       acknowledgment, with fills racing the sweep at every position).
    * - R7
      - With tagging on, a 1 GiB leaf straddles the end of the tag table. The
        first access falls outside the table and the whole 1 GiB is cached

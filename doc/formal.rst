@@ -183,10 +183,145 @@ entries of its VMID whose guest region hash it names, at 1 GiB or at the
 512 GiB of the entry's G-stage leaf (and G-stage-only
 entries of the page it names), and a tag-policy range takes every entry whose
 pages it overlaps. The proof assumes that the slice installs no superpage in
-the flash cycle that the operation covers. The slice's fill unit aborts such
-an install because its receipt check compares the operation in progress, but
-that is not proved. The assumption runs as an assertion in the simulation
-tests below.
+the flash cycle that the operation covers. ``l2_way-receipt`` proves a
+stronger rule on the slice: nothing is installed in the flash cycle at all,
+because an operation does not start in an install's write slot.
+
+Slice way array and receipt check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slice removes way entries in three ways. In the first cycle of an operation
+it flash-clears every entry whose filter bits match (leaves larger than 4 KiB
+by region hash, GVMA by VMID and guest region hash, full flushes). From the
+next cycle it reads sets through S1, the one set of the page for an address
+fence of a 4 KiB leaf and every set for the other operations that need
+reads, and clears in S3 each live way whose read entry the operation covers.
+Installs that start before the operation and land after it are stopped by
+the fill unit's receipt check, which compares the held walk result with the
+operation in progress and aborts the install.
+
+Both proofs run on the whole slice (``alp_l2_way_fv``) with four sets, two
+miss entries and two superpage entries, and follow the operation on the
+channel. The property module records every way install (the entry, its
+guest-physical page and whether it came during the operation from a result
+at least as new as the operation), so the cover rule is checked against what
+was installed and not against the stored encoding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Proof
+     - What it shows
+     - Assumes, and where that is proved
+   * - ``l2_way-receipt``
+     - From the flash cycle until the operation leaves the channel, the slice
+       installs no entry, in the way array or the superpage array, from a
+       walk result older than the operation that the operation covers.
+       Nothing is installed in the flash cycle.
+     - The harness rules below
+   * - ``l2_way-clear``
+     - At the acknowledgment, and while the acknowledged operation stays on
+       the channel, no valid way entry is covered by the operation unless it
+       was installed during the operation from a result at least as new.
+       This covers the flash clear by filter bits, the single-set read, the
+       sweep of every set with its throttle, and fills that race the reads
+       (review finding R6).
+     - ``l2_way-receipt``, taken as an assumption
+   * - ``l2_way-after``
+     - An operation picked at its flash clear is followed through eight
+       later acknowledgments. Until then the slice installs no entry that
+       it covers from a walk result older than it, after it has left the
+       channel too. A result taken in the meantime meets the operation in
+       the receipt check's history, or is more than four epochs behind.
+     - ``l2_way-receipt``, taken as an assumption
+
+An entry is covered as follows. Address fences match at the entry's leaf size
+(up to 512 GiB) with the ISA's ASID and VMID rules. A GVMA with an address
+takes every entry of its VMIDs whose G-stage leaf lies in the same 1 GiB
+guest-physical region as the address (512 GiB for a leaf of that size) and
+every G-stage-only entry of the page it names. This is the exact region, so
+it is stricter than the hash that the filter bits compare. A tag-policy range
+takes every entry whose host pages it overlaps.
+
+Together with ``l2_super-clear``, these give the slice's part of property 1:
+at the acknowledgment nothing that the operation covers remains in either
+array from before it, and no walk result older than the operation installs
+afterwards. Past the eighth later acknowledgment a result older than the
+operation is at least eight epochs behind, and the receipt check drops it as
+too old. That last step is read from the RTL and is not part of a proof.
+
+The slice harness follows these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port or state
+     - Assumption
+   * - invalidation channel
+     - one operation at a time, numbered one past the epoch counter, held
+       through the acknowledgment and for any time after it, and the counter
+       moves by one when it leaves. Operations are of any kind with any of the
+       address, ASID and VMID operands, their pages are drawn like those of
+       the request links, and tag-policy ranges include the full range.
+   * - request links
+     - one miss in each receive buffer, held until popped. Pages differ in
+       bits 0, 1, 4, 9, 18 and 27, with Bare, single-stage, two-stage and
+       G-stage-only regimes, one free ASID bit and one free VMID bit.
+   * - walk results
+     - a result is taken only for a miss entry that is valid, and carries the
+       entry's page, ASID, VMID and regime, sizes no larger than the leaf, a
+       free host page and, for two-stage entries, a free guest page and
+       512 GiB flag. A G-stage-only result has the guest page of its own
+       page. A result can be a fault. The proofs do not follow the miss
+       entries, so they also assume that a key holds only page and VMID bits
+       that the links can send (no page bit above 27, and VMID 0 for a regime
+       without one), which the miss entries' copying of request keys gives.
+   * - epochs of results
+     - a result trails the next operation by at most 127 epochs or carries
+       the epoch of the operation on the channel (a walker that finished the
+       operation first). This holds for a result that waits at the port and
+       for the one held in the fill unit.
+   * - fill links and walk requests
+     - ready at any time
+
+The proofs were checked against single faults put into a copy of the RTL.
+Each fault below makes its proof fail, either by a counterexample from reset
+in a bounded run of the harness without its helper invariants, or in the
+induction step at the helper named. The simulation column gives the
+assertion that fails in ``formal_sva_l2_way_inv_race`` with the same fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 26 22
+
+   * - Fault
+     - Proof
+     - Proof result
+     - Simulation
+   * - The fill unit ignores the operation in progress for a held result
+       (``hit_now`` tied low)
+     - ``l2_way-receipt``
+     - counterexample at step 11
+     - receipt and clear assertions
+   * - The set-read clear in S3 is turned off
+     - ``l2_way-clear``
+     - not run
+     - clear assertion
+   * - The sweep stops one set short
+     - ``l2_way-clear``
+     - induction fails at ``l2_way_helper_sweep`` (no counterexample within
+       18 cycles)
+     - clear assertion
+   * - 64 KiB leaves are left out of the flash clear by region
+     - ``l2_way-clear``
+     - induction fails at ``l2_way_helper_sweep``
+     - clear assertion
+   * - The receipt check skips the oldest history entry
+     - ``l2_way-after``
+     - induction fails at ``l2_receipt_after_helper_stale``
+     - passes (not reached)
 
 Shootdown controller
 ~~~~~~~~~~~~~~~~~~~~
@@ -445,13 +580,26 @@ proofs goes into reading and flattening the front end.
      - k-induction (Bitwuzla)
      - unbounded
      - 150 s
+   * - ``l2_way-receipt``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 79 s
+   * - ``l2_way-clear``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 162 s
+   * - ``l2_way-after``
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 82 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
 refuses the fill or marks its copy. Each step past eight roughly triples the
 solver time. A fill that fails the check and still answers its waiters is
 found at step 5. The proof has a limit of 600 seconds, the others 300, and
-the ``shootdown`` and ``tag_engine`` proofs 600.
+the ``shootdown``, ``tag_engine`` and ``l2_way`` proofs 600. The ``l2_way``
+times were measured with two proofs in parallel at a load average near 20.
 
 The bound of ``tag_engine-stale`` covers a walk that reads its summary from
 memory, resolves and waits at the output while a tag-policy operation
@@ -477,21 +625,30 @@ and ``formal/sim/tag_sva.f`` binds the stale attribute property into the tag
 engine's unit testbench. There the property follows every tag-policy
 operation in turn, and the shadow queue of fences holds sixteen entries.
 
+``formal/sim/l2_way_slice_sva.f`` and ``formal/sim/l2_way_sys_sva.f`` bind the
+slice way array and receipt properties into every slice of the slice
+testbench and of the system testbench. ``formal/sim/tests.list`` runs them in
+the slice's invalidation race tests at 128 and 4 sets and its random test,
+and in the system fence, stale-fill and tag-policy tests. There the record of
+way installs has the full set count, and the RAM behind it is the macro
+model. Instead of one followed operation, every install is compared with the
+last eight operations that started in the slice.
+
 Not covered
 -----------
 
-* The rest of the L2 slice: its way array with the filter bits and the set
-  reads, its receipt check and the sweep of review finding R6, and the abort
-  of an install that an operation in progress covers. The slice merge proof
-  runs without invalidations, so a walk result dropped by the receipt check
-  and walked again is not covered by it.
+* The slice merge proof runs without invalidations, so a walk result
+  dropped by the receipt check and walked again is not covered by it. The
+  slice invalidation proofs assume that miss entry keys hold only what the
+  links send.
 * The L1 receipt check and CAM clear are proved for the L1 of one core. That
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
   ``formal/sim/shootdown_sva.f`` check the channel as the targets see it.
 * ``shootdown-order`` and ``tag_engine-stale`` are bounded proofs.
 * Fills that have left the tag engine, in the slice and on the fill links, are
-  dropped by the slice and L1 receipt checks. The slice check is not proved.
+  dropped by the slice and L1 receipt checks. The slice check is proved by
+  ``l2_way-receipt`` and ``l2_way-after``.
 * The walker's side of the fill rules above: that a walk result carries the
   translation of the page that was walked. The slice side is proved by
   ``slice-safety`` and ``slice-merge``.
