@@ -200,8 +200,8 @@ Installs that start before the operation and land after it are stopped by
 the fill unit's receipt check, which compares the held walk result with the
 operation in progress and aborts the install.
 
-Both proofs run on the whole slice (``alp_l2_way_fv``) with four sets, two
-miss entries and two superpage entries, and follow the operation on the
+The three proofs run on the whole slice (``alp_l2_way_fv``) with four sets,
+two miss entries and two superpage entries, and follow the operation on the
 channel. The property module records every way install (the entry, its
 guest-physical page and whether it came during the operation from a result
 at least as new as the operation), so the cover rule is checked against what

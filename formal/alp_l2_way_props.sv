@@ -151,6 +151,7 @@ module alp_l2_way_props
   localparam set_index_t SetMask = set_index_t'(Sets - 1);
   localparam int unsigned RamWidth = $bits(way_entry_t) + L2SetIndexWidth - SetBits;
 
+  // States of the fill unit, which keeps its type local
   typedef enum logic [2:0] {
     HoldIdle,
     HoldCheck,
