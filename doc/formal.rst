@@ -307,7 +307,7 @@ assertion that fails in ``formal_sva_l2_way_inv_race`` with the same fault.
      - receipt and clear assertions
    * - The set-read clear in S3 is turned off
      - ``l2_way-clear``
-     - not run
+     - counterexample at step 16
      - clear assertion
    * - The sweep stops one set short
      - ``l2_way-clear``
@@ -583,15 +583,15 @@ proofs goes into reading and flattening the front end.
    * - ``l2_way-receipt``
      - k-induction (Bitwuzla)
      - unbounded
-     - 79 s
+     - 90 s
    * - ``l2_way-clear``
      - k-induction (Bitwuzla)
      - unbounded
-     - 162 s
+     - 292 s
    * - ``l2_way-after``
      - k-induction (Bitwuzla)
      - unbounded
-     - 82 s
+     - 46 s
 
 The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
 second lookup merging into it, the fill and its pop, and an operation that
@@ -599,7 +599,8 @@ refuses the fill or marks its copy. Each step past eight roughly triples the
 solver time. A fill that fails the check and still answers its waiters is
 found at step 5. The proof has a limit of 600 seconds, the others 300, and
 the ``shootdown``, ``tag_engine`` and ``l2_way`` proofs 600. The ``l2_way``
-times were measured with two proofs in parallel at a load average near 20.
+times were measured one proof at a time at a load average of 20 to 50, and
+``l2_way-clear`` has taken from 160 to 290 seconds.
 
 The bound of ``tag_engine-stale`` covers a walk that reads its summary from
 memory, resolves and waits at the output while a tag-policy operation
