@@ -845,7 +845,7 @@ A walk must finish within a bound that depends on its regime, once the
 memory port answers every access within ``N`` cycles. The bound counts from
 the cycle a walk context takes the walk to the cycle it pushes the result.
 It is built from three pieces, each proved without a depth limit by
-``walk_bound-progress``:
+``walk_bound-progress`` and ``walk_bound-latency``:
 
 * a walk of a regime makes at most ``A`` memory accesses, counting the
   G-stage lookups of every first-stage PTE address and of the final guest
@@ -950,7 +950,9 @@ These helper invariants are proved with it:
        and no other context has one
    * - ``helper_result_holders``
      - every walk that was taken and has no result is held in exactly one
-       place (intake register, context or result queue), and no other is
+       place (intake register, context or result queue), and no other is.
+       A walk in the intake register has waited no longer than any busy
+       context has held its walk
    * - ``helper_contexts``
      - phases and purposes are legal encodings, single-stage walks never
        enter the G stage, G-stage-only walks stay in it, and no context is
@@ -965,16 +967,23 @@ These helper invariants are proved with it:
        before, and memory answers within ``N``
    * - ``helper_walk_budget``
      - cycles since allocation are at most ``N`` + ``C`` for every answered
-       access plus the current segment or memory wait
+       access plus the current segment or memory wait, and at most
+       ``A`` x (``N`` + ``C``) + ``C``
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
 
 ``result_once`` in the same proof shows that the scheduler pushes a result
-only for a walk that it took and has not yet answered, which with the
-whole-walk bound gives exactly one result per walk request. Every request
-key (slice and miss entry) is followed, not one watched key. The proof
-relies on the slice rule that a miss entry sends no second walk before its
+only for a walk that it took and has not yet answered, so no request gets
+two results or a result meant for another. ``result_in_bound`` shows that
+every request taken gets its result. A request waits in the intake register
+only while both contexts are busy, and both took their walks before it, so
+it waits no longer than the longest walk (Sv48 over Sv48x4). The result
+therefore comes within twice that bound plus three cycles of acceptance
+(2,279 cycles at ``N`` = 2 and 3,813 at ``N`` = 15). Together the two
+properties give exactly one result per walk request. Every request key
+(slice and miss entry) is followed, not one watched key. The proof relies
+on the slice rule that a miss entry sends no second walk before its
 result. The older ``result_for_walk`` of ``walk_sched-safety`` states the
 same at most one result, to a depth of 20 cycles.
 
@@ -1027,13 +1036,13 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 60 s
-     - 84 s
+     - 121 s
+     - 243 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 61 s
-     - 63 s
+     - 102 s
+     - 217 s
 
 The times were measured with one other proof running beside each on a
 shared machine. Every assertion of the module failed when the RTL was
@@ -1276,7 +1285,9 @@ a ready context is granted within ``ALP_WALK_GRANT_BOUND`` cycles (255
 unless set) and that the next access or the result follows every answer
 within ``ALP_WALK_SEGMENT_BOUND`` cycles (1,023 unless set). The defaults
 are loose because the tests run up to sixteen contexts, whose waits the
-proofs do not bound. A walk restarted by an invalidation starts its counts
+proofs do not bound. The whole-walk bound and the bound from a request to
+its result run in simulation as the context and result bounds of the walk
+scheduler property module above. A walk restarted by an invalidation starts its counts
 again. Each check was seen to fail: the grant check with a bound of 0 in
 the top-level random test, the segment check with a bound of 3 in the walk
 random test, the access check in ``walk_ad`` with a scratch copy of the RTL
@@ -1295,9 +1306,6 @@ Not covered by the response and walk proofs
   ``walk_sched-safety`` (14 cycles) is proved to a depth of 20 cycles only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
-* The bound counts from the cycle a context takes the walk. The wait of a
-  walk request in the intake register for a free context is not bounded by
-  a proof.
 * The bound on every lookup at the core front end holds only under the
   slice obligations S3 to S5 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.

@@ -243,6 +243,23 @@ module alp_walk_bound_props
                    (cost_t'(MemLatency) + segment_limit(walk)) + result_limit(walk));
   endfunction
 
+  // Cycles a busy context can still hold its walk
+  function automatic hold_t busy_limit(walk_ctx_t walk);
+    return hold_t'((walk_accesses(walk) + refusal_accesses(walk)) *
+                   (cost_t'(MemLatency) + segment_limit(walk)) + segment_limit(walk));
+  endfunction
+
+  // The longest walk is Sv48 over Sv48x4, and a new walk waits in the intake register for
+  // at most that long before it takes a context
+  function automatic hold_t intake_limit();
+    walk_ctx_t walk;
+    walk = '0;
+    walk.regime = REGIME_TWO;
+    walk.vs_wide = 1'b1;
+    walk.g_wide = 1'b1;
+    return busy_limit(walk) + hold_t'(1);
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // Port events
@@ -303,6 +320,23 @@ module alp_walk_bound_props
       for (int unsigned key = 0; key < Keys; key++) begin
         if (result_take && result_key == key_t'(key)) pending_q[key] <= 1'b0;
         if (accept && accept_key == key_t'(key)) pending_q[key] <= 1'b1;
+      end
+    end
+  end
+
+  // Cycles since each pending walk was taken
+  hold_t wait_for_result_q[Keys];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned key = 0; key < Keys; key++) wait_for_result_q[key] <= '0;
+    end else begin
+      for (int unsigned key = 0; key < Keys; key++) begin
+        if (accept && accept_key == key_t'(key)) begin
+          wait_for_result_q[key] <= hold_t'(1);
+        end else if (pending_q[key] && wait_for_result_q[key] != '1) begin
+          wait_for_result_q[key] <= wait_for_result_q[key] + hold_t'(1);
+        end
       end
     end
   end
@@ -391,11 +425,20 @@ module alp_walk_bound_props
   logic [Walkers-1:0] within_accesses;
   logic [Walkers-1:0] grant_in_time;
   logic [Walkers-1:0] segment_in_time;
-  logic [Walkers-1:0] result_in_time;
+  logic [Walkers-1:0] last_in_time;
   logic [Walkers-1:0] walk_in_time;
   logic               result_owed;
 
+  logic [   Keys-1:0] result_in_time;
+
   assign result_owed = !result_take || pending_q[result_key];
+
+  always_comb begin
+    for (int unsigned key = 0; key < Keys; key++) begin
+      result_in_time[key] = !pending_q[key] ||
+          wait_for_result_q[key] <= hold_t'(2) * intake_limit() + hold_t'(1);
+    end
+  end
 
   always_comb begin
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
@@ -404,7 +447,7 @@ module alp_walk_bound_props
       grant_in_time[walker] = wait_q[walker] <= wait_t'(GrantBound);
       segment_in_time[walker] = !segment_q[walker] ||
           cost_t'(segment_age_q[walker]) <= segment_limit(ctx_i[walker]);
-      result_in_time[walker] = !finish[walker] ||
+      last_in_time[walker] = !finish[walker] ||
           cost_t'(segment_age_q[walker]) <= result_limit(ctx_i[walker]);
       walk_in_time[walker] = !finish[walker] || hold_q[walker] <= walk_limit(ctx_i[walker]);
     end
@@ -537,6 +580,26 @@ module alp_walk_bound_props
         holders++;
       end
       if (holders != int'(pending_q[key])) results_ok = 1'b0;
+
+      // Waits of a pending walk by its place
+      if (intake_valid_i && {intake_i.slice, intake_i.miss_id} == key_t'(key)) begin
+        if (wait_for_result_q[key] > intake_limit()) results_ok = 1'b0;
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (!idle[walker] && wait_for_result_q[key] > hold_q[walker]) results_ok = 1'b0;
+        end
+      end
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!idle[walker] && {ctx_i[walker].slice, ctx_i[walker].miss_id} == key_t'(key) &&
+            wait_for_result_q[key] > hold_q[walker] + intake_limit()) begin
+          results_ok = 1'b0;
+        end
+      end
+      if (alp_walk_sched.u_result_queue.count_q != '0 &&
+          {alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].slice,
+           alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].miss_id} ==
+          key_t'(key) && wait_for_result_q[key] > hold_t'(2) * intake_limit()) begin
+        results_ok = 1'b0;
+      end
     end
   end
 
@@ -574,10 +637,9 @@ module alp_walk_bound_props
     $error("both non-leaf walk caches need the same number of entries here");
   end
 
-  function automatic logic levels_ok(logic [Slots-1:0] valid, logic [Slots-1:0] match,
-                                     wc_key_t keys[Slots], logic [3:0] level_any,
-                                     logic install_valid, wc_key_t install_key, logic hit,
-                                     wc_key_t hit_key);
+  function automatic logic levels_ok(
+      logic [Slots-1:0] valid, logic [Slots-1:0] match, wc_key_t keys[Slots], logic [3:0] level_any,
+      logic install_valid, wc_key_t install_key, logic hit, wc_key_t hit_key);
     logic ok;
     logic [3:0] levels;
     ok = !(install_valid && install_key.level == '0) && !(hit && hit_key.level == '0);
@@ -626,6 +688,7 @@ module alp_walk_bound_props
       automatic cost_t stage = '0;
       automatic cost_t cycles = '0;
       automatic cost_t per_access = cost_t'(MemLatency) + segment_limit(walk);
+      automatic cost_t answered;
 
       // Accesses
       access_budget_ok[walker] = idle[walker] || (refusals_q[walker] <= cost_t'(1) &&
@@ -650,11 +713,11 @@ module alp_walk_bound_props
           (!owed_q[walker] || (age_q[walker] != '0 && age_q[walker] <= age_t'(MemLatency)));
 
       // Whole walk: each answered access costs at most the latency and one segment
-      walk_budget_ok[walker] = idle[walker] ||
-          (segment_q[walker] &&
-           cost_t'(hold_q[walker]) <= answers_q[walker] * per_access + cost_t'(segment_age_q[walker])) ||
-          (owed_q[walker] && cost_t'(hold_q[walker]) <=
-           answers_q[walker] * per_access + segment_limit(walk) + cost_t'(age_q[walker]));
+      answered = answers_q[walker] * per_access;
+      walk_budget_ok[walker] = idle[walker] || hold_q[walker] <= busy_limit(walk) &&
+          (segment_q[walker] && hold_q[walker] <= answered + cost_t'(segment_age_q[walker]) ||
+           owed_q[walker] &&
+           hold_q[walker] <= answered + segment_limit(walk) + cost_t'(age_q[walker]));
     end
   end
 
@@ -684,6 +747,8 @@ module alp_walk_bound_props
   assert property (@(posedge clk_i) !rst_ni || grant_in_time == '1);
   segment_in_bound :
   assert property (@(posedge clk_i) !rst_ni || segment_in_time == '1);
+  last_answer_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || last_in_time == '1);
   result_in_bound :
   assert property (@(posedge clk_i) !rst_ni || result_in_time == '1);
   walk_in_bound :
