@@ -991,7 +991,7 @@ Environment
 ~~~~~~~~~~~
 
 The harness ``formal/alp_walk_sched_fv.sv`` runs two contexts with two
-entries in each walk cache. Any regime, any table format and any PTE can
+entries in each walk cache. Any regime, any table root and any PTE can
 come (valid or not, leaf or pointer, A and D set or clear, with or without
 an access fault), so every path of a walk is taken, including the
 AtomicCompare updates with Svadu on and the faults with it off. Both
@@ -1036,13 +1036,13 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 121 s
-     - 243 s
+     - 99 s
+     - 208 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 102 s
-     - 217 s
+     - 111 s
+     - 214 s
 
 The times were measured with one other proof running beside each on a
 shared machine. Every assertion of the module failed when the RTL was
@@ -1062,7 +1062,8 @@ refused compare allowed in the run. They are kept. Their harness passes
 only the bits of a request and of a PTE that steer a walk (the lowest bit of
 each table index, the top address bit, one bit of the ASID and VMID, all
 PTE flags, PBMT, N, one reserved bit and the low four page-number bits),
-and the table roots are zero. The induction proofs use the same narrowing.
+and the table roots are zero. The induction proofs take every bit of a
+request and of a PTE, and their cover task uses the narrowing.
 
 .. list-table::
    :header-rows: 1

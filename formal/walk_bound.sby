@@ -11,15 +11,17 @@ reach: mode bmc
 reach: depth 16
 cover: mode cover
 cover: depth 26
-timeout 900
+proof: timeout 900
+reach: timeout 900
+cover: timeout 1800
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-progress: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
-reach: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
-latency: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=14 -G ReadyStall=0 -G Narrow=1
+progress: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
+reach: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
+latency: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0
 cover: read_slang -D FORMAL -D ALP_WALK_COVER -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
 prep -top alp_walk_sched_fv
 flatten
