@@ -1036,21 +1036,36 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 99 s
-     - 208 s
+     - 105 s
+     - 117 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 111 s
-     - 214 s
+     - 114 s
+     - 258 s
 
 The times were measured with one other proof running beside each on a
-shared machine. Every assertion of the module failed when the RTL was
-mutated in a scratch copy: a result pushed with every A/D update (a real
-trace at step 15 in ``walk_bound-reach``, a 16-cycle BMC run), a re-read
-after every matching compare (``accesses_in_bound`` fails), a G-stage
-pointer that does not step down a level (``helper_access_budget`` fails)
-and step credits cut to one (grant and segment bounds fail).
+shared machine. The module was checked against these faults, each put into
+a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Fault
+     - Result
+   * - a result pushed with every A/D update as well
+     - ``walk_bound-reach`` (BMC, 16 cycles) fails at step 15, and the
+       induction fails
+   * - the result of a Bare walk dropped
+     - ``walk_bound-reach`` fails at step 9 (``helper_result_holders``)
+   * - step credits cut to one
+     - ``walk_bound-reach`` fails at step 7 (the grant wait of
+       ``helper_segment_budget``)
+   * - a re-read after every matching compare
+     - the induction fails on ``accesses_in_bound``
+   * - a G-stage pointer that keeps its level
+     - the induction fails on ``helper_access_budget``
 
 Bounded proofs of one walk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
