@@ -112,7 +112,7 @@ module alp_tag_stale_props
         // An answer fills the data word, a fault leaves attributes off
         if (answered[index]) begin
           if (alp_tag_engine.mem_rsp_i.fault) attr_next[layer][index] = 1'b0;
-          else data_next[layer][index] = read_q[layer][index];
+          else data_next[layer][index] = (layer == Data) ? 1'b1 : read_q[layer][index];
         end else if (alp_tag_engine.resolve_live && alp_tag_engine.p2_index_q == index) begin
           // The resolved word gives the attributes or the descriptor pointer
           if (alp_tag_engine.p2_outside_q) begin
@@ -121,7 +121,8 @@ module alp_tag_stale_props
             attr_next[layer][index] = 1'b0;
             if (!p2_desc) addr_next[layer][index] = 1'b0;
           end else begin
-            attr_next[layer][index] = word[layer];
+            attr_next[layer][index] = word[layer] && alp_tag_engine.resolve_step == STEP_DONE &&
+                !alp_tag_engine.resolve_fault;
             if (!p2_desc) addr_next[layer][index] = word[layer];
           end
         end
@@ -176,6 +177,194 @@ module alp_tag_stale_props
   ) && !alp_epoch_after(
       watched_q.epoch, fill_i.fill.epoch
   );
+
+`ifdef FORMAL
+  // Helper invariants for induction
+  function automatic logic touched(ppn_t ppn);
+    return region_touched(region_of(ppn), watched_q.hpa_first, watched_q.hpa_last);
+  endfunction
+
+  // The output queue of the engine holds two bypassed results
+  localparam int unsigned BypassDepth = 2;
+
+  function automatic logic queued_slot(int unsigned slot);
+    return int'(1'(slot - alp_tag_engine.u_out.head_q)) < int'(alp_tag_engine.u_out.count_q);
+  endfunction
+
+  epoch_t now;
+  logic   ahead_allowed;
+  assign now = alp_tag_engine.epoch_i + 1'b1;
+  assign ahead_allowed = alp_tag_engine.inv_valid_i && alp_tag_engine.u_epoch.seen_q;
+
+  logic helper_pipe;
+  logic [BypassDepth-1:0] slot_ok;
+  logic helper_cache;
+  logic helper_contexts;
+  logic helper_out;
+
+  // Passes in flight belong to a context that waits for them, in the step they were taken in
+  always_comb begin
+    helper_pipe = !(alp_tag_engine.p1_valid_q && alp_tag_engine.p2_valid_q &&
+        alp_tag_engine.p1_index_q == alp_tag_engine.p2_index_q);
+    if (alp_tag_engine.p1_valid_q) begin
+      helper_pipe = helper_pipe && alp_tag_engine.in_pipe_q[alp_tag_engine.p1_index_q] &&
+          alp_tag_engine.p1_fill_q ==
+          (alp_tag_engine.step_q[alp_tag_engine.p1_index_q] == STEP_FILL) &&
+          (alp_tag_engine.step_q[alp_tag_engine.p1_index_q] == STEP_FILL ||
+           alp_tag_engine.step_q[alp_tag_engine.p1_index_q] == STEP_LOOKUP) &&
+          alp_tag_engine.p1_desc_q == alp_tag_engine.desc_q[alp_tag_engine.p1_index_q] &&
+          alp_tag_engine.p1_key_q.region ==
+          region_of(alp_tag_engine.item_q[alp_tag_engine.p1_index_q].fill.entry.ppn);
+    end
+    if (alp_tag_engine.p2_valid_q) begin
+      helper_pipe = helper_pipe && alp_tag_engine.in_pipe_q[alp_tag_engine.p2_index_q];
+    end
+    if (alp_tag_engine.p2_valid_q && !alp_tag_engine.p2_killed_q) begin
+      helper_pipe = helper_pipe && alp_tag_engine.p2_fill_q ==
+          (alp_tag_engine.step_q[alp_tag_engine.p2_index_q] == STEP_FILL) &&
+          (alp_tag_engine.step_q[alp_tag_engine.p2_index_q] == STEP_FILL ||
+           alp_tag_engine.step_q[alp_tag_engine.p2_index_q] == STEP_LOOKUP) &&
+          alp_tag_engine.p2_desc_q == alp_tag_engine.desc_q[alp_tag_engine.p2_index_q];
+    end
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      helper_pipe = helper_pipe && (!alp_tag_engine.in_pipe_q[index] ||
+          (alp_tag_engine.p1_valid_q && alp_tag_engine.p1_index_q == index) ||
+          (alp_tag_engine.p2_valid_q && alp_tag_engine.p2_index_q == index));
+    end
+    helper_pipe = helper_pipe && int'(alp_tag_engine.u_out.count_q) <= BypassDepth &&
+        alp_tag_engine.u_out.tail_q == 1'(alp_tag_engine.u_out.head_q +
+        alp_tag_engine.u_out.count_q);
+
+
+    // The operation on the channel is the next one, and the harness follows it
+    helper_pipe = helper_pipe && (!(alp_tag_engine.inv_valid_i && alp_tag_engine.u_epoch.seen_q) ||
+        alp_tag_engine.inv_i.epoch == now) &&
+        alp_tag_engine_fv.valid_q == alp_tag_engine.u_epoch.seen_q &&
+        alp_tag_engine_fv.acked_q == (alp_tag_engine.u_epoch.seen_q && !alp_tag_engine.u_epoch.ack_q);
+
+
+    // Recorded operations are the last ones, newest first
+    for (int unsigned entry = 0; entry < Cfg.InvHistory + 1; entry++) begin
+      helper_pipe = helper_pipe && (!alp_tag_engine.u_epoch.history_valid_q[entry] ||
+          epoch_t'(alp_tag_engine.u_epoch.done_o -
+          alp_tag_engine.u_epoch.history_q[entry].epoch) <= epoch_t'(entry));
+    end
+
+
+    // Queued bypass results are stamped like the contexts
+    for (int unsigned slot = 0; slot < BypassDepth; slot++) begin
+      slot_ok[slot] = !queued_slot(slot) || alp_tag_engine.u_out.slots_q[slot].fill.epoch != now ||
+          ahead_allowed;
+    end
+    helper_pipe = helper_pipe && slot_ok == '1;
+
+
+    // Reads in flight belong to a waiting context, once each
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      logic queued;
+      queued = alp_tag_engine.mem_valid_q &&
+          alp_tag_engine.mem_req_q.src[MemSrcIdWidth-2:0] == index;
+      helper_pipe = helper_pipe && alp_tag_engine.mem_req_q.src[MemSrcIdWidth-1] &&
+          (!alp_tag_engine_fv.owed_q[index] || alp_tag_engine.step_q[index] == STEP_WAIT) &&
+          (!queued || (alp_tag_engine.step_q[index] == STEP_WAIT &&
+           !alp_tag_engine_fv.owed_q[index])) &&
+          (alp_tag_engine.step_q[index] != STEP_WAIT || queued ||
+           alp_tag_engine_fv.owed_q[index]);
+    end
+  end
+
+  // Valid cache entries hold table data, and old ones lie outside the watched range
+  always_comb begin
+    helper_cache = $countones(alp_tag_engine.u_cache.hit_q) <= 1 &&
+        (alp_tag_engine.u_cache.hit_q & ~alp_tag_engine.u_cache.valid_q) == '0;
+    for (int unsigned first = 0; first < Entries; first++) begin
+      for (int unsigned second = first + 1; second < Entries; second++) begin
+        helper_cache = helper_cache && !(alp_tag_engine.u_cache.valid_q[first] &&
+            alp_tag_engine.u_cache.valid_q[second] &&
+            alp_tag_engine.u_cache.key_q[first] == alp_tag_engine.u_cache.key_q[second]);
+      end
+    end
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      helper_cache = helper_cache && (!alp_tag_engine.u_cache.valid_q[entry] ||
+          cache_q[Data][entry]) && (!tracking_q || !alp_tag_engine.u_cache.valid_q[entry] ||
+          !cache_q[Old][entry] || !region_touched(alp_tag_engine.u_cache.key_q[entry].region,
+                                                  watched_q.hpa_first, watched_q.hpa_last));
+      if (alp_tag_engine.u_cache.hit_q[entry] && alp_tag_engine.p2_valid_q) begin
+        helper_cache = helper_cache && alp_tag_engine.u_cache.key_q[entry].region ==
+            region_of(alp_tag_engine.item_q[alp_tag_engine.p2_index_q].fill.entry.ppn);
+      end
+    end
+  end
+
+  // Old table data in a context belongs to a region the watched operation does not touch
+  logic [Contexts-1:0] context_old;
+  logic [Contexts-1:0] context_sized;
+  logic [Contexts-1:0] context_layers;
+  logic [Contexts-1:0] context_apart;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      tag_step_e step;
+      step = alp_tag_engine.step_q[index];
+      context_old[index] = (step == STEP_DONE && attr_q[Old][index]) ||
+          (step == STEP_FILL && data_q[Old][index]) ||
+          (alp_tag_engine.desc_q[index] && addr_q[Old][index] &&
+           (step == STEP_LOOKUP || step == STEP_READ ||
+            (step == STEP_WAIT && !alp_tag_engine.discard_q[index]))) ||
+          (step == STEP_WAIT && !alp_tag_engine.discard_q[index] && read_q[Old][index]);
+      context_sized[index] = !attr_q[Data][index] || alp_tag_engine.size_q[index] <= SIZE_2M;
+      context_layers[index] = (!attr_q[Old][index] || attr_q[Data][index]) &&
+          (step != STEP_FILL || data_q[Data][index]);
+      context_apart[index] = !tracking_q || step == STEP_FREE || !context_old[index] ||
+          !touched(alp_tag_engine.item_q[index].fill.entry.ppn);
+    end
+    helper_contexts = &{context_sized, context_layers, context_apart};
+
+    // Only an operation past its first cycle stamps items one ahead of the counter
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      helper_contexts = helper_contexts && (alp_tag_engine.step_q[index] == STEP_FREE ||
+          alp_tag_engine.item_q[index].fill.epoch != now || ahead_allowed);
+    end
+  end
+
+  // Held items stay inside the modulo window, as the design relies on
+  logic held_in_window;
+
+  always_comb begin
+    held_in_window = 1'b1;
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      held_in_window = held_in_window && (alp_tag_engine.step_q[index] == STEP_FREE ||
+          epoch_t'(now - alp_tag_engine.item_q[index].fill.epoch) <= epoch_t'(127));
+    end
+    for (int unsigned slot = 0; slot < BypassDepth; slot++) begin
+      held_in_window = held_in_window &&
+          (!queued_slot(slot) ||
+           epoch_t'(now - alp_tag_engine.u_out.slots_q[slot].fill.epoch) <= epoch_t'(127));
+    end
+  end
+
+  // An old fill at the output lies outside the range or is older than the operation
+  logic out_overlaps;
+  assign out_overlaps = range_overlaps(
+      fill_i.fill.entry.ppn, fill_i.fill.entry.size, watched_q.hpa_first, watched_q.hpa_last
+  );
+  assign helper_out = !fill_valid_i || (fill_i.fill.epoch != now || ahead_allowed) &&
+      (!out_q[Old] || out_q[Data]) &&
+      (!out_q[Data] || fill_i.fill.fault.kind != FAULT_NONE || fill_i.fill.entry.size <= SIZE_2M) &&
+      (!tracking_q || !out_q[Old] || fill_i.fill.fault.kind != FAULT_NONE || !out_overlaps ||
+       (now - fill_i.fill.epoch) > (now - watched_q.epoch));
+
+  assume_held_in_window :
+  assume property (@(posedge clk_i) !rst_ni || held_in_window);
+  helper_tag_pipe :
+  assert property (@(posedge clk_i) !rst_ni || helper_pipe);
+  helper_tag_cache :
+  assert property (@(posedge clk_i) !rst_ni || helper_cache);
+  helper_tag_contexts :
+  assert property (@(posedge clk_i) !rst_ni || helper_contexts);
+  helper_tag_out :
+  assert property (@(posedge clk_i) !rst_ni || helper_out);
+`endif
 
 `ifdef FORMAL
   tag_stale_not_delivered :

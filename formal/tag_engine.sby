@@ -5,13 +5,13 @@ stale
 [options]
 clear: mode prove
 clear: depth 3
-stale: mode bmc
-stale: depth 18
+stale: mode prove
+stale: depth 6
 timeout 600
 
 [engines]
 clear: smtbmc bitwuzla
-stale: abc bmc3
+stale: smtbmc bitwuzla
 
 [script]
 clear: read_slang -D FORMAL alp_pkg.sv alp_tag_pkg.sv alp_tag_arb.sv alp_tag_cache.sv alp_tag_epoch.sv alp_tag_out.sv alp_tag_engine.sv alp_tag_inv_props.sv alp_tag_inv_bind.sv alp_tag_engine_fv.sv --top alp_tag_engine_fv
