@@ -165,7 +165,7 @@ test or run that covers the case, or says that none exists yet.
        granularity. A matching context discards its outstanding response
        and reads again.
      - ``tag_s1_region_race``, also with the stale attribute property bound
-       (``formal_sva_tag_s1``). The proof ``tag_engine-stale`` (18 cycles)
+       (``formal_sva_tag_s1``). The proof ``tag_engine-stale`` (unbounded)
        shows that a fill with attributes read before a tag-policy operation
        that covers it leaves the engine after the acknowledgment only with
        an older epoch.

@@ -158,7 +158,8 @@ Tag cache
        carries an epoch older than the operation. Every receipt check that
        compares the operation drops it.
      - The channel rules (``shootdown-channel``). Memory answers only reads
-       that it has taken. Items trail the epoch counter by at most 126.
+       that it has taken. Items arriving, held and leaving trail the epoch
+       counter by at most 126.
 
 ``tag_engine-stale`` follows one tag-policy operation, chosen freely by the
 harness, and marks every register of the engine that holds table data from
@@ -169,9 +170,20 @@ data, a cache write takes the mark of the written word, and a resolved
 context takes the mark of the word it used, from its own data or from the
 cache entry that hit. Results that need no table read (pages outside the
 table and tagging off) carry no mark, and fault fills, which are never
-installed, are left out. This is review case S1 and its neighbours: a summary read in
-flight, a context that has finished but not left, and a fill waiting at the
-output. The proof is bounded, see the results below.
+installed, are left out. This is review case S1 and its neighbours: a summary
+read in flight, a context that has finished but not left, and a fill waiting
+at the output.
+
+The induction rests on these invariants, proved with the property: a pass in
+the lookup pipeline belongs to a context that waits for it in the step it was
+taken in, a read in flight belongs to a waiting context, the operation on the
+channel is numbered one past the counter and the history holds the last
+operations newest first, a valid cache entry has a unique key and an old one
+lies outside the watched range, old data in a context belongs to a region
+that the operation does not touch, attributes from a table word are at most
+2 MiB wide, only an operation past its first cycle stamps an item one epoch
+ahead, and an old fill at the output is outside the range or older than the
+operation.
 
 Slice superpage array
 ~~~~~~~~~~~~~~~~~~~~~
@@ -573,9 +585,9 @@ proofs goes into reading and flattening the front end.
      - unbounded
      - 1 s
    * - ``tag_engine-stale``
-     - BMC (ABC ``bmc3``)
-     - 18 cycles
-     - 116 s
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 27 s
    * - ``slice-merge``
      - k-induction (Bitwuzla)
      - unbounded
@@ -601,13 +613,6 @@ found at step 5. The proof has a limit of 600 seconds, the others 300, and
 the ``shootdown``, ``tag_engine`` and ``l2_way`` proofs 600. The ``l2_way``
 times were measured one proof at a time at a load average of 20 to 50, and
 ``l2_way-clear`` has taken from 160 to 290 seconds.
-
-The bound of ``tag_engine-stale`` covers a walk that reads its summary from
-memory, resolves and waits at the output while a tag-policy operation
-arrives, is acknowledged and lets the fill leave. A restart that skips
-finished contexts is found at step 15. Each further step roughly doubles the
-solver time, and k-induction needs invariants of the contexts, the output
-queue and the cache that have not been written.
 
 Properties in simulation
 ------------------------
@@ -646,7 +651,7 @@ Not covered
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
   ``formal/sim/shootdown_sva.f`` check the channel as the targets see it.
-* ``shootdown-order`` and ``tag_engine-stale`` are bounded proofs.
+* ``shootdown-order`` is a bounded proof.
 * Fills that have left the tag engine, in the slice and on the fill links, are
   dropped by the slice and L1 receipt checks. The slice check is proved by
   ``l2_way-receipt`` and ``l2_way-after``.
