@@ -12,14 +12,14 @@ module alp_shootdown_fv
     input logic rst_ni,
 
     // Free stimulus
-    input logic       fence_valid_i   [2],
-    input fence_req_t fence_free_i    [2],
+    input logic       fence_valid_i  [2],
+    input fence_req_t fence_i        [2],
     input logic       cmd_valid_i,
-    input ppn_t       cmd_first_free_i,
-    input ppn_t       cmd_last_free_i,
+    input ppn_t       cmd_hpa_first_i,
+    input ppn_t       cmd_hpa_last_i,
     input logic       walk_starving_i,
-    input logic       core_ack_i      [2],
-    input logic       slice_ack_i     [1],
+    input logic       core_ack_i     [2],
+    input logic       slice_ack_i    [1],
     input logic       walk_ack_i,
     input logic       tag_ack_i
 );
@@ -37,33 +37,6 @@ module alp_shootdown_fv
   localparam alp_cfg_t FvCfg = small_cfg();
   localparam int unsigned AckTargets = FvCfg.NumCores + FvCfg.NumSlices + 2;
   localparam int unsigned Outstanding = FvCfg.LinkDepth + QueueDepth + 2;
-
-  // Fences and commands, cut to a few free bits of each carried field for the order proof
-  fence_req_t fence         [2];
-  ppn_t       command_first;
-  ppn_t       command_last;
-
-`ifdef ALP_SHOOTDOWN_ORDER
-  function automatic fence_req_t narrow_fence(fence_req_t fence);
-    fence_req_t narrow;
-    narrow = fence;
-    narrow.addr = '0;
-    narrow.addr[XlenWidth-1] = fence.addr[XlenWidth-1];
-    narrow.addr[PageOffsetWidth] = fence.addr[PageOffsetWidth];
-    narrow.asid = AsidWidth'(fence.asid[0]);
-    narrow.vmid = VmidWidth'(fence.vmid[0]);
-    return narrow;
-  endfunction
-
-  assign fence[0] = narrow_fence(fence_free_i[0]);
-  assign fence[1] = narrow_fence(fence_free_i[1]);
-  assign command_first = {cmd_first_free_i[PpnWidth-1], (PpnWidth - 2)'(0), cmd_first_free_i[0]};
-  assign command_last = {cmd_last_free_i[PpnWidth-1], (PpnWidth - 2)'(0), cmd_last_free_i[0]};
-`else
-  assign fence = fence_free_i;
-  assign command_first = cmd_first_free_i;
-  assign command_last = cmd_last_free_i;
-`endif
 
   // Controller and network
   logic                        ctrl_inv_valid;
@@ -100,8 +73,8 @@ module alp_shootdown_fv
       .fence_ack_valid_o(ctrl_fence_ack_valid),
       .fence_ack_o      (ctrl_fence_ack),
       .cmd_valid_i      (cmd_valid_i),
-      .cmd_hpa_first_i  (command_first),
-      .cmd_hpa_last_i   (command_last),
+      .cmd_hpa_first_i  (cmd_hpa_first_i),
+      .cmd_hpa_last_i   (cmd_hpa_last_i),
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
       .walk_starving_i  (walk_starving_i),
@@ -139,7 +112,7 @@ module alp_shootdown_fv
       .tag_ack_i             (tag_ack_i),
       .core_fence_ready_o    (fence_ready),
       .core_fence_valid_i    (fence_valid_i),
-      .core_fence_i          (fence),
+      .core_fence_i          (fence_i),
       .core_fence_ack_valid_o(fence_ack_valid),
       .core_fence_ack_o      (fence_ack)
   );
@@ -172,13 +145,13 @@ module alp_shootdown_fv
       .rst_ni           (rst_ni),
       .fence_valid_i    (fence_valid_i),
       .fence_ready_i    (fence_ready),
-      .fence_i          (fence),
+      .fence_i          (fence_i),
       .fence_ack_valid_i(fence_ack_valid),
       .fence_ack_i      (fence_ack),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_ready_i      (cmd_ready),
-      .cmd_hpa_first_i  (command_first),
-      .cmd_hpa_last_i   (command_last),
+      .cmd_hpa_first_i  (cmd_hpa_first_i),
+      .cmd_hpa_last_i   (cmd_hpa_last_i),
       .cmd_done_i       (cmd_done),
       .inv_valid_i      (inv_valid),
       .inv_i            (inv),
@@ -248,5 +221,122 @@ module alp_shootdown_fv
   assert property (@(posedge clk_i) !rst_ni || helper_number);
   helper_shootdown_acks :
   assert property (@(posedge clk_i) !rst_ni || helper_acks);
+
+`ifdef ALP_SHOOTDOWN_ORDER
+  // Helper invariants for induction, tying the shadow queues to the link buffers, the
+  // controller's fence queues and the acknowledgment registers
+  localparam int unsigned Depth = QueueDepth;
+
+  logic [1:0] shadow_match;
+  logic       seen;
+
+  // The targets have seen the running operation from its second cycle at the channel on
+  assign seen = inv_valid && u_props.valid_q;
+  logic command_match;
+  logic running_match;
+
+  for (genvar core = 0; core < 2; core++) begin : gen_shadow
+    always_comb begin
+      int unsigned out_count;
+      int unsigned ack_count;
+      int unsigned queue_count;
+      int unsigned link_count;
+      int unsigned position;
+      logic ok;
+      logic head_running;
+      out_count = int'(fence_ack_valid[core]);
+      ack_count = int'(u_shootdown.gen_queue[core].ack_valid_q);
+      queue_count = int'(u_shootdown.gen_queue[core].count_q);
+      link_count = int'(u_inv_net.gen_fence[core].u_fence_buf.count_q);
+      head_running = u_shootdown.running_q && u_shootdown.source_q == 2'(core);
+      ok = int'(u_order_props.gen_core[core].count_q) ==
+          out_count + ack_count + queue_count + link_count && queue_count <= Depth &&
+          link_count <= FvCfg.LinkDepth;
+      for (int unsigned slot = 0; slot < Outstanding; slot++) begin
+        fence_req_t shadow;
+        logic presented;
+        logic done;
+        logic operation;
+        shadow = u_order_props.gen_core[core].fence_q[slot];
+        presented = u_order_props.gen_core[core].presented_q[slot];
+        done = u_order_props.gen_core[core].done_q[slot];
+        operation = shadow.op != FENCE_INVAL_IR;
+        if (slot < out_count) begin
+          ok = ok && shadow.id == fence_ack[core].id && presented == operation && done == operation;
+        end else if (slot < out_count + ack_count) begin
+          ok = ok && shadow.id == u_shootdown.gen_queue[core].ack_q.id &&
+              presented == operation && done == operation;
+        end else if (slot < out_count + ack_count + queue_count) begin
+          position = slot - out_count - ack_count;
+          ok = ok && shadow == u_shootdown.gen_queue[core].slot_q[
+              (int'(u_shootdown.gen_queue[core].read_q) + position) % Depth];
+          if (position == 0) begin
+            ok = ok && presented == (operation && head_running && seen) &&
+                done == (operation && head_running && seen &&
+                u_props.acked_q == AllAcked) && (!head_running || operation);
+          end else begin
+            ok = ok && !presented && !done;
+          end
+        end else if (slot < out_count + ack_count + queue_count + link_count) begin
+          position = slot - out_count - ack_count - queue_count;
+          ok = ok && shadow == u_inv_net.gen_fence[core].u_fence_buf.slot_q[position] &&
+              !presented && !done;
+        end
+      end
+      if (head_running) ok = ok && queue_count != 0;
+      ok = ok && int'(u_inv_net.gen_fence[core].u_fence_buf.credits_q) + link_count ==
+          FvCfg.LinkDepth && int'(u_shootdown.gen_queue[core].write_q) ==
+          (int'(u_shootdown.gen_queue[core].read_q) + queue_count) % Depth;
+      shadow_match[core] = ok;
+    end
+  end
+
+  // The running operation is the one its source asked for
+  always_comb begin
+    inv_t expected;
+    expected = u_shootdown.next_operation;
+    running_match = 1'b1;
+    if (u_shootdown.running_q) begin
+      if (u_shootdown.source_q == 2'(CommandSource)) begin
+        running_match = u_shootdown.command_valid_q &&
+            u_shootdown.operation_q.op == INV_TAG_POLICY && u_shootdown.operation_q.global_op &&
+            u_shootdown.operation_q.hpa_first == u_shootdown.command_first_q &&
+            u_shootdown.operation_q.hpa_last == u_shootdown.command_last_q;
+      end else begin
+        for (int unsigned core = 0; core < 2; core++) begin
+          if (u_shootdown.source_q == 2'(core)) begin
+            expected = u_shootdown.fence_operation(u_shootdown.head[core], core_id_t'(core));
+            expected.epoch = u_shootdown.operation_q.epoch;
+            running_match = u_shootdown.operation_q == expected;
+          end
+        end
+      end
+      running_match = running_match && u_shootdown.source_q <= 2'(CommandSource);
+    end
+    if (inv_valid && u_shootdown.running_q)
+      running_match = running_match && inv == u_shootdown.operation_q;
+  end
+
+  // The shadow command is the controller's, until it is reported done
+  assign command_match = u_order_props.valid_q == u_props.valid_q &&
+      u_order_props.acked_q == u_props.acked_q && u_order_props.command_q == (u_shootdown.command_valid_q ||
+      (u_shootdown.done_q && u_shootdown.source_q == 2'(CommandSource))) &&
+      (!u_shootdown.command_valid_q || (u_order_props.command_first_q == u_shootdown.command_first_q &&
+       u_order_props.command_last_q == u_shootdown.command_last_q)) &&
+      u_order_props.command_presented_q == (u_order_props.command_q &&
+      ((u_shootdown.running_q && u_shootdown.source_q == 2'(CommandSource) && seen) ||
+       (u_shootdown.done_q && u_shootdown.source_q == 2'(CommandSource)))) &&
+      u_order_props.command_done_q == (u_order_props.command_q &&
+      ((u_shootdown.running_q && u_shootdown.source_q == 2'(CommandSource) && seen &&
+        u_props.acked_q == AllAcked) ||
+       (u_shootdown.done_q && u_shootdown.source_q == 2'(CommandSource))));
+
+  helper_shadow :
+  assert property (@(posedge clk_i) !rst_ni || shadow_match == '1);
+  helper_running :
+  assert property (@(posedge clk_i) !rst_ni || running_match);
+  helper_command :
+  assert property (@(posedge clk_i) !rst_ni || command_match);
+`endif
 
 endmodule

@@ -8,8 +8,8 @@ l1_ack
 [options]
 channel: mode prove
 channel: depth 4
-order: mode bmc
-order: depth 16
+order: mode prove
+order: depth 6
 slice_ack: mode prove
 slice_ack: depth 4
 walk_ack: mode prove
@@ -20,7 +20,7 @@ timeout 600
 
 [engines]
 channel: smtbmc bitwuzla
-order: smtbmc yices
+order: smtbmc bitwuzla
 slice_ack: smtbmc bitwuzla
 walk_ack: smtbmc bitwuzla
 l1_ack: smtbmc bitwuzla
