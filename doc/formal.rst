@@ -380,7 +380,7 @@ the operation is still presented.
        older operation of its core. A tag-policy command is broadcast with
        its range and reported done only after every target has
        acknowledged it.
-     - BMC, 16 cycles
+     - unbounded
    * - ``shootdown-l1_ack``, ``shootdown-slice_ack``,
        ``shootdown-walk_ack``
      - The L1 invalidation target (``alp_l1_epoch``), the slice invalidation
@@ -388,9 +388,12 @@ the operation is still presented.
        operation, after its first cycle and while it is presented.
      - unbounded
 
-``shootdown-order`` keeps a shadow queue of the fences of each core and
-passes only two bits of the address and one of the ASID and VMID, which the
-controller copies without looking at them.
+``shootdown-order`` keeps a shadow queue of the fences of each core. Its
+induction ties every shadow entry to the place that holds the fence in the
+design (the link buffer, the controller's fence queue, the acknowledgment
+register or the network's acknowledgment register), the first entry of the
+fence queue to the running operation, and the shadow command to the
+controller's command register.
 
 The proofs of the invalidation holders and of the controller lean on each
 other as follows.
@@ -416,7 +419,7 @@ other as follows.
    * - Every fence reaches the L1s with its own core, global bit, address
        and identifiers, and a local fence of another core is presented too
      - ``l1_front-glue`` (which operations reach a core)
-     - ``shootdown-order`` (bounded)
+     - ``shootdown-order``
    * - A target acknowledges once per operation, after the first cycle and
        while the operation is presented
      - ``shootdown-channel``, ``shootdown-order``
@@ -569,9 +572,9 @@ proofs goes into reading and flattening the front end.
      - unbounded
      - 3 s
    * - ``shootdown-order``
-     - BMC (Yices)
-     - 16 cycles
-     - 100 s
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 18 s
    * - ``shootdown-slice_ack``
      - k-induction (Bitwuzla)
      - unbounded
@@ -651,7 +654,6 @@ Not covered
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
   ``formal/sim/shootdown_sva.f`` check the channel as the targets see it.
-* ``shootdown-order`` is a bounded proof.
 * Fills that have left the tag engine, in the slice and on the fill links, are
   dropped by the slice and L1 receipt checks. The slice check is proved by
   ``l2_way-receipt`` and ``l2_way-after``.
