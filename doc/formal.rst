@@ -339,8 +339,8 @@ Shootdown controller
 ~~~~~~~~~~~~~~~~~~~~
 
 The shootdown controller (``alp_shootdown``) and the invalidation network
-(``alp_inv_net``) are proved together, with two cores and one slice, so with
-five targets: the core front end of each core, the slice, the walk scheduler
+(``alp_inv_net``) are proved together, with two cores, one slice and fence
+queues of two entries, so with five targets: the core front end of each core, the slice, the walk scheduler
 and the tag engine. The network registers each operation once and drives the
 same ``inv_valid``, ``inv`` and ``epoch`` to every target, and it collects
 one acknowledgment bit per target. A local operation is presented to every
