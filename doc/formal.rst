@@ -570,15 +570,15 @@ proofs goes into reading and flattening the front end.
    * - ``shootdown-channel``
      - k-induction (Bitwuzla)
      - unbounded
-     - 3 s
+     - 4 s
    * - ``shootdown-order``
      - k-induction (Bitwuzla)
      - unbounded
-     - 18 s
+     - 42 s
    * - ``shootdown-slice_ack``
      - k-induction (Bitwuzla)
      - unbounded
-     - 8 s
+     - 1 s
    * - ``shootdown-walk_ack``
      - k-induction (Bitwuzla)
      - unbounded
@@ -586,11 +586,11 @@ proofs goes into reading and flattening the front end.
    * - ``shootdown-l1_ack``
      - k-induction (Bitwuzla)
      - unbounded
-     - 1 s
+     - 2 s
    * - ``tag_engine-stale``
      - k-induction (Bitwuzla)
      - unbounded
-     - 27 s
+     - 29 s
    * - ``slice-merge``
      - k-induction (Bitwuzla)
      - unbounded
