@@ -426,6 +426,10 @@ other as follows.
      - L1: ``shootdown-l1_ack``. Tag engine: ``tag_engine-clear``
        (acknowledgment in the cycle after the first). Slice:
        ``shootdown-slice_ack``. Walk scheduler: ``shootdown-walk_ack``
+   * - The memory port answers a tag read only once, and only after taking it
+     - ``tag_engine-stale``
+     - ``mem_port-responses`` (its answer check for the tag requester, to its
+       stated depth)
    * - A fence address of a translated regime is sign-extended above bit 49
      - ``l1_front-glue``, ``l1_front-merge``
      - Not proved. The controller passes the address through unchanged
