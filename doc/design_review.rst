@@ -56,6 +56,8 @@ test or run that covers the case, or says that none exists yet.
        In the slice, ``l2_way-receipt`` and ``l2_way-after`` (no walk result
        older than an operation that covers it installs once the operation has
        started, followed through eight later operations).
+       The channel and epoch rules that these proofs assume are proved on
+       the shootdown controller (``shootdown-channel``).
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
