@@ -37,7 +37,8 @@ test or run that covers the case, or says that none exists yet.
        ``slice_leaf512_guest`` (two-stage pieces of 512 GiB G-stage leaves).
        For the L1 CAM and the slice superpage array, the proofs
        ``l1_cam-clear`` and ``l2_super-clear`` (leaf-size match of every
-       address fence). The way array's filter bits are not proved.
+       address fence), and for the way array ``l2_way-clear`` (filter-bit
+       flash clear, set read and sweep, at a set count of four).
    * - R2
      - A fill with an old epoch reaches an L1 that has already applied an
        overlapping fence. It is not installed but still answers the waiting
