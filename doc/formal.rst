@@ -823,6 +823,11 @@ bound on a miss entry.
      - 2002
      -
 
+``core_front-matched`` repeats ``core_front-bound`` with ``FillLatency``
+set to 44, the bound that ``slice-bound`` proves for a miss that is not
+parked. The same formulas then give ``E`` = 278 and ``ResponseBound`` =
+3362 cycles.
+
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
 walk-required, so the copy that answers it carries that address and the
@@ -1259,8 +1264,9 @@ must be proved on the slice for the composition to hold:
      - ``slice-merge`` for the waiters of a walk fill, whose entry covers
        the page and context of each of them. A hit fill names one miss.
    * - S3
-     - Every popped miss is named by a fill by the eighth cycle in which
-       the core's fill receive buffer can take a fill.
+     - Every popped miss is named by a fill by the ``FillLatency``-th cycle
+       in which the core's fill receive buffer can take a fill (8 in
+       ``core_front-bound``, 44 in ``core_front-matched``).
      - not proved (``slice-bound`` proves 44 cycles for a miss that is not
        parked, with fill links that are always ready)
    * - S4

@@ -1,6 +1,7 @@
 [tasks]
 bound
 wide
+matched
 reach
 
 [options]
@@ -8,6 +9,8 @@ bound: mode prove
 bound: depth 2
 wide: mode prove
 wide: depth 3
+matched: mode prove
+matched: depth 2
 reach: mode cover
 reach: depth 14
 timeout 600
@@ -15,10 +18,12 @@ timeout 600
 [engines]
 bound: smtbmc bitwuzla
 wide: smtbmc bitwuzla
+matched: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
+matched: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=44
 reach: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
 wide: read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=8
 prep -top alp_core_front_fv
