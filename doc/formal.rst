@@ -723,8 +723,11 @@ Bound on the response
 ``core_front-bound`` proves that the watched lookup is answered within
 ``ResponseBound`` cycles of its acceptance. It is a k-induction (smtbmc
 with Bitwuzla) of depth 2, and of depth 3 for ``core_front-wide``, so the
-bound holds in every reachable state and not only to a depth. Both TLBs have two entries, and the unit has four waiting
-entries (``core_front-bound``) or eight (``core_front-wide``). A lookup
+bound holds in every reachable state and not only to a depth. It takes
+three to seven minutes under load. Both TLBs have two entries, and the unit
+has four waiting entries (``core_front-bound``) or eight
+(``core_front-wide``, which is not part of ``make formal`` because it comes
+close to the limit of ten minutes). A lookup
 meets full miss entries and other waiters ahead of it in the park and
 replay arbiters. With eight waiting entries, more than the four fill copies
 of a TLB, the proof also covers a fill held back because every copy of its
