@@ -444,9 +444,10 @@ entry only if that entry was installed from a fill at least as new as the
 operation, no walk cache holds a covered entry and no walk begun before the
 operation installs one, the tag cache holds no summary of a region that the
 operation touches, a fill with attributes read before a tag-policy operation
-leaves the tag engine only as a stale item, and the slice superpage array
-holds no covered entry. The slice way array and the slice receipt check are
-the open parts (see below).
+leaves the tag engine only as a stale item, the slice superpage and way
+arrays hold no covered entry, and the slice installs no walk result older
+than the operation that it covers (``l2_way-clear``, ``l2_way-receipt`` and
+``l2_way-after``).
 
 Environment
 ~~~~~~~~~~~
