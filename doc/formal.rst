@@ -1039,7 +1039,11 @@ environment:
 The task ``walk_bound-cover`` shows that both contexts can walk at once,
 that a ready context waits for the other, that a segment can take eight
 cycles or more, that a walk issues an access after a refused compare and
-that a two-stage walk with an access reaches its result.
+that a two-stage walk with an access reaches its result. In the last run
+it reached the last of these at step 21 after about twenty minutes on a
+shared machine, but then stopped at its 30-minute limit while writing that
+trace, so the task did not end in a pass. It is not part of
+``make formal``.
 
 Results
 ~~~~~~~
