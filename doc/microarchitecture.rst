@@ -269,10 +269,10 @@ every port that needs one.
 Area
 ~~~~
 
-The core front ends make up 57% of the cells of the whole top (eight of
-152,001 out of 2,146,385, ``make synth``). Synthesized alone at full size
-(``make synth-unit``), with each part's ports budgeted as for a unit, the
-parts are as follows.
+The eight core front ends, 152,001 cells each when synthesized alone, make up
+57% of the 2,146,385 cells of the whole top (``make synth``). The table gives
+each part synthesized alone at full size (``make synth-unit``), with its ports
+budgeted as for a unit.
 
 .. list-table::
    :header-rows: 1
