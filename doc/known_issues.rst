@@ -15,38 +15,42 @@ Features and checks not yet built
    * - Item
      - Reason
    * - Layout (``make pnr``)
-     - Not run. The whole top is about 2.27 million cells, so layout will have
+     - Not run. The whole top is about 2.15 million cells, so layout will have
        to run unit by unit or at reduced sizes. Timing so far is the
        synthesis estimate only.
-   * - Proofs of the L2 slice's way array and receipt check
-     - ``make formal`` proves the superpage array clear and that a slice
-       fill names only a miss it owes (20 cycles deep). The way array with
-       its filter bits and set reads, the receipt check and install abort,
-       the sweep race of design review R6 and the merging of misses across
-       cores and parked requests are covered by simulation only.
-       ``doc/formal.rst`` lists every proof and what it leaves out.
-   * - Bounds on a whole lookup and a whole slice miss
-     - The proofs that every core lookup is answered within a bound and that
-       every slice miss is filled within a bound did not finish. Their tasks
-       are kept in ``formal/`` but are not part of ``make formal``.
-   * - Walk bounds
-     - Proved for one walk in flight, memory answering within two cycles,
-       for Sv39, Sv48 and the G-stage-only Sv39x4 and Sv48x4 walks. Two-stage
-       walks and walks with both contexts busy have no proved bound.
+   * - Slice miss bound for parked misses
+     - ``slice-bound`` proves that a slice miss that is never parked is
+       filled within 44 cycles of its pop. A miss that is parked has no
+       proved bound, because the order invariant of the parked queue has not
+       been written. The core front-end bound rests on that figure for every
+       miss (obligation S3 in ``doc/formal.rst``), and also on a request link
+       that is ready in every cycle (S4) and on store fills with D set in
+       both stages (S5), which are not proved on the slice.
+   * - Proofs with invalidations off
+     - The front-end, slice and walk bounds and the slice merge proof run
+       with invalidations off, because a refused fill or a marked walk
+       repeats its work. Merging and the fill of every miss under fences are
+       checked in simulation only (``formal_sva_slice_fence``,
+       ``formal_sva_slice_r2``).
+   * - Walk bounds at other memory latencies and with stalled ports
+     - The whole-walk bounds are proved at memory latencies of 2 and 15
+       cycles, with the result and memory-request ports always ready. With
+       ready stalls and invalidations the step grant bound is proved to a
+       depth of 20 cycles only (``walk_sched-safety``). The wait of a walk
+       request for a free context is not bounded by a proof.
    * - Bounded proofs
      - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
-       refused fill answers nobody) is bounded at 8 cycles and
-       ``slice-safety`` at 20 cycles. Their inductions need invariants not
-       written yet.
+       refused fill answers nobody) is bounded at 8 cycles. The slice receipt
+       check is proved through eight later operations, beyond which the drop
+       of a too-old item is read from the RTL.
    * - Proof assumptions not proved on the neighbour
-     - The L1 proofs assume that a fill answers only misses that were sent,
-       merges one page and context and carries that page's translation. The
-       superpage proof assumes that no covered install lands in the flash
-       clear cycle, which runs as an assertion in simulation instead.
-   * - Tag engine and shootdown controller proofs
-     - Contexts and items in transit through the tag engine, and the
-       shootdown controller completing an operation only after every
-       acknowledgment, are covered by simulation only.
+     - The top level wiring one broadcast to every target is structural and
+       not proved. Fence addresses of translated regimes are assumed to be
+       sign-extended, and items are assumed to trail the epoch counter by at
+       most 126 epochs. The slice invalidation proofs assume that miss entry
+       keys hold only what the links send. The stale tag attribute proof
+       rests on the memory port answering only reads it took, which
+       ``mem_port-responses`` proves to 15 cycles.
    * - Missed cover points
      - ``make coverage`` measured 97.9% of lines and 97.3% of branches, and
        hit 119 of 129 cover points. Six G-stage PTE fault rules have no test.
@@ -54,10 +58,12 @@ Features and checks not yet built
        shootdown (``sys_axi_error_walks``) and of 512 GiB G-stage leaves are
        not yet in the coverage list, so their cover points show as missed.
        No run holds all 32 AXI IDs at once.
-   * - Arrays over 4,096 bits in flops
-     - The waiting requests of ``alp_resp`` (16 x 283 bits per core), the
-       G-stage leaf cache data (128 x 52 bits) and the walk contexts
-       (16 x 735 bits) are held in flops, not behind the RAM wrapper.
+   * - Walk contexts in flops
+     - The sixteen walk contexts (about 750 bits each) stay in registers.
+       Up to three contexts are written in one cycle and an invalidation
+       compares all sixteen in its first cycle, so a single-port RAM macro
+       cannot hold them. Every other array over 4,096 bits that is not a
+       CAM is behind the RAM wrapper.
 
 Failing tests
 -------------
@@ -97,36 +103,33 @@ Targets
    * - Target
      - Status
    * - L2 hits: 3.5 fills per cycle, median latency 8 cycles or less
-     - Met: 3.63 fills per cycle while all eight cores send misses and a
+     - Met: 3.58 fills per cycle while all eight cores send misses and a
        median of 6 cycles (``top_bench_l2hit`` in ``make test``).
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
-     - Met with ASIDs and VMIDs shared across cores: one fill every 17.9
-       cycles, 3.99 memory reads per walk (``sys_bench_walks``). With
+     - Met with ASIDs and VMIDs shared across cores: one fill every 18.0
+       cycles, 4.00 memory reads per walk (``sys_bench_walks``). With
        per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
        walk-cache entry matches only the core that walked it, eight copies
        of the upper levels do not fit, and the same guest gives one fill
-       every 27.4 cycles (missed, reported). The strictest reading, 4 KiB
+       every 27.6 cycles (missed, reported). The strictest reading, 4 KiB
        pages in both stages with page tables spread over the footprint,
-       gives one fill every 64.3 cycles (missed, reported). The per-read
+       gives one fill every 63.4 cycles (missed, reported). The per-read
        overhead was cut by one step-pipeline pass for VS-stage reads of
        two-stage walks; taking the next step straight from the R beat was
        not done.
    * - Single-page global shootdown acknowledged within 48 cycles
-     - Met: SFENCE.VMA and HFENCE.VVMA within 11 cycles, HFENCE.GVMA within
-       10, under the L2-hit workload (``sys_bench_shootdown``).
+     - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA within 12 cycles under
+       the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Met: finished within 325 cycles while slice lookups kept 0.64 of
+     - Met: finished within 323 cycles while slice lookups kept 0.64 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis only, by the synthesis tool's layout estimate: +125
+     - Met in synthesis only, by the synthesis tool's layout estimate: +138
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -67 ps, the core front end -80 ps (the fill path, which is the
-       L2-hit loop) and the slice -118 ps. Layout must buffer these wide
-       nets, and no layout timing exists. The whole-top run was made before
-       the G-stage leaf width was added to the fill. The slice, walk
-       scheduler and tag engine were synthesized again after that change and
-       still meet (+7, +115 and +68 ps).
+       shows -239 ps, the core front end -112 ps (the fill path, which is the
+       L2-hit loop) and the slice -9 ps. Layout must buffer these wide nets,
+       and no layout timing exists.
 
 Deviations from the ISA
 -----------------------
@@ -156,15 +159,16 @@ Weaknesses
    * - Item
      - Reason
    * - Area
-     - The whole top is about 2.27 million cells and 406,000 flops
+     - The whole top is about 2.15 million cells and 387,000 flops
        (``make synth``). Much of it is one hold multiplexer per stored bit,
        because the cell library has no enable flop and the design has no
-       clock-gate wrapper. The slice was cut by 19%. The walk scheduler grew
-       by 5% with its timing changes. The core front end was restructured
-       (invalidation compares over shared lanes, packed waiting requests),
-       and the whole-top figures above predate that change.
+       clock-gate wrapper. The eight core front ends are 57% of the cells,
+       and a third of each is the 48-entry DTLB CAM compared for two lookups
+       a cycle. Since the first run the core front end was cut by 14% and
+       the walk scheduler by 12% in cells, and the slice by 19% before its
+       RAM macros.
    * - ``make synth`` memory and time
-     - The whole top takes 20 to 30 minutes and up to 9.3 GB. Run it with
+     - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
