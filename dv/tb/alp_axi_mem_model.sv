@@ -212,11 +212,28 @@ module alp_axi_mem_model
     return 1;
   endfunction
 
+  // Tell whether an error rule covers a read
+  function automatic bit error_read(alp_axi_txn txn);
+    if (txn.is_atomic) return 0;
+    foreach (knobs.error_rules[i]) if (knobs.error_rules[i].covers(txn.addr)) return 1;
+    return 0;
+  endfunction
+
   // Choose the next R transaction among those due
+  // While hold_error_reads is set, reads that a rule fails wait, and once it
+  // clears they answer at once, ahead of every other read and whatever their
+  // latency, so a test can place an error response in a chosen window.
   function automatic alp_axi_txn choose_read();
     int candidates[$];
     alp_axi_txn txn;
     foreach (read_list[i]) begin
+      if (!read_list[i].error_decided && error_read(read_list[i]) && first_of_id(read_list, i)) begin
+        if (knobs.hold_error_reads != 0) begin
+          read_list[i].held = 1;
+          continue;
+        end
+        if (read_list[i].held) return read_list[i];
+      end
       if (read_list[i].r_due > cycle + 1) continue;
       if (read_list[i].is_atomic && !read_list[i].executed) continue;
       if (!first_of_id(read_list, i)) continue;

@@ -118,6 +118,7 @@ package alp_tb_pkg;
     int decerr_percent = 50;
     int garbage_lanes = 1;
     int check_unique_ids = 1;
+    int hold_error_reads = 0;
     alp_addr_rule error_rules[$];
 
     function void set_fixed_latency(int cycles);
@@ -169,6 +170,7 @@ package alp_tb_pkg;
     int beat;
     logic [1:0] resp;
     bit error_decided;
+    bit held;
     bit executed;
     bit r_needed;
     bit b_needed;
