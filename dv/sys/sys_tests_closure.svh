@@ -92,6 +92,7 @@ task automatic axi_error_round(int round, logic [1:0] response, bit guest);
   longint leaf_issue;
   int errors_before = u_axi.error_count;
   int busy_at_fence;
+  longint error_beat;
   vaddr_t base = vaddr_t'(64'h4000_0000) + vaddr_t'(round) * 64'h4000_0000;
 
   // Map one page per walk context, each in its own 2 MiB region
@@ -107,6 +108,7 @@ task automatic axi_error_round(int round, logic [1:0] response, bit guest);
   model.deny(leaf, leaf + 7, 1'b1, 1'b0);
   axi_knobs.read_latency_min = 120;
   axi_knobs.read_latency_max = 160;
+  axi_knobs.hold_error_reads = 1;
   scoreboard.forget_history();
   busy_peak = 0;
 
@@ -136,9 +138,26 @@ task automatic axi_error_round(int round, logic [1:0] response, bit guest);
     fence = send_fence(NumCores - 1, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, pages[0].va, 1'b1,
                                                 space.ctx.satp_asid));
   end
+
+  // Let the failing read answer while the fence is in progress
+  while (!fence.accepted) @(posedge clk);
+  repeat (2) @(posedge clk);
+  axi_knobs.hold_error_reads = 0;
+  error_beat = -1;
+  while (!fence.acked && cycle - fence.accept_cycle < FenceBound) begin
+    @(posedge clk);
+    if (error_beat < 0 && harness.axi_r_valid && harness.axi_r_ready && harness.axi_r.resp[1] &&
+        harness.axi_r.id == leaf_id) begin
+      error_beat = cycle;
+    end
+  end
   wait_fence(fence);
-  phase($sformatf("round %0d: leaf read id %0d issued in cycle %0d, %0d walks busy, fence acknowledged in %0d cycles",
-                  round, leaf_id, leaf_issue, busy_at_fence, fence_latency(fence)));
+  phase($sformatf("round %0d: leaf read id %0d issued in cycle %0d, %0d walks busy, error answered in cycle %0d, fence accepted in cycle %0d and acknowledged in %0d cycles",
+                  round, leaf_id, leaf_issue, busy_at_fence, error_beat, fence.accept_cycle,
+                  fence_latency(fence)));
+  check(error_beat > fence.accept_cycle && error_beat < fence.ack_cycle,
+        $sformatf("round %0d: the error response came in cycle %0d, not while the fence was pending",
+                  round, error_beat));
   check(busy_at_fence == walks, $sformatf("round %0d: %0d walk contexts busy when the fence was sent, expected %0d",
                                          round, busy_at_fence, walks));
   check(fence.acked && fence_latency(fence) <= ShootdownTarget,
