@@ -17,7 +17,9 @@ scheduler, walk caches and memory port), the memory port alone, the control
 block, the shootdown controller and the tag-attribute engine. The top-level
 testbench drives every core port of ``alp_top`` and answers its AXI5 manager
 and check port with models that add random latency, reorder responses by ID,
-refuse accesses and return errors. The system testbench adds the fence ports
+refuse accesses and return errors. The memory model can hold the reads that
+an error rule fails until the test releases them, to place an error response
+in a chosen cycle. The system testbench adds the fence ports
 and the APB registers, so fences, tag-policy commands and resets meet lookups
 in flight. Every test has a cycle watchdog, prints its progress, ends with a
 line that starts with ``PASS`` or ``FAIL`` and exits non-zero on failure.
@@ -624,10 +626,12 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
      - every walk context busy, one leaf read answered with SLVERR and in a
        second round with DECERR, a global single-page SFENCE.VMA over the
        region of every walk while that read is outstanding, and a third round
-       of two-stage walks (Sv39 over Sv39x4) fenced by HFENCE.VVMA. The failing
-       page's merged load, fetch, store and AMO take access faults with causes
-       5, 1, 7 and 7, every other walk fills, and the fence is acknowledged
-       within 48 cycles
+       of two-stage walks (Sv39 over Sv39x4) fenced by HFENCE.VVMA. The
+       memory model holds the failing read and answers it two cycles after
+       the fence is accepted, and the test checks that the error response
+       comes before the acknowledgment. The failing page's merged load,
+       fetch, store and AMO take access faults with causes 5, 1, 7 and 7,
+       every other walk fills, and the fence is acknowledged within 48 cycles
    * - ``sys_leaf_tag_window``, ``sys_leaf_tag_window_c2s2w4d16``
      - tagging on and the region's summary missing in the tag cache. From
        the R beat of the leaf read to the cycle the fill reaches the core,
