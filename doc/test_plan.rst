@@ -1414,7 +1414,7 @@ Run every proof with ``make formal``, or without the top Makefile::
 
 Each proof prints its engine, run time and result, and its files are kept in
 ``build/formal/<unit>-<task>/``. The target fails on any failed, undecided
-or timed-out proof. Every proof has a limit of 300 seconds.
+or timed-out proof. Each proof's limit is set in its ``.sby`` file.
 
 Environment
 ~~~~~~~~~~~
@@ -1499,9 +1499,9 @@ slower answers the bound grows by the added check and memory latency of the
 requests queued ahead, and it is checked in simulation with a bound of 4096
 cycles.
 
-Whole walks of the single-stage and G-stage-only regimes have proved
-bounds, which the formal proofs document gives under "Walk bound" with
-their memory latency and depth.
+Whole walks of every regime, two-stage walks included, have proved bounds
+with both contexts walking, which the formal proofs document gives under
+"Walk bound" with their memory latency.
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1523,12 +1523,12 @@ The following properties have no proof yet:
 * the L2 slice fills a miss that was parked within a bound (at most one
   fill per miss, the merged-miss fills and the bound on a miss that is not
   parked are proved),
-* the slice's clear and receipt check around an invalidation, and the other
-  parts listed under "Not covered" in ``doc/formal.rst``,
+* the other parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
-* the walk scheduler properties beyond 20 cycles, and the bound on a whole
-  two-stage walk or on a walk while the other context walks too,
+* the walk scheduler's grant bound beyond 20 cycles with stalled ports and
+  invalidations, and the walk bounds at memory latencies other than 2 and
+  15 cycles,
 * every core lookup answered within a bound while invalidations run, and
   the slice obligations that the proved bound at the core front end rests
   on (the formal proofs document lists them under "Composition of the
