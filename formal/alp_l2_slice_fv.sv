@@ -12,6 +12,7 @@ module alp_l2_slice_fv
     parameter int unsigned SuperEntries = 2,
     parameter int unsigned WalkLatency = 2,
     parameter int unsigned FillBound = 64,
+    parameter bit DirtyFree = 1'b0,
     localparam int unsigned NumCores = 2,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Walks = 1 << SliceMissIdWidth
@@ -40,7 +41,9 @@ module alp_l2_slice_fv
     input page_size_e           result_size_i,
     input logic           [7:0] result_perms_i,
     input logic           [1:0] result_ppn_i,
-    input fault_e               result_fault_i
+    input fault_e               result_fault_i,
+    input logic           [1:0] result_dirty_i,
+    input fault_e               result_store_fault_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -258,6 +261,31 @@ module alp_l2_slice_fv
   assign result_free = !result_valid_q || result_ready;
   assign result_new  = result_free && result_load_i;
 
+  // Privilege, SUM and MXR of every miss, as built by the link
+  localparam xlate_ctx_t fixed_ctx = miss_of(0, '0, '0, ACC_LOAD, 1'b0, 1'b0, 1'b0).ctx;
+
+  // Set D in both stages unless D is left free, so that no store misses again
+  logic   [1:0] result_dirty;
+  fault_e       result_store_fault;
+  fill_t        result_fill;
+  logic         result_store;
+  xlate_ctx_t   result_ctx;
+
+  assign result_ctx = walk_held_q[result_miss_i].ctx;
+  assign result_store = alp_l2_pkg::access_writes(walk_held_q[result_miss_i].access);
+
+  assign result_dirty = DirtyFree ? result_dirty_i : 2'b11;
+  assign result_store_fault = DirtyFree ? result_store_fault_i : FAULT_NONE;
+
+  always_comb begin
+    result_fill = '0;
+    result_fill.entry.regime = alp_regime(result_ctx);
+    result_fill.entry.vs_perm = {result_perms_i[7:4], result_dirty[1]};
+    result_fill.entry.g_perm = {result_perms_i[3:1], result_dirty[0]};
+    result_fill.fault.kind = result_fault_i;
+    result_fill.store_fault.kind = result_store_fault;
+  end
+
   always_comb begin
     for (int unsigned index = 0; index < Walks; index++) begin
       walk_late[index] = walk_owed_q[index] && walk_age_q[index] >= WalkLatency;
@@ -301,10 +329,10 @@ module alp_l2_slice_fv
       result_q.fill.entry.ppn <= alp_regime(
           walk_held_q[result_miss_i].ctx
       ) == REGIME_BARE ? ppn_t'(walk_held_q[result_miss_i].vpn) : ppn_t'(result_ppn_i);
-      // Set D in both stages, as a store walk does, so that no store misses again
-      result_q.fill.entry.vs_perm <= {result_perms_i[7:4], 1'b1};
-      result_q.fill.entry.g_perm <= {result_perms_i[3:1], 1'b1};
+      result_q.fill.entry.vs_perm <= {result_perms_i[7:4], result_dirty[1]};
+      result_q.fill.entry.g_perm <= {result_perms_i[3:1], result_dirty[0]};
       result_q.fill.fault.kind <= result_fault_i;
+      result_q.fill.store_fault.kind <= result_store_fault;
       result_q.fill.gpa_vpn <= walk_held_q[result_miss_i].vpn;
     end
   end
@@ -322,6 +350,11 @@ module alp_l2_slice_fv
   assume_result_owed :
   assume property (@(posedge clk_i)
       !result_new || (walk_owed_q[result_miss_i] && result_size_i <= SIZE_1G));
+  // A store walk that the leaf allows sets D in every stage it uses, or faults
+  assume_result_dirty :
+  assume property (@(posedge clk_i)
+      !result_new || !result_store ||
+      u_props.store_ready(result_fill, fixed_ctx));
   assume_result_late :
   assume property (@(posedge clk_i)
       !result_free || walk_late == '0 || (result_load_i && walk_late[result_miss_i]));
@@ -633,6 +666,102 @@ module alp_l2_slice_fv
                               u_props.expect_q[0] == u_props.received_q[1]) :
        u_props.joined_q[1] ? (u_props.received_valid_q[0] && u_props.expect_valid_q[1] &&
                               u_props.expect_q[1] == u_props.received_q[0]) : 1'b1));
+
+  // Store misses wait only on store entries and store-ready fills
+  if (DirtyFree) begin : gen_dirty_helpers
+    logic watch_store;
+    logic [QueueDepth-2:0] tail_ready;
+    l1_fill_t head;
+    l1_fill_t [QueueDepth-2:0] tail;
+
+    assign watch_store = u_props.watch_pending_q[0] && u_props.watch_store_q[0];
+    assign head = watch_core_i ? dut.gen_queue[1].u_queue.head_q : dut.gen_queue[0].u_queue.head_q;
+
+    for (genvar slot = 0; slot < QueueDepth - 1; slot++) begin : gen_tail
+      assign tail[slot] = watch_core_i ? dut.gen_queue[1].u_queue.tail_q[slot] :
+          dut.gen_queue[0].u_queue.tail_q[slot];
+      assign tail_ready[slot] = !gen_watch_helpers[0].at_tail[slot] ||
+          u_props.store_ready(tail[slot].fill, fixed_ctx);
+    end
+
+    // Tie the recorded access of the watched miss to its copies in the pipeline
+    logic [ParkSlots-1:0] park_store_ok;
+
+    always_comb begin
+      for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+        park_store_ok[slot] = !gen_watch_helpers[0].at_park[slot] ||
+            alp_l2_pkg::access_writes(dut.u_miss.park_q[slot].access) == u_props.watch_store_q[0];
+      end
+    end
+
+    helper_store_stage :
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_props.watch_pending_q[0] ||
+        ((!gen_watch_helpers[0].at_s2 ||
+          alp_l2_pkg::access_writes(dut.s2_req_q.access) == u_props.watch_store_q[0]) &&
+         (!gen_watch_helpers[0].at_s3 ||
+          alp_l2_pkg::access_writes(dut.s3_req_q.access) == u_props.watch_store_q[0]) &&
+         (!gen_watch_helpers[0].at_s4 ||
+          alp_l2_pkg::access_writes(dut.s4_req_q.access) == u_props.watch_store_q[0]) &&
+         park_store_ok == '1));
+
+    function automatic logic fixed_rights(xlate_ctx_t ctx);
+      return ctx.priv == fixed_ctx.priv && ctx.sum == fixed_ctx.sum && ctx.vs_sum == fixed_ctx.vs_sum;
+    endfunction
+
+    helper_store_rights :
+    assert property (@(posedge clk_i)
+        !rst_ni || ((!req_valid_q[0] || fixed_rights(req_q[0].ctx)) &&
+                    (!req_valid_q[1] || fixed_rights(req_q[1].ctx)) &&
+                    (!u_props.watch_pending_q[0] || fixed_rights(u_props.watch_ctx_q[0]))));
+
+    helper_store_queue :
+    assert property (@(posedge clk_i)
+        !rst_ni || !watch_store ||
+        ((!gen_watch_helpers[0].at_head ||
+          u_props.store_ready(head.fill, fixed_ctx)) && tail_ready == '1));
+
+    for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_entry
+      logic valid;
+      logic store;
+      logic held;
+      access_e access;
+      access_e walked;
+
+      assign valid = dut.u_miss.valid_q[entry];
+      assign access = dut.u_miss.req_q[entry].access;
+      assign walked = walk_held_q[entry].access;
+      assign store = dut.u_miss.store_q[entry];
+      assign held  = hold_busy && hold_index == slice_miss_id_t'(entry);
+
+      helper_store_entry :
+      assert property (@(posedge clk_i)
+          !rst_ni || !valid ||
+          (store == alp_l2_pkg::access_writes(access) && (!walk_owed_q[entry] || walked == access)));
+      helper_store_result :
+      assert property (@(posedge clk_i)
+          !rst_ni || !valid || !store ||
+          !(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
+          u_props.store_ready(result_q.fill, fixed_ctx));
+      helper_store_held :
+      assert property (@(posedge clk_i)
+          !rst_ni || !valid || !store || !held ||
+          u_props.store_ready(dut.u_fill.rsp_q.fill, fixed_ctx));
+      helper_store_waiter :
+      assert property (@(posedge clk_i)
+          !rst_ni || !watch_store || !gen_watch_helpers[0].at_entry[entry] || store);
+      helper_store_match :
+      assert property (@(posedge clk_i)
+          !rst_ni || !dut.s4_valid_q || !dut.s4_match_q[entry] ||
+          !alp_l2_pkg::access_writes(dut.s4_req_q.access) || (valid && store));
+    end
+
+    helper_store_last :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.s4_valid_q || !dut.s4_same_as_last_q || !dut.u_miss.last_alloc_q ||
+        !alp_l2_pkg::access_writes(dut.s4_req_q.access) ||
+        dut.u_miss.store_q[dut.u_miss.last_index_q]);
+  end
 
   // Time bounds of the miss entries and the walk fill
 

@@ -63,6 +63,24 @@ module alp_l2_slice_props
         alp_l2_pkg::entry_hits(fill.entry, key, 1'b0, shared_ids);
   endfunction
 
+  // A store is answered from a fill that faults, carries a store fault, refuses the store or
+  // has D set in every stage of its regime. The permission check follows the core front end.
+  function automatic logic store_ready(fill_t fill, xlate_ctx_t ctx);
+    logic has_vs;
+    logic has_g;
+    logic vs_sum;
+    logic user_ok;
+    logic allowed;
+    has_vs = fill.entry.regime inside {REGIME_SINGLE, REGIME_TWO};
+    has_g = fill.entry.regime inside {REGIME_TWO, REGIME_GONLY};
+    vs_sum = fill.entry.regime == REGIME_TWO ? ctx.vs_sum : ctx.sum;
+    user_ok = ctx.priv == PRIV_U ? fill.entry.vs_perm.u : (!fill.entry.vs_perm.u || vs_sum);
+    allowed = (!has_vs || (user_ok && fill.entry.vs_perm.w && fill.entry.vs_perm.r)) &&
+        (!has_g || (fill.entry.g_perm.w && fill.entry.g_perm.r));
+    return fill.fault.kind != FAULT_NONE || fill.store_fault.kind != FAULT_NONE || !allowed ||
+        !alp_l2_pkg::store_needs_walk(fill.entry);
+  endfunction
+
   logic taken [NumCores];
   logic filled[NumCores];
 
@@ -134,11 +152,14 @@ module alp_l2_slice_props
   logic                                  received_valid_q[Watched];
   fill_t                   [Watched-1:0] received_q;
   logic                                  together_q;
+  logic                                  watch_store_q   [Watched];
+  xlate_ctx_t              [Watched-1:0] watch_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       together_q <= 1'b0;
       for (int unsigned watch = 0; watch < Watched; watch++) begin
+        watch_store_q[watch] <= 1'b0;
         watch_pending_q[watch] <= 1'b0;
         watch_age_q[watch] <= '0;
         joined_q[watch] <= 1'b0;
@@ -193,6 +214,8 @@ module alp_l2_slice_props
         end
 
         if (watched_taken[watch]) begin
+          watch_store_q[watch] <= alp_l2_pkg::access_writes(req_i[watched_core[watch]].access);
+          watch_ctx_q[watch] <= req_i[watched_core[watch]].ctx;
           watch_pending_q[watch] <= 1'b1;
           watch_age_q[watch] <= '0;
           joined_q[watch] <= 1'b0;
@@ -230,6 +253,10 @@ module alp_l2_slice_props
   assert property (@(posedge clk_i) !rst_ni || same_walk[1]);
   merge_same_fill :
   assert property (@(posedge clk_i) !rst_ni || same_fill);
+  store_fill_dirty :
+  assert property (@(posedge clk_i)
+      !rst_ni || !watched_filled[0] || !watch_store_q[0] ||
+      store_ready(watched_fill[0], watch_ctx_q[0]));
   fill_in_time :
   assert property (@(posedge clk_i)
       !rst_ni || !watch_pending_q[0] || watch_age_q[0] < age_t'(FillBound));
@@ -331,17 +358,39 @@ module alp_l2_slice_props
   end
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_checks
-    // Misses popped and not yet filled
+    // Misses popped and not yet filled, and which of them are stores
     l1_miss_mask_t owed_q;
+    l1_miss_mask_t store_q;
+    xlate_ctx_t    ctx_q   [L1MissMaskWidth];
+    logic          ready   [L1MissMaskWidth];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        owed_q <= '0;
+        owed_q  <= '0;
+        store_q <= '0;
       end else begin
         owed_q <= (owed_q & ~(filled[core] ? fill_i[core].waiters : '0)) |
             (taken[core] ? l1_miss_mask_t'(1) << req_i[core].miss_id : '0);
+        if (taken[core]) begin
+          store_q[req_i[core].miss_id] <= alp_l2_pkg::access_writes(req_i[core].access);
+        end
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (taken[core]) ctx_q[req_i[core].miss_id] <= req_i[core].ctx;
+    end
+
+    // A fill that names a store miss lets the store finish
+    always_comb begin
+      for (int unsigned miss = 0; miss < L1MissMaskWidth; miss++) begin
+        ready[miss] = !(fill_i[core].waiters[miss] && owed_q[miss] && store_q[miss]) ||
+            store_ready(fill_i[core].fill, ctx_q[miss]);
+      end
+    end
+
+    alp_l2_slice_store_dirty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) filled[core] |-> ready.and());
 
     // A fill names only misses that are owed one
     alp_l2_slice_fill_expected :

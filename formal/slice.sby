@@ -4,6 +4,7 @@ merge
 bound
 whole
 reach
+dirty
 
 [options]
 safety: mode prove
@@ -14,6 +15,8 @@ bound: mode prove
 bound: depth 4
 whole: mode bmc
 whole: depth 46
+dirty: mode prove
+dirty: depth 4
 reach: mode cover
 reach: depth 20
 timeout 900
@@ -23,14 +26,22 @@ safety: smtbmc bitwuzla
 merge: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 whole: abc bmc3
+dirty: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36
+--pycode-begin--
+dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
+output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free)
+--pycode-end--
 prep -top alp_l2_slice_fv
 flatten
 memory_map
 opt -fast
+safety: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+merge: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+bound: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+whole: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 safety: chformal -remove alp_l2_slice_fv/*in_time
 safety: chformal -remove alp_l2_slice_fv/*merge_same*
 merge: chformal -remove alp_l2_slice_fv/*in_time
@@ -45,6 +56,8 @@ whole: chformal -remove alp_l2_slice_fv/*drain_in_time
 whole: chformal -remove alp_l2_slice_fv/hold_in_time
 whole: chformal -remove alp_l2_slice_fv/*entry_in_time
 whole: chformal -remove alp_l2_slice_fv/unparked_fill_in_time
+dirty: chformal -remove alp_l2_slice_fv/*in_time
+dirty: chformal -remove alp_l2_slice_fv/*merge_same*
 reach: chformal -remove -assert
 
 [files]
