@@ -1164,7 +1164,10 @@ fill. The walk side takes a walk request within two cycles, answers it once,
 within two cycles, with a result for the page and context that was walked,
 with D set in both stages and with any size, permissions, fault and low
 physical page bits. The fill links are always ready, shared IDs are on or
-off for the whole run, and invalidations are off.
+off for the whole run, and invalidations are off. In ``slice-dirty`` the D
+bits and the store fault of a result are free as well, except that a result
+of a store walk must fault, carry a store fault, refuse the store, or have
+D set in every stage that its regime uses.
 
 .. list-table::
    :header-rows: 1
@@ -1187,12 +1190,19 @@ off for the whole run, and invalidations are off.
        entry is freed within 40 cycles of its allocation, and a watched
        miss that is not parked is filled within 44 cycles of its pop.
      - k-induction (Bitwuzla), unbounded, 90 to 190 s
+   * - ``slice-dirty``
+     - A fill that names a watched store miss faults, carries a store
+       fault, refuses the store, or has D set in every stage that its
+       regime uses.
+     - k-induction (Bitwuzla), unbounded, 60 to 80 s
 
-The three proofs use k-induction with k = 4. The induction rests on helper
+The four proofs use k-induction with k = 4. The induction rests on helper
 invariants that place each watched miss in exactly one of the stages, the
 parked queue, the waiter masks of the valid entries (less the cores that
 the walk fill has already answered) and the fill queues while it is owed a
-fill, and in none otherwise. Each valid miss
+fill, and in none otherwise. For ``slice-dirty`` a watched store miss
+waits only on store entries, and the result, the walk fill and the queued
+fills of a store entry are ready for a store. Each valid miss
 entry is in exactly one step of its walk (pending, walk register, walk
 taken, result register, walk fill), and each step has a time bound in
 cycles since the entry was allocated.
@@ -1231,6 +1241,10 @@ can fail:
      - ``hold_steps_in_time`` fails at step 12 (BMC)
    * - the harness bound of an unparked miss is cut to 10 cycles
      - ``unparked_fill_in_time`` fails at step 14 (BMC)
+   * - a store hit is used even when the entry needs D set
+     - ``store_fill_dirty`` fails (induction)
+   * - the harness drops the assumption on store walk results
+     - ``helper_store_result`` fails (induction)
 
 The bound on a miss that is parked is not proved. Parked misses are retried
 in order once an entry is freed or allocated, and a retried miss that finds
@@ -1282,7 +1296,8 @@ must be proved on the slice for the composition to hold:
      - not proved
    * - S5
      - A fill that names a store miss has D set in both stages.
-     - not proved
+     - ``slice-dirty``, without bound, in the form below, assuming the
+       same of every store walk result
 
 S3 counts only cycles in which the buffer is free, because the front end
 can hold a fill for up to ``B`` cycles while its copies are in use. A slice
@@ -1291,7 +1306,17 @@ keeps its order when the link stalls. S4 is stronger than the credit flow
 of the link, which can stall a miss, so the send bound above holds only for
 a slice that takes a miss in every cycle. S5 leaves out store fills that
 carry a store fault with D clear (Svade), which the front end answers with
-the fault.
+the fault. S5 as written does not hold in the design. A walk for a store
+that the leaf refuses (W clear, or a U page under the privilege and SUM
+of the miss) leaves D clear without a fault, because the store fails the
+permission check of the front end and is answered with a page fault.
+``slice-dirty`` proves S5 in the form that the permission check of the
+front end uses: the fill faults, carries a store fault, refuses the store,
+or has D set in every stage that its regime uses (a Bare regime needs
+none). It assumes the same of every result of a store walk, which is an
+obligation on the walk scheduler that is not proved there. The front-end
+harness assumes D set in both stages of every store fill, which is
+stronger than the slice gives.
 
 The file list ``formal/sim/top_sva.f`` binds the core front-end, walk
 scheduler and slice property modules into the top-level testbench, and
@@ -1304,7 +1329,9 @@ There every tag, miss, miss entry and walk is followed, and each bound is
 ``alp_core_front_rsp_in_time``, so the simulation form can fail.
 
 The slice properties in simulation check the fill of every miss, the
-merged-miss fills and that every miss entry is freed within its bound.
+merged-miss fills, that a fill naming a store miss is ready for a store
+(``alp_l2_slice_store_dirty``) and that every miss entry is freed within
+its bound.
 ``formal/sim/slice_sys_sva.f`` also binds them into the system testbench,
 where ``formal_sva_slice_fence`` and ``formal_sva_slice_r2`` run them under
 fences and the stale-fill race, so that walk results dropped by the receipt
@@ -1313,7 +1340,9 @@ check and walked again are covered in simulation. With
 ``alp_l2_slice_entry_in_time``, and with a scratch copy of the RTL that
 merges a miss into the other entry, ``formal_sva_top_merges`` and
 ``formal_sva_top_random`` fail on ``alp_l2_slice_merge_same_walk`` and
-``alp_l2_slice_merge_same_fill``. The walk-fill and step bounds of
+``alp_l2_slice_merge_same_fill``. With a scratch copy of the RTL that uses
+a store hit even when the entry needs D set, ``formal_sva_top_random``
+fails on ``alp_l2_slice_store_dirty``. The walk-fill and step bounds of
 ``slice-bound`` are helper invariants of the proof and have no simulation
 form.
 
@@ -1348,7 +1377,14 @@ Not covered by the response and walk proofs
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The bound on every lookup at the core front end holds only under the
-  slice obligations S3 to S5 above, which are not proved on the slice, and
+  slice obligations S3 and S4 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.
+* S5 rests on the walk scheduler giving a store walk a fault, a store
+  fault, a leaf that refuses the store, or D set in every stage that its
+  regime uses, which is not proved on the walk scheduler. The harness holds
+  the privilege, SUM and MXR of every miss fixed, so it does not cover two
+  stores with different privilege or SUM that join one miss entry (the
+  lookup key leaves these out). The second can then get a fill with D clear
+  that it is allowed to use and miss again.
 * The slice bound covers misses that are never parked. A parked miss has
   no proved bound.
