@@ -894,6 +894,25 @@ module alp_l2_slice_fv
         !rst_ni || !dut.u_miss.valid_q[entry] || entry_age_q[entry] < EntryBound);
   end
 
+  // A miss waiting on its link is popped in time while no miss is parked
+  localparam int unsigned LinkBound = 16;
+
+  logic parked;
+
+  assign parked = dut.u_miss.park_count_q != '0 || dut.retries_in_flight != '0;
+
+  for (genvar core = 0; core < NumCores; core++) begin : gen_link_bounds
+    count_t wait_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !req_valid_q[core] || req_pop[core] || parked) wait_q <= '0;
+      else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+    end
+
+    link_pop_in_time :
+    assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkBound);
+  end
+
   // Reachability of a watched miss answered by a walk
   logic watch_walked;
 

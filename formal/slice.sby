@@ -5,6 +5,7 @@ bound
 whole
 reach
 dirty
+link
 
 [options]
 safety: mode prove
@@ -17,6 +18,8 @@ whole: mode bmc
 whole: depth 46
 dirty: mode prove
 dirty: depth 4
+link: mode prove
+link: depth 17
 reach: mode cover
 reach: depth 20
 timeout 900
@@ -27,6 +30,7 @@ merge: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 whole: abc bmc3
 dirty: smtbmc bitwuzla
+link: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
@@ -58,6 +62,15 @@ whole: chformal -remove alp_l2_slice_fv/*entry_in_time
 whole: chformal -remove alp_l2_slice_fv/unparked_fill_in_time
 dirty: chformal -remove alp_l2_slice_fv/*in_time
 dirty: chformal -remove alp_l2_slice_fv/*merge_same*
+safety: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+merge: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+bound: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+whole: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+dirty: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+link: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+link: chformal -remove alp_l2_slice_fv/*expected
+link: chformal -remove alp_l2_slice_fv/*merge_same*
+link: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 reach: chformal -remove -assert
 
 [files]
