@@ -1195,8 +1195,13 @@ D set in every stage that its regime uses.
        fault, refuses the store, or has D set in every stage that its
        regime uses.
      - k-induction (Bitwuzla), unbounded, 60 to 80 s
+   * - ``slice-link``
+     - A miss that waits in a request-link buffer is popped within 16
+       cycles, counted while no miss is parked or being retried.
+     - k-induction (Bitwuzla), k = 17, unbounded, 280 s
 
-The four proofs use k-induction with k = 4. The induction rests on helper
+The proofs use k-induction with k = 4, except ``slice-link``, which needs
+k = 17 because its wait counter has no helper invariant. The induction rests on helper
 invariants that place each watched miss in exactly one of the stages, the
 parked queue, the waiter masks of the valid entries (less the cores that
 the walk fill has already answered) and the fill queues while it is owed a
@@ -1293,7 +1298,8 @@ must be proved on the slice for the composition to hold:
        parked, with fill links that are always ready)
    * - S4
      - The request link is ready in every cycle.
-     - not proved
+     - not met by the design. ``slice-link`` proves a weaker form while no
+       miss is parked (below).
    * - S5
      - A fill that names a store miss has D set in both stages.
      - ``slice-dirty``, without bound, in the form below, assuming the
@@ -1304,7 +1310,14 @@ can hold a fill for up to ``B`` cycles while its copies are in use. A slice
 bound proved with an always-ready fill link meets S3 only if the slice also
 keeps its order when the link stalls. S4 is stronger than the credit flow
 of the link, which can stall a miss, so the send bound above holds only for
-a slice that takes a miss in every cycle. S5 leaves out store fills that
+a slice that takes a miss in every cycle. A request link holds two misses
+and an L1 can have eight outstanding, so the link does fill up. What the
+slice gives is that the head of the link is popped within 16 cycles while
+no miss is parked or retried (``slice-link``), so the link is never refused
+for more than 17 cycles in a row in that case. The front-end harness could
+assume that form instead of S4. Nothing bounds the wait while a miss is
+parked, because retries of parked misses and the park space both hold back
+new lookups. S5 leaves out store fills that
 carry a store fault with D clear (Svade), which the front end answers with
 the fault. S5 as written does not hold in the design. A walk for a store
 that the leaf refuses (W clear, or a U page under the privilege and SUM
@@ -1379,6 +1392,8 @@ Not covered by the response and walk proofs
 * The bound on every lookup at the core front end holds only under the
   slice obligations S3 and S4 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.
+* The pop bound of a request link holds only while no miss is parked or
+  retried, with fill links that are always ready.
 * S5 rests on the walk scheduler giving a store walk a fault, a store
   fault, a leaf that refuses the store, or D set in every stage that its
   regime uses, which is not proved on the walk scheduler. The harness holds
