@@ -1317,9 +1317,10 @@ no miss is parked or retried (``slice-link``), so the link is never refused
 for more than 17 cycles in a row in that case. The front-end harness could
 assume that form instead of S4. Nothing bounds the wait while a miss is
 parked, because retries of parked misses and the park space both hold back
-new lookups. S5 leaves out store fills that
-carry a store fault with D clear (Svade), which the front end answers with
-the fault. S5 as written does not hold in the design. A walk for a store
+new lookups.
+
+S5 leaves out store fills that carry a store fault with D clear (Svade),
+which the front end answers with the fault. S5 as written does not hold in the design. A walk for a store
 that the leaf refuses (W clear, or a U page under the privilege and SUM
 of the miss) leaves D clear without a fault, because the store fails the
 permission check of the front end and is answered with a page fault.
