@@ -1198,7 +1198,7 @@ D set in every stage that its regime uses.
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
-     - k-induction (Bitwuzla), k = 17, unbounded, 280 s
+     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
 
 The proofs use k-induction with k = 4, except ``slice-link``, which needs
 k = 17 because its wait counter has no helper invariant. The induction rests on helper

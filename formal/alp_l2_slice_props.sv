@@ -78,7 +78,9 @@ module alp_l2_slice_props
     allowed = (!has_vs || (user_ok && fill.entry.vs_perm.w && fill.entry.vs_perm.r)) &&
         (!has_g || (fill.entry.g_perm.w && fill.entry.g_perm.r));
     return fill.fault.kind != FAULT_NONE || fill.store_fault.kind != FAULT_NONE || !allowed ||
-        !alp_l2_pkg::store_needs_walk(fill.entry);
+        !alp_l2_pkg::store_needs_walk(
+        fill.entry
+    );
   endfunction
 
   logic taken [NumCores];
@@ -256,7 +258,9 @@ module alp_l2_slice_props
   store_fill_dirty :
   assert property (@(posedge clk_i)
       !rst_ni || !watched_filled[0] || !watch_store_q[0] ||
-      store_ready(watched_fill[0], watch_ctx_q[0]));
+      store_ready(
+      watched_fill[0], watch_ctx_q[0]
+  ));
   fill_in_time :
   assert property (@(posedge clk_i)
       !rst_ni || !watch_pending_q[0] || watch_age_q[0] < age_t'(FillBound));
