@@ -1250,6 +1250,10 @@ can fail:
      - ``store_fill_dirty`` fails (induction)
    * - the harness drops the assumption on store walk results
      - ``helper_store_result`` fails (induction)
+   * - lookups of core 1 wait while miss entry 0 is valid, with the link
+       bound cut to 6 cycles
+     - ``link_pop_in_time`` fails at step 12 (BMC), while the design
+       passes the same check to 13 cycles
 
 The bound on a miss that is parked is not proved. Parked misses are retried
 in order once an entry is freed or allocated, and a retried miss that finds
