@@ -18,14 +18,21 @@ Features and checks not yet built
      - Not run. The whole top is about 2.15 million cells, so layout will have
        to run unit by unit or at reduced sizes. Timing so far is the
        synthesis estimate only.
-   * - Slice miss bound for parked misses
+   * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop. A miss that is parked has no
        proved bound, because the order invariant of the parked queue has not
-       been written. The core front-end bound rests on that figure for every
-       miss (obligation S3 in ``doc/formal.rst``), and also on a request link
-       that is ready in every cycle (S4) and on store fills with D set in
-       both stages (S5), which are not proved on the slice.
+       been written. The core front-end bound assumes a fill for every miss
+       within that figure (S3 in ``doc/formal.rst``), a request link that is
+       ready in every cycle (S4) and store fills with D set in both stages
+       (S5). The slice meets only weaker forms: it pops a waiting miss within
+       16 cycles while no miss is parked (``slice-link``), and a store fill
+       faults, refuses the store or has D set in every stage that its regime
+       uses (``slice-dirty``). A store that the leaf refuses gets a fill with
+       D clear and no fault, which the front end answers with a page fault,
+       so the front-end bound does not cover it. The assumption of
+       ``slice-dirty`` on store walk results is not proved on the walk
+       scheduler.
    * - Proofs with invalidations off
      - The front-end, slice and walk bounds and the slice merge proof run
        with invalidations off, because a refused fill or a marked walk
@@ -188,6 +195,16 @@ Weaknesses
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
+   * - Stores of different privilege merged into one slice miss entry
+     - The slice miss key leaves out the privilege and SUM of a store. A
+       store that the leaf allows can join an entry walked for one that it
+       refuses, take a fill with D clear and miss again, which costs a walk.
+       Found by reading the design, not seen in a test.
+   * - Slice miss counted twice by an internal assertion
+     - By reasoning only, ``alp_l2_miss_held_once`` could fire on correct
+       behaviour if another core's fill link stalls for about six cycles
+       while an answered miss is sent again and allocates a second entry. No
+       second fill is sent. No test has shown it.
    * - Superpage install over pieces of a smaller leaf
      - A superpage install clears the way entries whose filter bits name the
        same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a
