@@ -58,13 +58,14 @@ Features and checks not yet built
        keys hold only what the links send. The stale tag attribute proof
        rests on the memory port answering only reads it took, which
        ``mem_port-responses`` proves to 15 cycles.
-   * - Missed cover points
-     - ``make coverage`` measured 97.9% of lines and 97.3% of branches, and
-       hit 119 of 129 cover points. Six G-stage PTE fault rules have no test.
-       The system tests of an AXI error among fifteen walks and during a
-       shootdown (``sys_axi_error_walks``) and of 512 GiB G-stage leaves are
-       not yet in the coverage list, so their cover points show as missed.
-       No run holds all 32 AXI IDs at once.
+   * - Cover points reached only in unit tests
+     - ``make coverage`` measured 97.9% of lines and 97.4% of branches and
+       hit all 129 cover points. Two walk cover points, a non-canonical
+       VS-stage address and a Bare address beyond the physical range, are
+       hit only by the walk unit tests, because the L1 answers such a lookup
+       with its fault before any walk. All 32 AXI IDs cannot be held at the
+       default size, so ``cp_all_ids_out`` is hit in an eight-ID top-level
+       build (``top_axi_ids8``).
    * - Walk contexts in flops
      - The sixteen walk contexts (about 750 bits each) stay in registers.
        Up to three contexts are written in one cycle and an invalidation
