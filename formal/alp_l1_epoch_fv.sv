@@ -20,16 +20,7 @@ module alp_l1_epoch_fv
     input logic         track_i
 );
 
-  function automatic alp_cfg_t small_cfg();
-    alp_cfg_t cfg = Cfg;
-    cfg.NumCores = 2;
-    cfg.NumSlices = 1;
-    cfg.NumWalkers = 2;
-    cfg.TagContexts = 2;
-    return cfg;
-  endfunction
-
-  localparam alp_cfg_t FvCfg = small_cfg();
+  localparam alp_cfg_t FvCfg = alp_fv_pkg::proof_cfg(Cfg, 2);
   localparam core_id_t CoreId = core_id_t'(1);
   localparam int unsigned HistoryDepth = FvCfg.InvHistory + 1;
   localparam int unsigned LargestTlb =

@@ -20,11 +20,7 @@ module alp_shootdown_l2_inv_fv
 );
 
   function automatic alp_cfg_t small_cfg();
-    alp_cfg_t cfg = Cfg;
-    cfg.NumCores = 2;
-    cfg.NumSlices = 1;
-    cfg.NumWalkers = 2;
-    cfg.TagContexts = 2;
+    alp_cfg_t cfg = alp_fv_pkg::proof_cfg(Cfg, 2);
     cfg.L2Sets = 4;
     return cfg;
   endfunction

@@ -10,7 +10,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_epoch.sv alp_l1_epoch_props.sv alp_l1_epoch_fv.sv --top alp_l1_epoch_fv
+read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_epoch.sv alp_l1_epoch_props.sv alp_l1_epoch_fv.sv --top alp_l1_epoch_fv
 prep -top alp_l1_epoch_fv
 flatten
 memory_map
@@ -20,5 +20,6 @@ opt -fast
 ../rtl/alp_pkg.sv
 ../rtl/alp_l1_pkg.sv
 ../rtl/alp_l1_epoch.sv
+alp_fv_pkg.sv
 alp_l1_epoch_props.sv
 alp_l1_epoch_fv.sv

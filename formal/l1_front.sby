@@ -15,7 +15,7 @@ glue: smtbmc bitwuzla
 merge: abc bmc3
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_rr_arb.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_l1_front_props.sv alp_l1_front_bind.sv alp_l1_front_fv.sv --top alp_l1_front_fv
+read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_rr_arb.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_l1_front_props.sv alp_l1_front_bind.sv alp_l1_front_fv.sv --top alp_l1_front_fv
 prep -top alp_l1_front_fv
 flatten
 memory_map
@@ -36,6 +36,7 @@ merge: chformal -remove alp_l1_front_fv/*helper_* alp_l1_front_fv/*timing_* alp_
 ../rtl/alp_resp_check.sv
 ../rtl/alp_resp.sv
 ../rtl/alp_core_front.sv
+alp_fv_pkg.sv
 alp_l1_front_props.sv
 alp_l1_front_bind.sv
 alp_l1_front_fv.sv

@@ -10,7 +10,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_l2_pkg.sv alp_l2_super.sv alp_l2_super_props.sv alp_l2_super_bind.sv alp_l2_super_fv.sv --top alp_l2_super_fv
+read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_l2_super.sv alp_l2_super_props.sv alp_l2_super_bind.sv alp_l2_super_fv.sv --top alp_l2_super_fv
 prep -top alp_l2_super_fv
 flatten
 memory_map
@@ -20,6 +20,7 @@ opt -fast
 ../rtl/alp_pkg.sv
 ../rtl/alp_l2_pkg.sv
 ../rtl/alp_l2_super.sv
+alp_fv_pkg.sv
 alp_l2_super_props.sv
 alp_l2_super_bind.sv
 alp_l2_super_fv.sv

@@ -18,7 +18,7 @@ receipt: smtbmc bitwuzla
 after: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_way_props.sv alp_l2_way_bind.sv alp_l2_way_fv.sv --top alp_l2_way_fv
+read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_way_props.sv alp_l2_way_bind.sv alp_l2_way_fv.sv --top alp_l2_way_fv
 prep -top alp_l2_way_fv
 flatten
 memory_map
@@ -41,6 +41,7 @@ after: chformal -assert2assume alp_l2_way_fv/*l2_receipt_* alp_l2_way_fv/*l2_rec
 ../rtl/alp_l2_fill.sv
 ../rtl/alp_l2_fill_queue.sv
 ../rtl/alp_l2_slice.sv
+alp_fv_pkg.sv
 alp_l2_way_props.sv
 alp_l2_way_bind.sv
 alp_l2_way_fv.sv

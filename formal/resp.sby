@@ -10,7 +10,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_l1_pkg.sv alp_l1_rr_arb.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front_props.sv alp_resp_inv.sv alp_resp_fv.sv --top alp_resp_fv
+read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_rr_arb.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front_props.sv alp_resp_inv.sv alp_resp_fv.sv --top alp_resp_fv
 prep -top alp_resp_fv
 flatten
 memory_map
@@ -24,6 +24,7 @@ chformal -remove alp_resp_fv/*in_time
 ../rtl/alp_perm_check.sv
 ../rtl/alp_resp_check.sv
 ../rtl/alp_resp.sv
+alp_fv_pkg.sv
 alp_core_front_props.sv
 alp_resp_inv.sv
 alp_resp_fv.sv

@@ -10,7 +10,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_tag_pkg.sv alp_tag_cache.sv alp_tag_cache_props.sv alp_tag_cache_bind.sv alp_tag_cache_fv.sv --top alp_tag_cache_fv
+read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_tag_pkg.sv alp_tag_cache.sv alp_tag_cache_props.sv alp_tag_cache_bind.sv alp_tag_cache_fv.sv --top alp_tag_cache_fv
 prep -top alp_tag_cache_fv
 flatten
 memory_map
@@ -20,6 +20,7 @@ opt -fast
 ../rtl/alp_pkg.sv
 ../rtl/alp_tag_pkg.sv
 ../rtl/alp_tag_cache.sv
+alp_fv_pkg.sv
 alp_tag_cache_props.sv
 alp_tag_cache_bind.sv
 alp_tag_cache_fv.sv

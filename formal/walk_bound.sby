@@ -19,10 +19,10 @@ cover: timeout 1800
 smtbmc bitwuzla
 
 [script]
-progress: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
-reach: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
-latency: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0
-cover: read_slang -D FORMAL -D ALP_WALK_COVER -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+progress: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
+reach: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
+latency: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0
+cover: read_slang -D FORMAL -D ALP_WALK_COVER -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
 prep -top alp_walk_sched_fv
 flatten
 memory_map
@@ -37,6 +37,7 @@ opt -fast
 ../rtl/alp_walk_queue.sv
 ../rtl/alp_walk_step.sv
 ../rtl/alp_walk_sched.sv
+alp_fv_pkg.sv
 alp_walk_bound_props.sv
 alp_walk_bound_bind.sv
 alp_walk_sched_fv.sv

@@ -10,7 +10,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_inv_props.sv alp_walk_inv_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
+read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_inv_props.sv alp_walk_inv_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
 prep -top alp_walk_sched_fv
 flatten
 memory_map
@@ -25,6 +25,7 @@ opt -fast
 ../rtl/alp_walk_queue.sv
 ../rtl/alp_walk_step.sv
 ../rtl/alp_walk_sched.sv
+alp_fv_pkg.sv
 alp_walk_inv_props.sv
 alp_walk_inv_bind.sv
 alp_walk_sched_fv.sv

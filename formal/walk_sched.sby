@@ -24,11 +24,11 @@ safety: smtbmc bitwuzla
 bound: abc bmc3
 
 [script]
-safety: read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=14 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
-sv39: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=1 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
-sv48: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=2 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
-sv39x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=3 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
-sv48x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=4 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
+safety: read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=14 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
+sv39: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=1 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
+sv48: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=2 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
+sv39x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=3 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
+sv48x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=4 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
 prep -top alp_walk_sched_fv
 flatten
 memory_map
@@ -45,6 +45,7 @@ bound: chformal -remove alp_walk_sched_fv/*result_for_walk alp_walk_sched_fv/*on
 ../rtl/alp_walk_queue.sv
 ../rtl/alp_walk_step.sv
 ../rtl/alp_walk_sched.sv
+alp_fv_pkg.sv
 alp_walk_sched_props.sv
 alp_walk_sched_bind.sv
 alp_walk_sched_fv.sv
