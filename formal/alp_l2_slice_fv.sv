@@ -47,11 +47,7 @@ module alp_l2_slice_fv
 );
 
   function automatic alp_cfg_t small_cfg();
-    alp_cfg_t cfg = Cfg;
-    cfg.NumCores = NumCores;
-    cfg.NumSlices = 1;
-    cfg.NumWalkers = 2;
-    cfg.TagContexts = 2;
+    alp_cfg_t cfg = alp_fv_pkg::proof_cfg(Cfg, NumCores);
     cfg.L2Sets = Sets;
     cfg.SliceMissEntries = MissEntries;
     cfg.SuperEntries = SuperEntries;

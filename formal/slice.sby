@@ -36,7 +36,7 @@ reach: smtbmc yices
 [script]
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
-output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free)
+output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free)
 --pycode-end--
 prep -top alp_l2_slice_fv
 flatten
@@ -75,6 +75,7 @@ reach: chformal -remove -assert
 
 [files]
 ../rtl/alp_pkg.sv
+alp_fv_pkg.sv
 ../rtl/alp_l2_pkg.sv
 ../rtl/alp_ram_sp.sv
 ../rtl/alp_l2_ways.sv
