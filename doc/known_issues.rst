@@ -175,13 +175,18 @@ Weaknesses
        a cycle. Since the first run the core front end was cut by 14% and
        the walk scheduler by 12% in cells, and the slice by 19% before its
        RAM macros.
+   * - CI run time
+     - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
+       against an aim of half an hour. The 38 proofs take about 28 minutes
+       of it with four in parallel, the four bounded single-walk proofs
+       being the longest.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The four walk-bound proofs take 3 to 8 minutes
-       of CPU each, so ``make formal`` exceeds 10 minutes.
+       have hit their limits. The four bounded single-walk proofs take 3 to
+       11 minutes each, so ``make formal`` exceeds 10 minutes.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
