@@ -106,6 +106,7 @@ package slice_tb_pkg;
     int version;
     bit vs_d;
     bit g_d;
+    bit user;
     longint revoked_at[int];
 
     function int pages();
@@ -401,6 +402,44 @@ package slice_tb_pkg;
       INV_HFENCE_GVMA: return is_virtual(item.regime) && vmid_match;
       default: return !item.has_range || (item.first <= op.hpa_last && item.last >= op.hpa_first);
     endcase
+  endfunction
+
+  // Store check of the core front end, from the ISA: privilege against U, SUM of the
+  // stage's own status register, R and W in every stage of the regime
+  function automatic bit store_permitted(entry_t entry, xlate_ctx_t ctx);
+    bit user;
+    bit sum;
+    bit vs_ok;
+    bit g_ok;
+    user = ctx.priv == PRIV_U;
+    sum = entry.regime == REGIME_TWO ? ctx.vs_sum : ctx.sum;
+    vs_ok = entry.vs_perm.r && entry.vs_perm.w &&
+        (user ? entry.vs_perm.u : (!entry.vs_perm.u || sum));
+    g_ok = entry.g_perm.r && entry.g_perm.w;
+    case (entry.regime)
+      REGIME_SINGLE: return vs_ok;
+      REGIME_TWO: return vs_ok && g_ok;
+      REGIME_GONLY: return g_ok;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Merge rule of store misses: the walk of a supervisor store with SUM set is refused only
+  // where every store is, other walks serve stores of their own privilege and SUM
+  function automatic bit store_walk_serves(xlate_ctx_t walked, xlate_ctx_t other);
+    regime_e regime;
+    bit walked_user;
+    bit walked_sum;
+    bit other_user;
+    bit other_sum;
+    regime = alp_regime(walked);
+    if (regime != REGIME_SINGLE && regime != REGIME_TWO) return 1'b1;
+    walked_user = walked.priv == PRIV_U;
+    other_user = other.priv == PRIV_U;
+    walked_sum = regime == REGIME_TWO ? walked.vs_sum : walked.sum;
+    other_sum = regime == REGIME_TWO ? other.vs_sum : other.sum;
+    if (walked_user) return other_user;
+    return walked_sum || (!other_user && !other_sum);
   endfunction
 
   function automatic bit epoch_after(epoch_t a, epoch_t b);

@@ -1002,6 +1002,203 @@ task automatic test_leaf512_guest();
   run_phase("leaf512_guest random", 4000);
 endtask
 
+// Fill messages to one L1 miss so far
+function automatic int fills_of(int core, int id);
+  return fills_taken[core][id];
+endfunction
+
+// One answered miss of core 0 sent again while core 1 holds the first entry's answer back
+task automatic resend_round(string name, vpn_t first_page, vpn_t second_page, int expect_walks);
+  int walks_before;
+  int core0_before;
+  int core1_before[MissIds];
+  longint held_before;
+  longint start;
+  int stalled_hits;
+  walks_before = walk_requests;
+  core0_before = fills_of(0, 0);
+  for (int id = 0; id < MissIds; id++) core1_before[id] = fills_of(1, id);
+  held_before = double_held;
+
+  // Stall core 1's fill link behind hits to resident pages
+  hold_pop[1] = 1'b1;
+  stalled_hits = LinkDepth + 1;
+  for (int nth = 0; nth < stalled_hits; nth++) begin
+    void'(start_miss(1, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, nth % 2).base, ACC_LOAD, 1'b0));
+  end
+  clocks(30);
+  if (!(fill_valid[1] && !fill_ready[1])) fail({name, ": core 1 fill link not stalled"});
+
+  // Merge misses of cores 0 and 1 into one walk
+  hold_walks = 1'b1;
+  void'(start_miss(0, CtxSingleA, first_page, ACC_LOAD, 1'b0));
+  void'(start_miss(1, CtxSingleA, first_page, ACC_FETCH, 1'b0));
+  clocks(30);
+  if (walk_requests - walks_before != 1) begin
+    fail($sformatf("%s: %0d walks for two merged misses", name, walk_requests - walks_before));
+  end
+
+  // Answer core 0, then send its miss entry again at once
+  hold_walks = 1'b0;
+  start = cycle;
+  while (l1[0][0].busy && cycle - start < 300) clocks(1);
+  if (l1[0][0].busy) fail({name, ": core 0 was not answered beside the stalled link"});
+  void'(start_miss(0, CtxSingleA, second_page, ACC_LOAD, 1'b0));
+  if (!l1[0][0].busy) fail({name, ": core 0 did not reuse its first miss entry"});
+  clocks(40);
+  $display("%s: %0d cycles with one L1 miss named by two slice entries", name,
+           double_held - held_before);
+  if (double_held == held_before) fail({name, ": the second entry was not allocated in time"});
+
+  // Release core 1 and check one answer per miss
+  hold_pop[1] = 1'b0;
+  drain(name);
+  if (fills_of(0, 0) - core0_before != 2) begin
+    fail($sformatf("%s: core 0 miss 0 took %0d fills for two misses", name,
+                   fills_of(0, 0) - core0_before));
+  end
+  for (int id = 0; id < MissIds; id++) begin
+    int expect_fills;
+    expect_fills = (id < stalled_hits || id == DtlbIds) ? 1 : 0;
+    if (fills_of(1, id) - core1_before[id] != expect_fills) begin
+      fail($sformatf("%s: core 1 miss %0d took %0d fills, expected %0d", name, id,
+                     fills_of(1, id) - core1_before[id], expect_fills));
+    end
+  end
+  if (walk_requests - walks_before != expect_walks) begin
+    fail($sformatf("%s: %0d walks, expected %0d", name, walk_requests - walks_before,
+                   expect_walks));
+  end
+  $display("%s: %0d walks, every miss answered once", name, walk_requests - walks_before);
+endtask
+
+task automatic test_answered_resend();
+  tb_leaf bad;
+  pop_rate = 1000;
+  walk_ready_rate = 1000;
+  walk_min = 2;
+  walk_max = 6;
+  if (Cores < 2) fail("answered_resend needs two cores");
+  if (LinkDepth + 1 >= DtlbIds) fail("answered_resend needs a DTLB miss entry beyond the stall");
+  install(0, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, 0).base);
+  install(0, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, 1).base);
+
+  $display("answered_resend: core 0 misses another page while its old entry waits for core 1");
+  resend_round("answered_resend other page", leaf_of(PoolAsid1, SIZE_4K, 2).base,
+               leaf_of(PoolAsid1, SIZE_4K, 3).base, 2);
+
+  $display("answered_resend: core 0 misses the same faulting page again");
+  bad = null;
+  foreach (world.leaves[index]) begin
+    if (bad == null && world.leaves[index].pool == PoolAsid1 && world.leaves[index].fault) begin
+      bad = world.leaves[index];
+    end
+  end
+  resend_round("answered_resend fault page", bad.base, bad.base, 2);
+endtask
+
+// Two stores to one page with the privilege and SUM of each, and the walks they take
+typedef struct {
+  string name;
+  int kind;
+  bit user_page;
+  priv_e first_priv;
+  bit first_sum;
+  bit first_vs_sum;
+  priv_e second_priv;
+  bit second_sum;
+  bit second_vs_sum;
+  access_e access;
+  bit same_cycle;
+  int walks;
+} store_round_t;
+
+task automatic store_round(store_round_t round, tb_leaf leaf);
+  int walks_before;
+  longint remisses_before;
+  longint start;
+  walks_before = walk_requests;
+  remisses_before = store_remisses;
+  leaf.user = round.user_page;
+  leaf.vs_d = 1'b0;
+  leaf.g_d = 1'b0;
+  hold_walks = 1'b1;
+
+  // Send the first store and wait for its walk unless both go together
+  miss_priv = round.first_priv;
+  miss_sum = round.first_sum;
+  miss_vs_sum = round.first_vs_sum;
+  void'(start_miss(0, round.kind, leaf.base, round.access, 1'b0));
+  if (!round.same_cycle) begin
+    start = cycle;
+    while (walk_requests == walks_before && cycle - start < 200) clocks(1);
+  end
+  miss_priv = round.second_priv;
+  miss_sum = round.second_sum;
+  miss_vs_sum = round.second_vs_sum;
+  void'(start_miss(1, round.kind, leaf.base, round.access, 1'b0));
+  miss_priv = PRIV_S;
+  miss_sum = 1'b0;
+  miss_vs_sum = 1'b0;
+  clocks(40);
+  hold_walks = 1'b0;
+  drain(round.name);
+
+  $display("store_priv: %s, %0d walks (expected %0d), %0d stores answered with D clear", round.name,
+           walk_requests - walks_before, round.walks, store_remisses - remisses_before);
+  if (walk_requests - walks_before != round.walks) begin
+    fail($sformatf("%s: %0d walks, expected %0d", round.name, walk_requests - walks_before,
+                   round.walks));
+  end
+  if (store_remisses != remisses_before) begin
+    fail($sformatf("%s: a store missed again after its answer", round.name));
+  end
+endtask
+
+task automatic test_store_priv();
+  store_round_t rounds[$];
+  pop_rate = 1000;
+  walk_ready_rate = 1000;
+  walk_min = 4;
+  walk_max = 8;
+  if (Cores < 2) fail("store_priv needs two cores");
+  rounds = '{
+      '{"user page, supervisor store then user store", CtxSingleA, 1, PRIV_S, 0, 0, PRIV_U, 0, 0,
+        ACC_STORE, 0, 2},
+      '{"user page, supervisor store then supervisor store with SUM", CtxSingleA, 1, PRIV_S, 0, 0,
+        PRIV_S, 1, 0, ACC_STORE, 0, 2},
+      '{"user page, supervisor store with SUM then user store", CtxSingleA, 1, PRIV_S, 1, 0,
+        PRIV_U, 0, 0, ACC_STORE, 0, 1},
+      '{"user page, user store then supervisor store with SUM", CtxSingleA, 1, PRIV_U, 0, 0,
+        PRIV_S, 1, 0, ACC_STORE, 0, 2},
+      '{"supervisor page, user store then supervisor store", CtxSingleA, 0, PRIV_U, 0, 0, PRIV_S,
+        0, 0, ACC_STORE, 0, 2},
+      '{"supervisor page, two supervisor stores", CtxSingleA, 0, PRIV_S, 0, 0, PRIV_S, 0, 0,
+        ACC_STORE, 0, 1},
+      '{"user page, two user stores with different SUM", CtxSingleA, 1, PRIV_U, 0, 0, PRIV_U, 1, 0,
+        ACC_STORE, 0, 1},
+      '{"user page, supervisor AMO then user AMO", CtxSingleA, 1, PRIV_S, 0, 0, PRIV_U, 0, 0,
+        ACC_AMO, 0, 2},
+      '{"user page, supervisor and user store in the same cycle", CtxSingleA, 1, PRIV_S, 0, 0,
+        PRIV_U, 0, 0, ACC_STORE, 1, 2},
+      '{"two-stage user page, VS store with only sstatus.SUM then VU store", CtxTwoA, 1, PRIV_S,
+        1, 0, PRIV_U, 0, 0, ACC_STORE, 0, 2},
+      '{"two-stage user page, VS store with vsstatus.SUM then VU store", CtxTwoA, 1, PRIV_S, 0, 1,
+        PRIV_U, 0, 0, ACC_STORE, 0, 1},
+      '{"G-stage only, VU store then VS store", CtxGOnly, 1, PRIV_U, 0, 0, PRIV_S, 0, 0,
+        ACC_STORE, 0, 1}
+  };
+  foreach (rounds[index]) begin
+    int pool;
+    case (rounds[index].kind)
+      CtxTwoA: pool = PoolVmA;
+      CtxGOnly: pool = PoolGuest;
+      default: pool = PoolAsid1;
+    endcase
+    store_round(rounds[index], leaf_of(pool, SIZE_4K, pool == PoolGuest ? index % 4 : 4 + index));
+  end
+endtask
+
 // Test selection and result
 initial begin
   string name;
@@ -1048,6 +1245,8 @@ initial begin
     "park_order": test_park_order();
     "leaf512": test_leaf512();
     "leaf512_guest": test_leaf512_guest();
+    "answered_resend": test_answered_resend();
+    "store_priv": test_store_priv();
     default: begin
       $display("FAIL: unknown test %s", name);
       $fatal(1, "test");

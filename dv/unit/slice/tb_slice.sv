@@ -119,6 +119,9 @@ module tb;
   int refresh_mode;
   bit any_tlb;
   bit first_cycle_check;
+  priv_e miss_priv;
+  bit miss_sum;
+  bit miss_vs_sum;
 
   // Statistics
   longint answered;
@@ -127,6 +130,9 @@ module tb;
   longint hits_seen;
   longint ops_done;
   longint pops_seen;
+  longint store_remisses;
+  longint double_held;
+  int fills_taken[Cores][MissIds];
 
   function automatic void fail(string message);
     errors++;
@@ -297,8 +303,9 @@ module tb;
     return ctrl.shared_ids || miss.kind == CtxBare || record.core == core_id_t'(core);
   endfunction
 
-  // Check the answer of one waiting miss against the reference
-  function automatic void check_answer(int core, int id, l1_fill_t item);
+  // Check the answer of one waiting miss against the reference. A store that its own check
+  // allows but that is answered with D clear would miss again at the core, so it is sent again.
+  function automatic bit check_answer(int core, int id, l1_fill_t item);
     l1_miss_t miss;
     entry_t entry;
     tb_leaf leaf;
@@ -317,7 +324,7 @@ module tb;
 
     if (entry.vpn != miss.req.vpn[EntryVpnWidth-1:0]) begin
       fail($sformatf("%s answered for page %h", who, entry.vpn));
-      return;
+      return 1'b1;
     end
     if (entry.regime != alp_regime(miss.req.ctx)) begin
       fail($sformatf("%s answered in regime %s", who, entry.regime.name()));
@@ -330,7 +337,7 @@ module tb;
       fill_t got;
       if (!delivered.exists(serial)) begin
         fail($sformatf("%s answered by unknown walk %0d", who, serial));
-        return;
+        return 1'b1;
       end
       source = delivered[serial];
       expect_fill = source.fill;
@@ -343,6 +350,10 @@ module tb;
       end
       if (writes(miss.req.access) && !writes(source.req.access)) begin
         fail({who, " store answered by a load walk"});
+      end
+      if (writes(miss.req.access) && writes(source.req.access) &&
+          !store_walk_serves(source.req.ctx, miss.req.ctx)) begin
+        fail({who, " store merged into the walk of a store with another privilege or SUM"});
       end
       if (!ctrl.shared_ids && miss.kind != CtxBare && source.req.core != core_id_t'(core)) begin
         fail({who, " merged across cores with private IDs"});
@@ -361,17 +372,17 @@ module tb;
     // Translation against the page tables
     if (leaf == null) begin
       if (!fault) fail({who, " unmapped page answered"});
-      return;
+      return 1'b1;
     end
     if (leaf.fault) begin
       if (item.fill.fault.kind != FAULT_PAGE) begin
         fail({who, " expected a page fault"});
       end
-      return;
+      return 1'b1;
     end
     if (fault) begin
       fail({who, " unexpected fault"});
-      return;
+      return 1'b1;
     end
     found = 1'b0;
     for (int ver = 0; ver <= leaf.version; ver++) begin
@@ -384,7 +395,8 @@ module tb;
       fail($sformatf("%s stale ppn %h, leaf %0d is at v%0d", who, entry.ppn, leaf.id, leaf.version
            ));
     end
-    if (writes(miss.req.access) && item.fill.store_fault.kind == FAULT_NONE) begin
+    if (writes(miss.req.access) && item.fill.store_fault.kind == FAULT_NONE &&
+        store_permitted(entry, miss.req.ctx)) begin
       bit dirty;
       case (entry.regime)
         REGIME_SINGLE: dirty = entry.vs_perm.d;
@@ -392,8 +404,12 @@ module tb;
         REGIME_GONLY: dirty = entry.g_perm.d;
         default: dirty = 1'b1;
       endcase
-      if (!dirty) fail({who, " store answered with D clear"});
+      if (!dirty) begin
+        fail({who, " store allowed by the leaf answered with D clear"});
+        return 1'b0;
+      end
     end
+    return 1'b1;
   endfunction
 
   // A fill popped from the L1's receive buffer
@@ -404,14 +420,18 @@ module tb;
     for (int id = 0; id < MissIds; id++) begin
       if (item.waiters[id]) begin
         miss = l1[core][id];
+        fills_taken[core][id]++;
         if (!miss.busy || miss.queued) begin
           fail($sformatf("core %0d fill for miss %0d that does not wait", core, id));
           continue;
         end
         accept = l1_accepts(item, miss);
-        if (accept) begin
+        if (accept && !check_answer(core, id, item)) begin
+          store_remisses++;
+          l1[core][id].queued = 1'b1;
+          send_queue[core].push_back(id);
+        end else if (accept) begin
           latencies.push_back(last_latency - miss.link_at);
-          check_answer(core, id, item);
           l1[core][id].busy = 1'b0;
           answered++;
           last_answer = cycle;
@@ -511,6 +531,11 @@ module tb;
         item.access = (any_tlb && id >= DtlbIds) ? ACC_FETCH : access;
         item.walk_required = walk_required;
         item.ctx = make_ctx(kind, adue);
+        if (kind != CtxBare) begin
+          item.ctx.priv = miss_priv;
+          item.ctx.sum = miss_sum;
+          item.ctx.vs_sum = miss_vs_sum;
+        end
         l1[core][id].busy = 1'b1;
         l1[core][id].queued = 1'b1;
         l1[core][id].req = item;
@@ -555,6 +580,7 @@ module tb;
     xlate_ctx_t ctx;
     vpn_t vpn;
     int version;
+    bit store_ok;
     result = '0;
     ctx = item.req.ctx;
     vpn = item.req.vpn;
@@ -574,16 +600,21 @@ module tb;
     version = leaf.version;
     item.leaf_id = leaf.id;
     item.version = version;
-    if (writes(item.req.access) && adue) begin
-      if (leaf.regime != REGIME_GONLY) leaf.vs_d = 1'b1;
-      if (is_virtual(leaf.regime)) leaf.g_d = 1'b1;
-    end
     result.entry.global_page = leaf.global_page;
     result.entry.size = leaf.piece(version);
     result.entry.leaf_size = leaf.leaf_size;
     result.entry.ppn = leaf.ppn_of(vpn, version);
-    result.entry.vs_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0, d: leaf.vs_d};
-    result.entry.g_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, d: leaf.g_d};
+    result.entry.vs_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: leaf.user, d: 1'b0};
+    result.entry.g_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, d: 1'b0};
+
+    // Set D only for a store that the leaf allows to the walking request
+    store_ok = writes(item.req.access) && store_permitted(result.entry, ctx);
+    if (store_ok && adue) begin
+      if (leaf.regime != REGIME_GONLY) leaf.vs_d = 1'b1;
+      if (is_virtual(leaf.regime)) leaf.g_d = 1'b1;
+    end
+    result.entry.vs_perm.d = leaf.vs_d;
+    result.entry.g_perm.d = leaf.g_d;
     result.entry.tag_attr = leaf.tag_of(version);
     // Map a virtual leaf through a G-stage leaf of the same size
     if (is_virtual(leaf.regime)) begin
@@ -591,7 +622,7 @@ module tb;
       result.g_leaf_512g = leaf.leaf_size == SIZE_512G;
     end
     if (leaf.fault) result.fault.kind = FAULT_PAGE;
-    if (writes(item.req.access) && !adue) begin
+    if (store_ok && !adue) begin
       bit dirty;
       case (leaf.regime)
         REGIME_SINGLE: dirty = leaf.vs_d;
@@ -982,6 +1013,22 @@ module tb;
     end
   end
 
+  // Cycles in which one L1 miss is named by two valid slice miss entries
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int core = 0; core < Cores; core++) begin
+        for (int id = 0; id < MissIds; id++) begin
+          int holders;
+          holders = 0;
+          for (int entry = 0; entry < Cfg.SliceMissEntries; entry++) begin
+            holders += dut.u_miss.valid_q[entry] && dut.u_miss.waiters_q[entry][core][id];
+          end
+          if (holders > 1) double_held++;
+        end
+      end
+    end
+  end
+
   function automatic void report_coverage();
     string line;
     line = "coverage:";
@@ -1039,6 +1086,9 @@ module tb;
     generate_misses = 1'b0;
     hold_walks = 1'b0;
     ctx_choice = -1;
+    miss_priv = PRIV_S;
+    miss_sum = 1'b0;
+    miss_vs_sum = 1'b0;
     ctrl = '0;
     ctrl.shared_ids = 1'b1;
     for (int core = 0; core < Cores; core++) begin
