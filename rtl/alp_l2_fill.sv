@@ -244,6 +244,22 @@ module alp_l2_fill
   alp_l2_fill_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) install_s3_i |-> state_q == HoldFlight);
 
+  // Each L1 miss waits on one entry, once. The bits of a core that the answered entry has
+  // already served are left out, because that core may send the same miss again meanwhile.
+  for (genvar core = 0; core < NumCores; core++) begin : gen_held_once
+    for (genvar bit_index = 0; bit_index < L1MissMaskWidth; bit_index++) begin : gen_bit
+      logic [Entries-1:0] holders;
+      for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
+        logic served;
+        assign served = state_q == HoldSend && index == slice_miss_id_t'(entry) && sent_q[core];
+        assign holders[entry] = entry_valid_i[entry] && waiters_i[entry][core][bit_index] &&
+            !served;
+      end
+      alp_l2_fill_held_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
+    end
+  end
+
   for (genvar core = 0; core < NumCores; core++) begin : gen_push
     alp_l2_fill_push_wanted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -298,18 +298,6 @@ module alp_l2_miss
   end
 
 `ifndef SYNTHESIS
-  // Each L1 miss waits on one entry, once
-  for (genvar core = 0; core < NumCores; core++) begin : gen_held_once
-    for (genvar bit_index = 0; bit_index < L1MissMaskWidth; bit_index++) begin : gen_bit
-      logic [Entries-1:0] holders;
-      for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
-        assign holders[entry] = valid_q[entry] && waiters_q[entry][core][bit_index];
-      end
-      alp_l2_miss_held_once :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
-    end
-  end
-
   for (genvar first = 0; first < Entries; first++) begin : gen_unique
     for (genvar second = first + 1; second < Entries; second++) begin : gen_pair
       logic both_open;
