@@ -15,9 +15,10 @@ module alp_l2_miss
     input logic shared_ids_i,
 
     // Compare in S3
-    input  lookup_key_t               s3_key_i,
-    input  logic                      s3_store_i,
-    output logic        [Entries-1:0] s3_match_o,
+    input  lookup_key_t                s3_key_i,
+    input  logic                       s3_store_i,
+    input  store_class_t               s3_class_i,
+    output logic         [Entries-1:0] s3_match_o,
 
     // Merge, allocate or park in S4
     input logic                           s4_valid_i,
@@ -82,19 +83,23 @@ module alp_l2_miss
   slice_miss_id_t walk_index_q;
   epoch_t walk_epoch_q;
 
-  // Form each entry's key from its stored miss
+  // Form each entry's key and store class from its stored miss
   lookup_key_t key[Entries];
+  store_class_t class_bits[Entries];
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_key
     assign key[entry] = key_of(req_q[entry].core, req_q[entry].vpn, req_q[entry].ctx);
+    assign class_bits[entry] = store_class_of(req_q[entry].ctx);
   end
 
-  // Compare against open entries
+  // Compare against open entries, a store only against store walks that serve it
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_compare
     logic key_match;
+    logic store_match;
     assign key_match = same_key(key[entry], s3_key_i, shared_ids_i);
+    assign store_match = store_q[entry] && store_walk_serves(class_bits[entry], s3_class_i);
     assign s3_match_o[entry] = valid_q[entry] && open_q[entry] && key_match &&
-        (!s3_store_i || store_q[entry]);
+        (!s3_store_i || store_match);
   end
 
   // Count free entries
@@ -302,10 +307,14 @@ module alp_l2_miss
     for (genvar second = first + 1; second < Entries; second++) begin : gen_pair
       logic both_open;
       logic same_page;
+      logic same_class;
       logic same;
       assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
       assign same_page = same_key(key[first], key[second], shared_ids_i);
-      assign same = same_page && store_q[first] == store_q[second];
+      assign same_class = store_walk_serves(class_bits[first], class_bits[second]) &&
+          store_walk_serves(class_bits[second], class_bits[first]);
+      assign same = same_page && store_q[first] == store_q[second] &&
+          (!store_q[first] || same_class);
 
       alp_l2_miss_open_unique :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(both_open && same));
@@ -321,7 +330,8 @@ module alp_l2_miss
 
   alp_l2_miss_merge_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index]);
+      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index] &&
+      store_walk_serves(class_bits[merge_index], store_class_of(s4_req_i.ctx)));
 
   alp_l2_miss_merge_not_freed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -466,11 +466,15 @@ module alp_l2_slice
   logic same_page_as_s4;
   logic s3_store;
   logic s4_store;
+  logic s4_serves;
   logic same_as_s4;
+  store_class_t s3_class;
   assign same_page_as_s4 = same_key(s3_key_q, s4_key_q, shared_ids);
   assign s3_store = access_writes(s3_req_q.access);
   assign s4_store = access_writes(s4_req_q.access);
-  assign same_as_s4 = same_page_as_s4 && (!s3_store || s4_store);
+  assign s3_class = store_class_of(s3_req_q.ctx);
+  assign s4_serves = s4_store && store_walk_serves(store_class_of(s4_req_q.ctx), s3_class);
+  assign same_as_s4 = same_page_as_s4 && (!s3_store || s4_serves);
 
   logic forward_capture;
   assign forward_capture = install_commit && s2_valid_q && (install_super || s2_set_q == s3_set_q);
@@ -617,7 +621,8 @@ module alp_l2_slice
       .rst_ni             (rst_ni),
       .shared_ids_i       (shared_ids),
       .s3_key_i           (s3_key_q),
-      .s3_store_i         (access_writes(s3_req_q.access)),
+      .s3_store_i         (s3_store),
+      .s3_class_i         (s3_class),
       .s3_match_o         (s3_miss_match),
       .s4_valid_i         (s4_valid_q),
       .s4_req_i           (s4_req_q),

@@ -1181,6 +1181,8 @@ task automatic test_store_priv();
         ACC_AMO, 0, 2},
       '{"user page, supervisor and user store in the same cycle", CtxSingleA, 1, PRIV_S, 0, 0,
         PRIV_U, 0, 0, ACC_STORE, 1, 2},
+      '{"user page, two user stores with different SUM in the same cycle", CtxSingleA, 1, PRIV_U,
+        0, 0, PRIV_U, 1, 0, ACC_STORE, 1, 1},
       '{"two-stage user page, VS store with only sstatus.SUM then VU store", CtxTwoA, 1, PRIV_S,
         1, 0, PRIV_U, 0, 0, ACC_STORE, 0, 2},
       '{"two-stage user page, VS store with vsstatus.SUM then VU store", CtxTwoA, 1, PRIV_S, 0, 1,
