@@ -435,9 +435,9 @@ package slice_tb_pkg;
     regime = alp_regime(walked);
     if (regime != REGIME_SINGLE && regime != REGIME_TWO) return 1'b1;
     walked_user = walked.priv == PRIV_U;
-    other_user = other.priv == PRIV_U;
-    walked_sum = regime == REGIME_TWO ? walked.vs_sum : walked.sum;
-    other_sum = regime == REGIME_TWO ? other.vs_sum : other.sum;
+    other_user  = other.priv == PRIV_U;
+    walked_sum  = regime == REGIME_TWO ? walked.vs_sum : walked.sum;
+    other_sum   = regime == REGIME_TWO ? other.vs_sum : other.sum;
     if (walked_user) return other_user;
     return walked_sum || (!other_user && !other_sum);
   endfunction

@@ -1018,10 +1018,10 @@ task automatic resend_round(string name, vpn_t first_page, vpn_t second_page, in
   walks_before = walk_requests;
   core0_before = fills_of(0, 0);
   for (int id = 0; id < MissIds; id++) core1_before[id] = fills_of(1, id);
-  held_before = double_held;
+  held_before  = double_held;
 
   // Stall core 1's fill link behind hits to resident pages
-  hold_pop[1] = 1'b1;
+  hold_pop[1]  = 1'b1;
   stalled_hits = LinkDepth + 1;
   for (int nth = 0; nth < stalled_hits; nth++) begin
     void'(start_miss(1, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, nth % 2).base, ACC_LOAD, 1'b0));
@@ -1054,20 +1054,22 @@ task automatic resend_round(string name, vpn_t first_page, vpn_t second_page, in
   hold_pop[1] = 1'b0;
   drain(name);
   if (fills_of(0, 0) - core0_before != 2) begin
-    fail($sformatf("%s: core 0 miss 0 took %0d fills for two misses", name,
-                   fills_of(0, 0) - core0_before));
+    fail($sformatf(
+         "%s: core 0 miss 0 took %0d fills for two misses", name, fills_of(0, 0) - core0_before));
   end
   for (int id = 0; id < MissIds; id++) begin
     int expect_fills;
+    int taken;
     expect_fills = (id < stalled_hits || id == DtlbIds) ? 1 : 0;
-    if (fills_of(1, id) - core1_before[id] != expect_fills) begin
-      fail($sformatf("%s: core 1 miss %0d took %0d fills, expected %0d", name, id,
-                     fills_of(1, id) - core1_before[id], expect_fills));
+    taken = fills_of(1, id) - core1_before[id];
+    if (taken != expect_fills) begin
+      fail($sformatf(
+           "%s: core 1 miss %0d took %0d fills, expected %0d", name, id, taken, expect_fills));
     end
   end
   if (walk_requests - walks_before != expect_walks) begin
-    fail($sformatf("%s: %0d walks, expected %0d", name, walk_requests - walks_before,
-                   expect_walks));
+    fail($sformatf("%s: %0d walks, expected %0d", name, walk_requests - walks_before, expect_walks
+         ));
   end
   $display("%s: %0d walks, every miss answered once", name, walk_requests - walks_before);
 endtask
@@ -1084,8 +1086,8 @@ task automatic test_answered_resend();
   install(0, CtxSingleA, leaf_of(PoolAsid1, SIZE_4K, 1).base);
 
   $display("answered_resend: core 0 misses another page while its old entry waits for core 1");
-  resend_round("answered_resend other page", leaf_of(PoolAsid1, SIZE_4K, 2).base,
-               leaf_of(PoolAsid1, SIZE_4K, 3).base, 2);
+  resend_round("answered_resend other page", leaf_of(PoolAsid1, SIZE_4K, 2).base, leaf_of(
+               PoolAsid1, SIZE_4K, 3).base, 2);
 
   $display("answered_resend: core 0 misses the same faulting page again");
   bad = null;
@@ -1097,21 +1099,32 @@ task automatic test_answered_resend();
   resend_round("answered_resend fault page", bad.base, bad.base, 2);
 endtask
 
-// Two stores to one page with the privilege and SUM of each, and the walks they take
+// Privilege and SUM of a store, S or U with sstatus.SUM (Sum) or vsstatus.SUM (VsSum) set
+typedef enum int {
+  StoreS,
+  StoreSSum,
+  StoreSVsSum,
+  StoreU,
+  StoreUSum
+} store_rights_e;
+
+// Two stores to one page with the rights of each, and the walks they take
 typedef struct {
   string name;
   int kind;
   bit user_page;
-  priv_e first_priv;
-  bit first_sum;
-  bit first_vs_sum;
-  priv_e second_priv;
-  bit second_sum;
-  bit second_vs_sum;
+  store_rights_e first;
+  store_rights_e second;
   access_e access;
   bit same_cycle;
   int walks;
 } store_round_t;
+
+function automatic void set_rights(store_rights_e rights);
+  miss_priv = rights inside {StoreU, StoreUSum} ? PRIV_U : PRIV_S;
+  miss_sum = rights inside {StoreSSum, StoreUSum};
+  miss_vs_sum = rights == StoreSVsSum;
+endfunction
 
 task automatic store_round(store_round_t round, tb_leaf leaf);
   int walks_before;
@@ -1125,21 +1138,15 @@ task automatic store_round(store_round_t round, tb_leaf leaf);
   hold_walks = 1'b1;
 
   // Send the first store and wait for its walk unless both go together
-  miss_priv = round.first_priv;
-  miss_sum = round.first_sum;
-  miss_vs_sum = round.first_vs_sum;
+  set_rights(round.first);
   void'(start_miss(0, round.kind, leaf.base, round.access, 1'b0));
   if (!round.same_cycle) begin
     start = cycle;
     while (walk_requests == walks_before && cycle - start < 200) clocks(1);
   end
-  miss_priv = round.second_priv;
-  miss_sum = round.second_sum;
-  miss_vs_sum = round.second_vs_sum;
+  set_rights(round.second);
   void'(start_miss(1, round.kind, leaf.base, round.access, 1'b0));
-  miss_priv = PRIV_S;
-  miss_sum = 1'b0;
-  miss_vs_sum = 1'b0;
+  set_rights(StoreS);
   clocks(40);
   hold_walks = 1'b0;
   drain(round.name);
@@ -1147,8 +1154,8 @@ task automatic store_round(store_round_t round, tb_leaf leaf);
   $display("store_priv: %s, %0d walks (expected %0d), %0d stores answered with D clear", round.name,
            walk_requests - walks_before, round.walks, store_remisses - remisses_before);
   if (walk_requests - walks_before != round.walks) begin
-    fail($sformatf("%s: %0d walks, expected %0d", round.name, walk_requests - walks_before,
-                   round.walks));
+    fail($sformatf(
+         "%s: %0d walks, expected %0d", round.name, walk_requests - walks_before, round.walks));
   end
   if (store_remisses != remisses_before) begin
     fail($sformatf("%s: a store missed again after its answer", round.name));
@@ -1162,40 +1169,31 @@ task automatic test_store_priv();
   walk_min = 4;
   walk_max = 8;
   if (Cores < 2) fail("store_priv needs two cores");
-  rounds = '{
-      '{"user page, supervisor store then user store", CtxSingleA, 1, PRIV_S, 0, 0, PRIV_U, 0, 0,
-        ACC_STORE, 0, 2},
-      '{"user page, supervisor store then supervisor store with SUM", CtxSingleA, 1, PRIV_S, 0, 0,
-        PRIV_S, 1, 0, ACC_STORE, 0, 2},
-      '{"user page, supervisor store with SUM then user store", CtxSingleA, 1, PRIV_S, 1, 0,
-        PRIV_U, 0, 0, ACC_STORE, 0, 1},
-      '{"user page, user store then supervisor store with SUM", CtxSingleA, 1, PRIV_U, 0, 0,
-        PRIV_S, 1, 0, ACC_STORE, 0, 2},
-      '{"supervisor page, user store then supervisor store", CtxSingleA, 0, PRIV_U, 0, 0, PRIV_S,
-        0, 0, ACC_STORE, 0, 2},
-      '{"supervisor page, two supervisor stores", CtxSingleA, 0, PRIV_S, 0, 0, PRIV_S, 0, 0,
-        ACC_STORE, 0, 1},
-      '{"user page, two user stores with different SUM", CtxSingleA, 1, PRIV_U, 0, 0, PRIV_U, 1, 0,
-        ACC_STORE, 0, 1},
-      '{"user page, supervisor AMO then user AMO", CtxSingleA, 1, PRIV_S, 0, 0, PRIV_U, 0, 0,
-        ACC_AMO, 0, 2},
-      '{"user page, supervisor and user store in the same cycle", CtxSingleA, 1, PRIV_S, 0, 0,
-        PRIV_U, 0, 0, ACC_STORE, 1, 2},
-      '{"user page, two user stores with different SUM in the same cycle", CtxSingleA, 1, PRIV_U,
-        0, 0, PRIV_U, 1, 0, ACC_STORE, 1, 1},
-      '{"two-stage user page, VS store with only sstatus.SUM then VU store", CtxTwoA, 1, PRIV_S,
-        1, 0, PRIV_U, 0, 0, ACC_STORE, 0, 2},
-      '{"two-stage user page, VS store with vsstatus.SUM then VU store", CtxTwoA, 1, PRIV_S, 0, 1,
-        PRIV_U, 0, 0, ACC_STORE, 0, 1},
-      '{"G-stage only, VU store then VS store", CtxGOnly, 1, PRIV_U, 0, 0, PRIV_S, 0, 0,
-        ACC_STORE, 0, 1}
-  };
+
+  // Walks expected from the merge rule of store misses
+  rounds.push_back('{"U page, S then U", CtxSingleA, 1, StoreS, StoreU, ACC_STORE, 0, 2});
+  rounds.push_back('{"U page, S then S+SUM", CtxSingleA, 1, StoreS, StoreSSum, ACC_STORE, 0, 2});
+  rounds.push_back('{"U page, S+SUM then U", CtxSingleA, 1, StoreSSum, StoreU, ACC_STORE, 0, 1});
+  rounds.push_back('{"U page, U then S+SUM", CtxSingleA, 1, StoreU, StoreSSum, ACC_STORE, 0, 2});
+  rounds.push_back('{"S page, U then S", CtxSingleA, 0, StoreU, StoreS, ACC_STORE, 0, 2});
+  rounds.push_back('{"S page, S then S", CtxSingleA, 0, StoreS, StoreS, ACC_STORE, 0, 1});
+  rounds.push_back('{"U page, U then U+SUM", CtxSingleA, 1, StoreU, StoreUSum, ACC_STORE, 0, 1});
+  rounds.push_back('{"U page, AMO of S then of U", CtxSingleA, 1, StoreS, StoreU, ACC_AMO, 0, 2});
+  rounds.push_back('{"U page, S and U together", CtxSingleA, 1, StoreS, StoreU, ACC_STORE, 1, 2});
+  rounds.push_back('{"U page, U and U with SUM together", CtxSingleA, 1, StoreU, StoreUSum,
+                   ACC_STORE, 1, 1});
+  rounds.push_back('{"two-stage U page, VS with sstatus.SUM then VU", CtxTwoA, 1, StoreSSum, StoreU,
+                   ACC_STORE, 0, 2});
+  rounds.push_back('{"two-stage U page, VS with vsstatus.SUM then VU", CtxTwoA, 1, StoreSVsSum,
+                   StoreU, ACC_STORE, 0, 1});
+  rounds.push_back('{"G-stage only, VU then VS", CtxGOnly, 1, StoreU, StoreS, ACC_STORE, 0, 1});
+
   foreach (rounds[index]) begin
     int pool;
     case (rounds[index].kind)
-      CtxTwoA: pool = PoolVmA;
+      CtxTwoA:  pool = PoolVmA;
       CtxGOnly: pool = PoolGuest;
-      default: pool = PoolAsid1;
+      default:  pool = PoolAsid1;
     endcase
     store_round(rounds[index], leaf_of(pool, SIZE_4K, pool == PoolGuest ? index % 4 : 4 + index));
   end

@@ -351,8 +351,13 @@ module tb;
       if (writes(miss.req.access) && !writes(source.req.access)) begin
         fail({who, " store answered by a load walk"});
       end
-      if (writes(miss.req.access) && writes(source.req.access) &&
-          !store_walk_serves(source.req.ctx, miss.req.ctx)) begin
+      if (writes(
+              miss.req.access
+          ) && writes(
+              source.req.access
+          ) && !store_walk_serves(
+              source.req.ctx, miss.req.ctx
+          )) begin
         fail({who, " store merged into the walk of a store with another privilege or SUM"});
       end
       if (!ctrl.shared_ids && miss.kind != CtxBare && source.req.core != core_id_t'(core)) begin
@@ -395,8 +400,11 @@ module tb;
       fail($sformatf("%s stale ppn %h, leaf %0d is at v%0d", who, entry.ppn, leaf.id, leaf.version
            ));
     end
-    if (writes(miss.req.access) && item.fill.store_fault.kind == FAULT_NONE &&
-        store_permitted(entry, miss.req.ctx)) begin
+    if (writes(
+            miss.req.access
+        ) && item.fill.store_fault.kind == FAULT_NONE && store_permitted(
+            entry, miss.req.ctx
+        )) begin
       bit dirty;
       case (entry.regime)
         REGIME_SINGLE: dirty = entry.vs_perm.d;
@@ -614,8 +622,8 @@ module tb;
       if (is_virtual(leaf.regime)) leaf.g_d = 1'b1;
     end
     result.entry.vs_perm.d = leaf.vs_d;
-    result.entry.g_perm.d = leaf.g_d;
-    result.entry.tag_attr = leaf.tag_of(version);
+    result.entry.g_perm.d  = leaf.g_d;
+    result.entry.tag_attr  = leaf.tag_of(version);
     // Map a virtual leaf through a G-stage leaf of the same size
     if (is_virtual(leaf.regime)) begin
       result.gpa_vpn[EntryVpnWidth-1:0] = leaf.gpa_of(vpn) [EntryVpnWidth-1:0];
