@@ -307,14 +307,15 @@ module alp_l2_miss
     for (genvar second = first + 1; second < Entries; second++) begin : gen_pair
       logic both_open;
       logic same_page;
-      logic same_class;
+      logic first_serves;
+      logic second_serves;
       logic same;
       assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
       assign same_page = same_key(key[first], key[second], shared_ids_i);
-      assign same_class = store_walk_serves(class_bits[first], class_bits[second]) &&
-          store_walk_serves(class_bits[second], class_bits[first]);
+      assign first_serves = store_walk_serves(class_bits[first], class_bits[second]);
+      assign second_serves = store_walk_serves(class_bits[second], class_bits[first]);
       assign same = same_page && store_q[first] == store_q[second] &&
-          (!store_q[first] || same_class);
+          (!store_q[first] || (first_serves && second_serves));
 
       alp_l2_miss_open_unique :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(both_open && same));
@@ -326,12 +327,13 @@ module alp_l2_miss
       merge |-> valid_q[merge_index] && !waiters_q[merge_index][s4_core][s4_req_i.miss_id]);
 
   logic merge_store;
-  assign merge_store = merge && access_writes(s4_req_i.access);
+  logic merge_serves;
+  assign merge_store  = merge && access_writes(s4_req_i.access);
+  assign merge_serves = store_walk_serves(class_bits[merge_index], store_class_of(s4_req_i.ctx));
 
   alp_l2_miss_merge_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index] &&
-      store_walk_serves(class_bits[merge_index], store_class_of(s4_req_i.ctx)));
+      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index] && merge_serves);
 
   alp_l2_miss_merge_not_freed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

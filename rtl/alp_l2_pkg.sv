@@ -206,7 +206,7 @@ package alp_l2_pkg;
     class_bits.sum = 1'b1;
     if (regime == REGIME_SINGLE || regime == REGIME_TWO) begin
       class_bits.user = ctx.priv == PRIV_U;
-      class_bits.sum = ctx.virt ? ctx.vs_sum : ctx.sum;
+      class_bits.sum  = ctx.virt ? ctx.vs_sum : ctx.sum;
     end
     return class_bits;
   endfunction
