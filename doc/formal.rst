@@ -1402,9 +1402,10 @@ Not covered by the response and walk proofs
 * S5 rests on the walk scheduler giving a store walk a fault, a store
   fault, a leaf that refuses the store, or D set in every stage that its
   regime uses, which is not proved on the walk scheduler. The harness holds
-  the privilege, SUM and MXR of every miss fixed, so it does not cover two
-  stores with different privilege or SUM that join one miss entry (the
-  lookup key leaves these out). The second can then get a fill with D clear
-  that it is allowed to use and miss again.
+  the privilege, SUM and MXR of every miss fixed, so the rule that a store
+  joins only a store walk of the same privilege and SUM, or of an S-mode
+  store with SUM set, is not proved. It is checked in simulation by
+  ``slice_store_priv`` and by the assertions ``alp_l2_miss_merge_store``
+  and ``alp_l2_miss_open_unique``.
 * The slice bound covers misses that are never parked. A parked miss has
   no proved bound.

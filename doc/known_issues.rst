@@ -201,16 +201,19 @@ Weaknesses
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
-   * - Stores of different privilege merged into one slice miss entry
-     - The slice miss key leaves out the privilege and SUM of a store. A
-       store that the leaf allows can join an entry walked for one that it
-       refuses, take a fill with D clear and miss again, which costs a walk.
+   * - Store walks in the slice chosen by privilege and SUM
+     - A store joins a slice miss entry only if the entry's walk sets D
+       wherever the leaf allows the joining store. The leaf is not known at
+       that point, so some pairs walk twice where one walk would have
+       served. In ``slice_store_priv`` a U-mode store followed by an S-mode
+       store with SUM set takes 2 walks on a U page, where 1 would have
+       served. Before the rule, 6 of its 13 rounds answered an allowed
+       store with D clear, and that store walked again after its answer.
+   * - Stores of different privilege merged in one L1
+     - The L1 miss entries of one core ignore privilege and SUM when they
+       merge. A store that the leaf allows can still join an L1 entry sent
+       for a store that it refuses, be answered with D clear and walk again.
        Found by reading the design, not seen in a test.
-   * - Slice miss counted twice by an internal assertion
-     - By reasoning only, ``alp_l2_miss_held_once`` could fire on correct
-       behaviour if another core's fill link stalls for about six cycles
-       while an answered miss is sent again and allocates a second entry. No
-       second fill is sent. No test has shown it.
    * - Superpage install over pieces of a smaller leaf
      - A superpage install clears the way entries whose filter bits name the
        same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a

@@ -455,8 +455,22 @@ Miss entries and the park buffer
 Eight miss entries merge misses for the same key and page from all cores,
 D and I alike. The key is the regime, the ASID (single-stage and two-stage),
 the VMID (V = 1) and the core (while IDs are private, except for Bare). A
-store or AMO merges only into an entry opened by a store. A miss right
-behind an allocating miss for the same page merges into the new entry in S4.
+store or AMO merges only into an entry opened by a store whose walk sets D
+wherever the leaf allows the merging store. The walk's store check reads the
+privilege and the SUM bit of the stage (``vsstatus.SUM`` when V is 1), so
+the entry must have been opened by a store of the same privilege and SUM, or
+by an S-mode store with SUM set, which the leaf refuses only where it
+refuses every store. SUM is ignored for U-mode stores, and in Bare and
+G-stage-only translation no privilege is checked, so there any store walk
+serves. MXR does not take part, because it widens reads only. A miss right
+behind an allocating miss for the same page merges into the new entry in S4
+under the same rule.
+
+The rule can cost a walk. A U-mode store walk followed by an S-mode store
+with SUM set gives two walks, although on a U page the first fill would
+have served the second store, because the leaf is not known when the
+second store arrives. In exchange, the slice never answers a store that its
+own check allows with D clear, which would send it back for a second walk.
 
 A new miss allocates only while more entries are free than parked misses and
 retries in flight claim, which lets parked misses go first. Otherwise it is

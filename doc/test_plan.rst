@@ -326,6 +326,20 @@ L2 slice
        512 GiB G-stage leaves in four 1 GiB regions, HFENCE.GVMA at the base
        of one leaf and 300 GiB into another, the pieces of a neighbouring
        leaf and of another VMID kept
+   * - ``slice_answered_resend``
+     - two cores merged on one walk while core 1's fill link is stalled
+       behind three hits, core 0 answered and its miss entry sent again at
+       once, to another page and to the same faulting page. A second slice
+       entry then names the same L1 miss for 35 cycles per round. Each
+       round checks 2 walks, exactly one fill per miss of either core and
+       every miss answered
+   * - ``slice_store_priv``
+     - two stores or AMOs to one page in 13 rounds of privilege, SUM
+       (``sstatus.SUM`` or ``vsstatus.SUM``), U or S page, regime and arrival
+       (one after the other, or in one cycle through the merge in S4). The
+       walk count of each round follows the store merge rule of the slice,
+       no store that its own check allows is answered with D clear, and the
+       walker model sets D only for a store that the leaf allows
 
 Walk subsystem
 ~~~~~~~~~~~~~~
@@ -1002,6 +1016,11 @@ Merges, resources and errors
        store walks
      - ``merge``, ``fill_meet`` (core front end), ``slice_merge``,
        ``top_merges``, ``top_merged_outcomes``
+   * - stores of different privilege or SUM on one page in the slice
+     - ``slice_store_priv``
+   * - an answered miss sent again while its slice entry still answers
+       another core
+     - ``slice_answered_resend``
    * - private IDs keep cores apart in the slice, merges and walk caches
      - ``slice_merge``, ``slice_random``, ``sys_s4_private_ids``
    * - L1 miss entries and waiting buffer full
@@ -1213,8 +1232,9 @@ Limits of the comparison
 
 Two cases lie outside ``ref_consistency``, and in both a merged waiter's
 answer can differ from ``predict``. A merged store that has the privilege
-the starting store lacked, on a two-stage page with VS-stage D = 0 under
-Svadu, is answered with a tag-table fault of the fill, while its own walk
+the starting store lacked (only one core's L1 miss entries still merge
+such stores), on a two-stage page with VS-stage D = 0 under Svadu, is
+answered with a tag-table fault of the fill, while its own walk
 would first fault on the implicit write of the D update when the G stage
 refuses writes to the table page. A waiter whose ``mstatus.MXR`` differs
 from the walk's can meet a different G-stage result for the walk's
