@@ -214,6 +214,13 @@ Weaknesses
        merge. A store that the leaf allows can still join an L1 entry sent
        for a store that it refuses, be answered with D clear and walk again.
        Found by reading the design, not seen in a test.
+   * - Slice misses that differ in ``ADUE`` or ``PBMTE``
+     - The slice miss key leaves out the Svadu and Svpbmt enables of the
+       miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
+       ``menvcfg`` or ``henvcfg`` differ can share one walk, and the second
+       then takes a result (for example a page fault for A = 0 under Svade)
+       that its own walk would not give. Found by reading the design, not
+       seen in a test.
    * - Superpage install over pieces of a smaller leaf
      - A superpage install clears the way entries whose filter bits name the
        same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a
