@@ -622,7 +622,10 @@ before relying on the new attributes.
 
 ``SHARED_IDS`` = 1 declares that ASIDs and VMIDs name the same address space
 on every core. While it is 0 (the ISA's rule, and the reset value), the shared
-structures keep each core's translations apart. Software changes it only
+structures keep each core's translations apart. While it is 1, every core must
+also run with the same ``ADUE`` and ``PBMTE`` bits in ``menvcfg`` and in
+``henvcfg``, because a walk, a slice entry and a walk-cache entry made for one
+core then serve the others, and the block does not check this. Software changes it only
 while the cores are not translating, and then removes every cached
 translation with a global SFENCE.VMA and a global HFENCE.GVMA, both without
 operands.

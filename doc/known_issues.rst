@@ -219,7 +219,9 @@ Weaknesses
        miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
        ``menvcfg`` or ``henvcfg`` differ can share one walk, and the second
        then takes a result (for example a page fault for A = 0 under Svade)
-       that its own walk would not give. Found by reading the design, not
+       that its own walk would not give. The interface specification now
+       requires equal enables on every core while ``SHARED_IDS`` is set, and
+       the block does not check that rule. Found by reading the design, not
        seen in a test.
    * - Superpage install over pieces of a smaller leaf
      - A superpage install clears the way entries whose filter bits name the
