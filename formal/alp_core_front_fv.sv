@@ -12,6 +12,7 @@ module alp_core_front_fv
     parameter int unsigned TlbEntries = 2,
     parameter int unsigned WaitEntries = 4,
     parameter int unsigned FillLatency = NumTlbs * L1MissPerTlb,
+    parameter int unsigned LinkBound = 1,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Misses = NumTlbs * L1MissPerTlb
 ) (
@@ -32,8 +33,13 @@ module alp_core_front_fv
     input logic                   req_vmid_i   [L1Ports],
     input logic    [         7:0] req_bits_i   [L1Ports],
 
+    // Rights of every store, fixed for the run
+    input priv_e fixed_priv_i,
+    input logic  fixed_sum_i,
+    input logic  fixed_vs_sum_i,
+
     // Request link and fill buffer
-    input logic                        miss_ready_i,
+    input logic                        link_pop_i,
     input logic                        fill_load_i,
     input logic         [  Misses-1:0] fill_waiters_i,
     input page_size_e                  fill_size_i,
@@ -57,9 +63,11 @@ module alp_core_front_fv
   localparam alp_cfg_t FvCfg = small_cfg();
 
   // Phase bounds, each proved below, and the response bound they add up to
-  localparam int unsigned SendBound = Misses - 1;
+  localparam int unsigned StallBound = LinkBound;
+  localparam int unsigned SendBound = (Misses - 1) * (StallBound + 1) + StallBound;
+  localparam int unsigned PopBound = SendBound + 2 + StallBound + 2 * LinkBound;
   localparam int unsigned BlockBound = WaitEntries + 1;
-  localparam int unsigned EntryBound = SendBound + 2 + FillLatency * (BlockBound + 1) + BlockBound;
+  localparam int unsigned EntryBound = PopBound + FillLatency * (BlockBound + 1) + BlockBound;
   localparam int unsigned CandBound = EntryBound;
   localparam int unsigned ReplayBound = WaitEntries - 1;
   localparam int unsigned ParkBound = (CandBound + 1) * (WaitEntries - 1) + CandBound;
@@ -68,7 +76,7 @@ module alp_core_front_fv
   localparam int unsigned LastPipe = 2;
   localparam int unsigned FirstPipe = 2 + RoundBound + LastPipe;
   localparam int unsigned ResponseBound = 2 + RoundBound + FirstPipe;
-  localparam int unsigned GhostWidth = 12;
+  localparam int unsigned GhostWidth = 14;
 
   typedef logic [GhostWidth-1:0] ghost_t;
 
@@ -84,6 +92,31 @@ module alp_core_front_fv
       2'd2: return AtpSv48;
       default: return AtpBare;
     endcase
+  endfunction
+
+  // Regime of a lookup from the context fields that the L1 keeps
+  function automatic regime_e regime_of(l1_ctx_t ctx);
+    if (ctx.priv == PRIV_M) return REGIME_BARE;
+    if (ctx.root_mode == AtpBare) return ctx.virt ? REGIME_GONLY : REGIME_BARE;
+    return ctx.virt ? REGIME_TWO : REGIME_SINGLE;
+  endfunction
+
+  // A store answered from this translation faults, is refused, or finds D set in every stage
+  // of its regime. The rights are the fixed ones, and the check is the front end's.
+  function automatic logic store_ready(vs_perm_t vs_perm, g_perm_t g_perm, fault_e fault,
+                                       fault_e store_fault, regime_e regime);
+    logic has_vs;
+    logic has_g;
+    logic user_ok;
+    logic allowed;
+    logic clean;
+    has_vs = regime inside {REGIME_SINGLE, REGIME_TWO};
+    has_g = regime inside {REGIME_TWO, REGIME_GONLY};
+    user_ok = fixed_priv_i == PRIV_U ? vs_perm.u :
+        (!vs_perm.u || (regime == REGIME_TWO ? fixed_vs_sum_i : fixed_sum_i));
+    allowed = (!has_vs || (user_ok && vs_perm.w && vs_perm.r)) && (!has_g || (g_perm.w && g_perm.r));
+    clean = (has_vs && !vs_perm.d) || (has_g && !g_perm.d);
+    return fault != FAULT_NONE || store_fault != FAULT_NONE || !allowed || !clean;
   endfunction
 
   // Tags are only carried, so a watched tag of zero and one other tag stand for all values
@@ -142,9 +175,11 @@ module alp_core_front_fv
     assign dtlb_req[port] = req[port];
   end
 
+  logic link_ready;
+
   assign itlb_req_valid[0] = req_valid_i[ItlbPortIndex];
   assign itlb_req[0] = req[ItlbPortIndex];
-  assign miss_ready[0] = miss_ready_i;
+  assign miss_ready[0] = link_ready;
 
   alp_core_front #(
       .Cfg   (FvCfg),
@@ -267,13 +302,72 @@ module alp_core_front_fv
   assume_ports_apart :
   assume property (@(posedge clk_i) ports_apart);
 
-  // Slice side: the request link is always ready
-  assume_miss_ready :
-  assume property (@(posedge clk_i) miss_ready_i);
+  // Stores keep the fixed privilege and SUM, because merged stores share one walk
+  logic   fixed_held;
+  priv_e  fixed_priv_q;
+  logic   fixed_sum_q;
+  logic   fixed_vs_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    fixed_priv_q <= fixed_priv_i;
+    fixed_sum_q <= fixed_sum_i;
+    fixed_vs_sum_q <= fixed_vs_sum_i;
+  end
+
+  assign fixed_held = !started_q || (fixed_priv_i == fixed_priv_q && fixed_sum_i == fixed_sum_q &&
+      fixed_vs_sum_i == fixed_vs_sum_q);
+
+  assume_fixed_held :
+  assume property (@(posedge clk_i) fixed_held);
+
+  for (genvar port = 0; port < L1Ports; port++) begin : gen_store_rights
+    logic rights_ok;
+    assign rights_ok = !req_valid_i[port] || !alp_l1_is_store(req_access_i[port]) ||
+        (req_priv_i[port] == fixed_priv_i && req_bits_i[port][7] == fixed_sum_i &&
+         req_bits_i[port][5] == fixed_vs_sum_i);
+    assume_store_rights :
+    assume property (@(posedge clk_i) rights_ok);
+  end
+
+  // Slice side: a receive buffer of two misses, its head popped within LinkBound cycles
+  localparam int unsigned LinkDepth = 2;
+
+  logic        [           1:0] link_count_q;
+  l1_miss_id_t [LinkDepth-1:0]  link_id_q;
+  ghost_t                       head_age_q;
+  ghost_t                       link_wait_q;
+  logic                         link_push;
+  logic                         link_pop;
+  logic        [           1:0] link_write;
+
+  assign link_ready = link_count_q != 2'(LinkDepth);
+  assign link_push = miss_valid[0] && link_ready;
+  assign link_pop = link_pop_i && link_count_q != '0;
+  assign link_write = link_pop ? link_count_q - 1'b1 : link_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_count_q <= '0;
+      head_age_q <= '0;
+      link_wait_q <= '0;
+    end else begin
+      link_count_q <= link_count_q + 2'(link_push) - 2'(link_pop);
+      if (link_pop || link_count_q == '0) head_age_q <= '0;
+      else head_age_q <= ghost_step(head_age_q);
+      link_wait_q <= (miss_valid[0] && !link_ready) ? ghost_step(link_wait_q) : '0;
+    end
+    if (link_pop) link_id_q[0] <= link_id_q[1];
+    if (link_push) link_id_q[link_write[0]] <= miss[0].miss_id;
+  end
+
+  assume_link_pop :
+  assume property (@(posedge clk_i)
+      link_count_q == '0 || int'(head_age_q) < LinkBound - 1 || link_pop_i);
 
   // Slice side: every miss taken on the link is owed one fill, of its own page, by the
   // FillLatency-th cycle in which the fill buffer can take one
   logic     [  Misses-1:0] entry_store;
+  regime_e  [  Misses-1:0] entry_regime;
   logic     [  Misses-1:0] owed_q;
   logic     [PageBits-1:0] owed_page_q  [Misses];
   ghost_t   [  Misses-1:0] owed_age_q;
@@ -307,9 +401,18 @@ module alp_core_front_fv
       for (int unsigned index = 0; index < Misses; index++) begin
         if (fill_new && fill_waiters_i[index]) owed_q[index] <= 1'b0;
       end
-      if (miss_valid[0] && miss_ready_i) owed_q[miss[0].miss_id] <= 1'b1;
+      if (link_pop) owed_q[link_id_q[0]] <= 1'b1;
       if (fill_free) fill_valid_q <= fill_load_i;
     end
+  end
+
+  ghost_t [Misses-1:0] pushed_age_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < Misses; index++) begin
+      pushed_age_q[index] <= ghost_step(pushed_age_q[index]);
+    end
+    if (link_push) pushed_age_q[miss[0].miss_id] <= '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -319,10 +422,10 @@ module alp_core_front_fv
         owed_wait_q[index] <= ghost_step(owed_wait_q[index]);
       end
     end
-    if (miss_valid[0] && miss_ready_i) begin
-      owed_page_q[miss[0].miss_id] <= miss[0].vpn[PageBits-1:0];
-      owed_age_q[miss[0].miss_id]  <= '0;
-      owed_wait_q[miss[0].miss_id] <= '0;
+    if (link_push) owed_page_q[miss[0].miss_id] <= miss[0].vpn[PageBits-1:0];
+    if (link_pop) begin
+      owed_age_q[link_id_q[0]]  <= '0;
+      owed_wait_q[link_id_q[0]] <= '0;
     end
   end
 
@@ -351,10 +454,25 @@ module alp_core_front_fv
   assume property (@(posedge clk_i)
       !fill_new || (fill_waiters_i != '0 && (fill_waiters_i & ~owed_q) == '0 && same_page));
 
-  // A walk started for a store sets D in both stages, else a store would miss without end
-  assume_fill_dirty :
-  assume property (@(posedge clk_i)
-      !fill_new || (fill_waiters_i & entry_store) == '0 || fill_dirty_i == 2'b11);
+  // A fill that names a store miss is ready for the store, in the regime that the miss carried
+  logic fill_store_ok;
+
+  always_comb begin
+    vs_perm_t vs_perm;
+    g_perm_t  g_perm;
+    vs_perm = {fill_perms_i[7:4], fill_dirty_i[1]};
+    g_perm = {fill_perms_i[3:1], fill_dirty_i[0]};
+    fill_store_ok = 1'b1;
+    for (int unsigned index = 0; index < Misses; index++) begin
+      if (fill_waiters_i[index] && entry_store[index] &&
+          !store_ready(vs_perm, g_perm, fill_fault_i, fill_store_fault_i, entry_regime[index])) begin
+        fill_store_ok = 1'b0;
+      end
+    end
+  end
+
+  assume_fill_store :
+  assume property (@(posedge clk_i) !fill_new || fill_store_ok);
 
   for (genvar index = 0; index < Misses; index++) begin : gen_fill_due
     logic due;
@@ -385,13 +503,21 @@ module alp_core_front_fv
   copy_index_t [  Waits-1:0]                wait_copy;
   logic        [ Misses-1:0][          1:0] entry_state;
   logic        [ Misses-1:0]                entry_walk;
+  regime_e     [  Waits-1:0]                wait_regime;
+  logic        [  Waits-1:0]                wait_rights;
+  logic        [ Misses-1:0]                entry_buffered;
+  int unsigned                              buffered_count[Misses];
   logic        [ Misses-1:0]                entry_home;
   logic        [ Misses-1:0]                entry_busy;
   logic        [ Misses-1:0]                entry_allocate;
   logic        [ Misses-1:0]                entry_link;
   logic        [ Misses-1:0]                entry_fill;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_stale;
-  logic        [NumTlbs-1:0][CopySlots-1:0] copy_dirty;
+  vs_perm_t    [NumTlbs-1:0][CopySlots-1:0] copy_vs_perm;
+  g_perm_t     [NumTlbs-1:0][CopySlots-1:0] copy_g_perm;
+  fault_e      [NumTlbs-1:0][CopySlots-1:0] copy_fault;
+  fault_e      [NumTlbs-1:0][CopySlots-1:0] copy_store_fault;
+  regime_e     [NumTlbs-1:0]                cand_regime;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_walked;
   logic        [NumTlbs-1:0]                cand_valid;
   wait_index_t [NumTlbs-1:0]                cand_index;
@@ -410,6 +536,10 @@ module alp_core_front_fv
     assign wait_store[waiter] = alp_l1_is_store(dut.u_resp.waiter_q[waiter].req.access);
     assign wait_miss[waiter]  = dut.u_resp.waiter_q[waiter].miss;
     assign wait_copy[waiter]  = dut.u_resp.waiter_q[waiter].copy;
+    assign wait_regime[waiter] = regime_of(dut.u_resp.waiter_q[waiter].req.ctx);
+    assign wait_rights[waiter] = dut.u_resp.waiter_q[waiter].req.ctx.priv == fixed_priv_i &&
+        dut.u_resp.waiter_q[waiter].req.ctx.sum == fixed_sum_i &&
+        dut.u_resp.waiter_q[waiter].req.ctx.vs_sum == fixed_vs_sum_i;
   end
 
   for (genvar index = 0; index < L1MissPerTlb; index++) begin : gen_entry_view
@@ -425,11 +555,17 @@ module alp_core_front_fv
     assign entry_allocate[L1MissPerTlb+index] = dut.u_itlb.u_miss.allocate[index];
     assign copy_stale[0][index] = dut.u_dtlb.u_miss.copy_stale_q[index];
     assign copy_stale[ItlbIndex][index] = dut.u_itlb.u_miss.copy_stale_q[index];
-    assign copy_dirty[0][index] = dut.u_dtlb.u_miss.copy_q[index].vs_perm.d &&
-        dut.u_dtlb.u_miss.copy_q[index].g_perm.d;
-    assign copy_dirty[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].vs_perm.d &&
-        dut.u_itlb.u_miss.copy_q[index].g_perm.d;
     assign copy_walked[0][index] = dut.u_dtlb.u_miss.copy_q[index].gpa_valid;
+    assign entry_regime[index] = regime_of(dut.u_dtlb.u_miss.key_q[index].ctx);
+    assign entry_regime[L1MissPerTlb+index] = regime_of(dut.u_itlb.u_miss.key_q[index].ctx);
+    assign copy_vs_perm[0][index] = dut.u_dtlb.u_miss.copy_q[index].vs_perm;
+    assign copy_vs_perm[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].vs_perm;
+    assign copy_g_perm[0][index] = dut.u_dtlb.u_miss.copy_q[index].g_perm;
+    assign copy_g_perm[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].g_perm;
+    assign copy_fault[0][index] = dut.u_dtlb.u_miss.copy_q[index].fault.kind;
+    assign copy_fault[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].fault.kind;
+    assign copy_store_fault[0][index] = dut.u_dtlb.u_miss.copy_q[index].store_fault.kind;
+    assign copy_store_fault[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].store_fault.kind;
     assign copy_walked[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].gpa_valid;
   end
 
@@ -437,6 +573,10 @@ module alp_core_front_fv
     assign entry_busy[entry] = entry_state[entry] != '0;
     assign entry_link[entry] = dut.link_valid_q[0] && dut.link_q[0].miss_id == l1_miss_id_t'(entry);
     assign entry_fill[entry] = fill_valid_q && fill_q.waiters[entry];
+    assign buffered_count[entry] =
+        int'(link_count_q != '0 && link_id_q[0] == l1_miss_id_t'(entry)) +
+        int'(link_count_q == 2'd2 && link_id_q[1] == l1_miss_id_t'(entry));
+    assign entry_buffered[entry] = buffered_count[entry] != 0;
   end
 
   for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_cand_view
@@ -445,6 +585,7 @@ module alp_core_front_fv
     assign cand_walk[tlb]  = dut.u_resp.cand_key_q[tlb].walk_required;
     assign cand_home[tlb]  = dut.u_resp.cand_key_q[tlb].slice == '0;
     assign cand_store[tlb] = alp_l1_is_store(dut.u_resp.cand_key_q[tlb].access);
+    assign cand_regime[tlb] = regime_of(dut.u_resp.cand_key_q[tlb].ctx);
     assign park_done[tlb]  = dut.park_done[tlb];
   end
 
@@ -523,23 +664,49 @@ module alp_core_front_fv
   // Fill buffer contents
   logic fill_sane;
 
-  assign fill_sane = !fill_valid_q || (fill_q.waiters != '0 && fill_q.fill.epoch == '0 &&
-      ((fill_q.waiters & entry_store) == '0 ||
-       (fill_q.fill.entry.vs_perm.d && fill_q.fill.entry.g_perm.d)));
+  always_comb begin
+    fill_sane = !fill_valid_q || (fill_q.waiters != '0 && fill_q.fill.epoch == '0);
+    for (int unsigned index = 0; index < Misses; index++) begin
+      if (fill_valid_q && fill_q.waiters[index] && entry_store[index] &&
+          !store_ready(fill_q.fill.entry.vs_perm, fill_q.fill.entry.g_perm, fill_q.fill.fault.kind,
+                       fill_q.fill.store_fault.kind, entry_regime[index])) begin
+        fill_sane = 1'b0;
+      end
+    end
+  end
 
   helper_fill_sane :
   assert property (@(posedge clk_i) !rst_ni || fill_sane);
+
+  // The link as a whole: the buffer holds at most two misses and its head leaves in time
+  logic link_sane;
+
+  assign link_sane = link_count_q <= 2'(LinkDepth) && int'(head_age_q) < LinkBound &&
+      int'(link_wait_q) <= StallBound &&
+      (!(dut.link_valid_q[0] && !link_ready) || link_wait_q <= head_age_q) &&
+      (link_count_q != '0 || head_age_q == '0);
+
+  helper_link :
+  assert property (@(posedge clk_i) !rst_ni || link_sane);
 
   // Follow each miss entry from allocation to its fill
   for (genvar entry = 0; entry < Misses; entry++) begin : gen_entry_bound
     logic [2:0] link_distance;
     logic sending;
     int unsigned places;
+    int unsigned stall_left;
+    logic buffered_in_time;
 
     assign sending = entry_state[entry] == EntrySend;
     assign link_distance = 3'(entry) - dut.gen_link[0].u_send_arb.pointer_q;
-    assign places = int'(sending) + int'(entry_link[entry]) + int'(owed_q[entry]) +
-        int'(entry_fill[entry]);
+    assign places = int'(sending) + int'(entry_link[entry]) + buffered_count[entry] +
+        int'(owed_q[entry]) + int'(entry_fill[entry]);
+    assign stall_left = dut.link_valid_q[0] ? StallBound - int'(link_wait_q) : 0;
+    assign buffered_in_time = !entry_buffered[entry] ||
+        (int'(entry_age_q[entry]) <= SendBound + 2 + StallBound + int'(pushed_age_q[entry]) &&
+         (link_id_q[0] == l1_miss_id_t'(entry) ?
+          int'(pushed_age_q[entry]) <= int'(head_age_q) + LinkBound :
+          pushed_age_q[entry] <= head_age_q));
 
     helper_entry_state :
     assert property (@(posedge clk_i) !rst_ni || entry_state[entry] != 2'd3);
@@ -549,20 +716,24 @@ module alp_core_front_fv
     assert property (@(posedge clk_i) !rst_ni || places == (entry_busy[entry] ? 1 : 0));
     helper_entry_send :
     assert property (@(posedge clk_i)
-        !rst_ni || !sending || int'(entry_age_q[entry]) + int'(link_distance) <= SendBound);
+        !rst_ni || !sending ||
+        int'(entry_age_q[entry]) + int'(link_distance) * (StallBound + 1) + stall_left <= SendBound);
     helper_entry_link :
     assert property (@(posedge clk_i)
-        !rst_ni || !entry_link[entry] || int'(entry_age_q[entry]) <= SendBound + 1);
+        !rst_ni || !entry_link[entry] ||
+        int'(entry_age_q[entry]) <= SendBound + 1 + int'(link_wait_q));
+    helper_entry_buffered :
+    assert property (@(posedge clk_i) !rst_ni || buffered_in_time);
     helper_entry_owed :
     assert property (@(posedge clk_i)
         !rst_ni || !owed_q[entry] ||
         (int'(owed_wait_q[entry]) < FillLatency &&
          int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (BlockBound + 1) + int'(blocked_age_q) &&
-         int'(entry_age_q[entry]) <= SendBound + 2 + int'(owed_age_q[entry])));
+         int'(entry_age_q[entry]) <= PopBound + int'(owed_age_q[entry])));
     helper_entry_fill :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_fill[entry] ||
-        int'(entry_age_q[entry]) <= SendBound + 2 + FillLatency * (BlockBound + 1) + int'(blocked_age_q));
+        int'(entry_age_q[entry]) <= PopBound + FillLatency * (BlockBound + 1) + int'(blocked_age_q));
     phase_entry :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_busy[entry] || int'(entry_age_q[entry]) <= EntryBound);
@@ -651,7 +822,8 @@ module alp_core_front_fv
     assert property (@(posedge clk_i)
         !rst_ni || !cand_valid[tlb] ||
         (cand_walk[tlb] == wait_walk[cand_index[tlb]] &&
-         cand_store[tlb] == wait_store[cand_index[tlb]] && cand_home[tlb]));
+         cand_store[tlb] == wait_store[cand_index[tlb]] &&
+         cand_regime[tlb] == wait_regime[cand_index[tlb]] && cand_home[tlb]));
     helper_cand_wait :
     assert property (@(posedge clk_i)
         !rst_ni || !cand_valid[tlb] || cand_age_q[tlb] == '0 || all_busy);
@@ -693,12 +865,21 @@ module alp_core_front_fv
         !rst_ni || state != StateMiss ||
         (entry_busy[entry_index] && miss_age_q[waiter] <= entry_age_q[entry_index] &&
          (!wait_walk[waiter] || entry_walk[entry_index]) &&
+         wait_regime[waiter] == entry_regime[entry_index] &&
          (!wait_store[waiter] || entry_store[entry_index])));
+    helper_wait_rights :
+    assert property (@(posedge clk_i)
+        !rst_ni || state == '0 || !wait_store[waiter] || wait_rights[waiter]);
     helper_wait_copy :
     assert property (@(posedge clk_i)
         !rst_ni || !(state == StateCopy || state == StatePipe || state == StateFill) ||
-        ((!wait_store[waiter] || copy_dirty[wait_tlb[waiter]][wait_copy[waiter]]) &&
-         (!wait_walk[waiter] || copy_walked[wait_tlb[waiter]][wait_copy[waiter]])));
+        ((!wait_store[waiter] || store_ready(
+        copy_vs_perm[wait_tlb[waiter]][wait_copy[waiter]],
+        copy_g_perm[wait_tlb[waiter]][wait_copy[waiter]],
+        copy_fault[wait_tlb[waiter]][wait_copy[waiter]],
+        copy_store_fault[wait_tlb[waiter]][wait_copy[waiter]],
+        wait_regime[waiter]
+    )) && (!wait_walk[waiter] || copy_walked[wait_tlb[waiter]][wait_copy[waiter]])));
     helper_wait_fill :
     assert property (@(posedge clk_i)
         !rst_ni || state != StateFill ||
@@ -718,6 +899,17 @@ module alp_core_front_fv
     phase_park :
     assert property (@(posedge clk_i)
         !rst_ni || state != StatePark || int'(park_age_q[waiter]) + park_potential <= ParkBound);
+  end
+
+  // New lookups in stage 2 keep the fixed rights of a store
+  for (genvar port = 0; port < L1Ports; port++) begin : gen_stage_rights
+    l1_req_t staged;
+    assign staged = dut.u_resp.s2_req_q[port];
+    helper_stage_rights :
+    assert property (@(posedge clk_i)
+        !rst_ni || !dut.u_resp.s2_valid_q[port] || !alp_l1_is_store(staged.access) ||
+        (staged.ctx.priv == fixed_priv_i && staged.ctx.sum == fixed_sum_i &&
+         staged.ctx.vs_sum == fixed_vs_sum_i));
   end
 
   // A replay answers from its own copy
@@ -817,6 +1009,8 @@ module alp_core_front_fv
     end
   end
 
+  cover_link_stall :
+  cover property (@(posedge clk_i) rst_ni && dut.link_valid_q[0] && !link_ready && entry_busy != '0);
   cover_second_round :
   cover property (@(posedge clk_i) rst_ni && watch_walked);
   cover_fill_late :

@@ -1,0 +1,36 @@
+[tasks]
+dirty
+reach
+
+[options]
+dirty: mode prove
+dirty: depth 3
+reach: mode bmc
+reach: depth 16
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_store_props.sv alp_walk_store_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
+prep -top alp_walk_sched_fv
+flatten
+memory_map
+opt -fast
+
+[files]
+../rtl/alp_pkg.sv
+../rtl/alp_walk_pkg.sv
+../rtl/alp_walk_age.sv
+../rtl/alp_ram_sp.sv
+../rtl/alp_walk_cache.sv
+../rtl/alp_walk_queue.sv
+../rtl/alp_walk_step.sv
+../rtl/alp_walk_sched.sv
+alp_fv_pkg.sv
+alp_walk_bound_props.sv
+alp_walk_bound_bind.sv
+alp_walk_store_props.sv
+alp_walk_store_bind.sv
+alp_walk_sched_fv.sv
