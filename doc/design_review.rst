@@ -233,4 +233,10 @@ test or run that covers the case, or says that none exists yet.
        D update. A merged store that is permitted but receives D = 0
        starts its own store walk.
      - ``walk_ad`` (stores to a read-only and to a supervisor page leave D
-       clear and issue no AtomicCompare), ``sys_s6_cow_store``
+       clear and issue no AtomicCompare), ``sys_s6_cow_store``. The proof
+       ``walk_store-dirty`` (unbounded) shows that every store walk result
+       faults, refuses the store or has D set in every stage it uses, and
+       ``core_front-bound`` and ``core_front-matched`` show that the refused
+       store is answered within the bound. Both hold the store's privilege
+       and SUM fixed, and a permitted store that keeps joining walks of
+       refused stores has no bound (a weakness in the known issues).

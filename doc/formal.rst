@@ -721,142 +721,170 @@ the unit are proved with it:
 Bound on the response
 ~~~~~~~~~~~~~~~~~~~~~
 
-``core_front-bound`` proves that the watched lookup is answered within
-``ResponseBound`` cycles of its acceptance. It is a k-induction (smtbmc
-with Bitwuzla) of depth 2, and of depth 3 for ``core_front-wide``, so the
-bound holds in every reachable state and not only to a depth. It takes
-three to seven minutes under load. Both TLBs have two entries, and the unit
-has four waiting entries (``core_front-bound``) or eight
-(``core_front-wide``, which is not part of ``make formal`` because it comes
-close to the limit of ten minutes). A lookup
-meets full miss entries and other waiters ahead of it in the park and
-replay arbiters. With eight waiting entries, more than the four fill copies
-of a TLB, the proof also covers a fill held back because every copy of its
-TLB is in use, but no cover shows that case yet.
+``core_front-bound`` and ``core_front-matched`` prove that the watched
+lookup is answered within ``ResponseBound`` cycles of its acceptance. Both
+are k-inductions (smtbmc with Bitwuzla) of depth 2, so the bound holds in
+every reachable state and not only to a depth. Both TLBs have two entries,
+and the unit has four waiting entries. A lookup meets full miss entries and
+other waiters ahead of it in the park and replay arbiters.
 
-The harness plays the slice. The request link is always ready, and every
-miss taken on it is owed exactly one fill. A fill names only owed misses,
-all of one page, and every owed miss must be named by the ``FillLatency``-th
-cycle in which the fill buffer can take a fill. ``FillLatency`` is eight,
-one per L1 miss entry of the core, so that a slice that serves the nearest
-deadline first can always meet it. Cycles in which the front end holds a
-fill back do not count against the slice. A fill that names a store miss
-has D set in both stages, as a walk started for a store sets it, because a
-clean fill would send the store back as a miss without end. Other fills may
-have D clear. Invalidations are off, because a refused fill repeats the
-miss.
+The harness plays the slice with two figures as parameters, so that they
+can be set to whatever the slice proofs give:
+
+* ``LinkBound`` (``P``): the request link ends in a receive buffer of two
+  misses, as the crossbar builds it, and the miss at its head is popped
+  within ``P`` cycles of reaching the head. The link is ready while the
+  buffer has room.
+* ``FillLatency`` (``F``): every popped miss is owed exactly one fill,
+  which names it by the ``F``-th cycle after the pop in which the fill
+  buffer can take a fill. Cycles in which the front end holds a fill back
+  do not count against the slice.
+
+A fill names only owed misses, all of one page. A fill that names a store
+miss is ready for the store in the form that ``slice-dirty`` proves: it
+faults, carries a store fault, has a leaf that refuses the store, or has D
+set in every stage that the miss's regime uses. A store that the leaf
+refuses therefore gets a clean fill and is answered with a page fault, and
+its answer is inside the bound. Other fills may have D clear. Invalidations
+are off, because a refused fill repeats the miss.
+
+Every store and AMO keeps one privilege, SUM and VS-stage SUM for the whole
+run (free values, held). The L1 merges stores that differ only in these,
+and a store that the leaf allows could otherwise wait on a walk started for
+a store that it refuses, take a clean fill and miss again, any number of
+times. Loads and fetches keep free privileges.
+
+``core_front-bound`` sets ``P`` = 1 and ``F`` = 8, a slice that pops a miss
+in the cycle it arrives. ``core_front-matched`` sets ``P`` = 16 and ``F`` =
+44, the figures of ``slice-link`` and ``slice-bound``. Note that the slice
+proves these only for misses that are never parked (see "Chain from a
+lookup to its answer" below).
 
 The proof follows every lookup, not only the watched one, through the
 phases below. A ghost counter measures the time spent in each phase, and an
 assertion bounds it. The bound of a phase that waits for other requests is
 proved from the bounds of the phases it waits for, so the assertions hold
 together by induction. In the formulas, ``W`` is the number of waiting
-entries, ``M`` = 8 the number of L1 miss entries of the core, ``F`` =
-``FillLatency``, ``B`` = ``W`` + 1 the bound on a held fill and ``E`` the
-bound on a miss entry.
+entries, ``M`` = 8 the number of L1 miss entries of the core, ``B`` = ``W``
++ 1 the bound on a held fill and ``E`` the bound on a miss entry.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 18 10 10 38
+   :widths: 26 24 9 9 32
 
    * - Phase
      - Bound
-     - ``W`` = 4
-     - ``W`` = 8
+     - ``P`` = 1, ``F`` = 8
+     - ``P`` = 16, ``F`` = 44
      - Why it ends
    * - miss entry waiting for the link (``SEND``)
-     - ``M`` - 1
-     - 7
-     - 7
+     - (``M`` - 1) x (``P`` + 1) + ``P``
+     - 15
+     - 135
      - the link arbiter is round robin over the miss entries, and the link
-       takes a miss every cycle
+       register waits at most ``P`` cycles for room
    * - miss on the link register
-     - 1
-     - 1
-     - 1
-     - the link is always ready
-   * - owed miss, until a fill naming it is loaded
+     - ``P`` + 1
+     - 2
+     - 17
+     - the buffer is full only until its head is popped
+   * - miss in the receive buffer
+     - 2 x ``P``
+     - 2
+     - 32
+     - at most one miss is ahead of it
+   * - popped miss, until a fill naming it is loaded
      - ``F`` x (``B`` + 1)
      - 48
-     - 80
+     - 264
      - the slice names it by the ``F``-th cycle in which the buffer is
        free, and the buffer holds a fill for at most ``B`` cycles
    * - fill held in the buffer, copies of a TLB all in use
      - ``B``
      - 5
-     - 9
+     - 5
      - no waiter takes a copy while the fill is held, and every holder is
        replayed within the replay bound and leaves stage 2 two cycles later
    * - miss entry, allocation to fill (``E``)
-     - ``M`` + 1 + ``F`` x (``B`` + 1) + ``B``
-     - 62
-     - 98
-     - the phases above
+     - the phases above, plus one cycle at each hand-over
+     - 73
+     - 454
+     -
    * - park candidate
      - ``E``
-     - 62
-     - 98
+     - 73
+     - 454
      - a candidate waits only while every miss entry of its TLB is busy
        and none is filled, so each of them is older than the candidate
    * - waiting entry in ``WAIT_PARK``
      - (``E`` + 1) x (``W`` - 1) + ``E``
-     - 251
-     - 791
+     - 295
+     - 1,819
      - the park arbiter is round robin over the waiting entries and takes
        a new candidate as soon as the last one is placed
    * - waiting entry in ``WAIT_MISS``
      - ``E``
-     - 62
-     - 98
+     - 73
+     - 454
      - its miss entry stays busy until the fill that moves it on
    * - waiting entry in ``WAIT_FILL`` or ``WAIT_COPY``
      - ``W`` - 1
      - 3
-     - 7
+     - 3
      - the replay arbiter of each port is round robin over the waiting
        entries, and a replay goes ahead of a new lookup
    * - one round, from a miss in stage 2 to its replay in stage 2
      - the park, candidate, ``WAIT_MISS`` and replay bounds, plus one
        cycle after each
-     - 382
-     - 998
+     - 448
+     - 2,734
      -
    * - ``ResponseBound``
      - two rounds plus six cycles
-     - 770
-     - 2002
+     - 902
+     - 5,474
      -
 
-``core_front-matched`` repeats ``core_front-bound`` with ``FillLatency``
-set to 44, the bound that ``slice-bound`` proves for a miss that is not
-parked. The same formulas then give ``E`` = 278 and ``ResponseBound`` =
-3362 cycles.
+In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
+``F`` x (``W`` + 2) + ``W`` + 1, one round is (``E`` + 2) x (``W`` - 1) + 3 x
+``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
+computes these from its parameters (``formal/alp_core_front_fv.sv``).
 
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
 walk-required, so the copy that answers it carries that address and the
 next replay is answered. The helper assertions state this: a waiting entry
 that needs a walk waits on a miss entry that needs one, and its copy holds
-the guest-physical address, and a waiting store has a store miss entry and
-a copy with D set. The watched lookup carries the time it has left as a sum
-over the phases still ahead of it, and the induction checks that its age
-plus that remainder never exceeds ``ResponseBound`` - 1.
+the guest-physical address, and a waiting store has a store miss entry of
+its own regime and a copy that is ready for it. The watched lookup carries
+the time it has left as a sum over the phases still ahead of it, and the
+induction checks that its age plus that remainder never exceeds
+``ResponseBound`` - 1.
 
 The remaining helper assertions tie the phases together. Each miss entry
-is in exactly one place (waiting to be sent, on the link, owed by the slice
-or named by the fill in the buffer), a candidate is the only waiting entry
-in ``WAIT_CAND`` and carries its waiter's miss, a waiting entry in
+is in exactly one place (waiting to be sent, on the link register, in the
+receive buffer, owed by the slice or named by the fill in the buffer), the
+buffer head has waited less than ``P`` cycles and a stalled link register
+no longer than the head, a candidate is the only waiting entry in
+``WAIT_CAND`` and carries its waiter's miss and regime, a waiting entry in
 ``WAIT_COPY`` has a replay of its port in stage 2, a waiting entry in
-``WAIT_FILL`` follows a fill popped in the cycle before, and the
-invalidation logic stays idle. The invariants of ``resp-safety`` are proved
-again here on the whole front end.
+``WAIT_FILL`` follows a fill popped in the cycle before, stores in stage 2
+and in the waiting entries keep the fixed rights, and the invalidation
+logic stays idle. The invariants of ``resp-safety`` are proved again here
+on the whole front end.
+
+``core_front-wide`` runs the same harness with eight waiting entries, more
+than the four fill copies of a TLB, so it also covers a fill held back
+because every copy of its TLB is in use. It is not part of ``make formal``
+and was not run with the harness described here.
 
 The cover task ``core_front-reach`` shows that the cases the bound is about
 occur: a watched lookup answered eight or more cycles after acceptance, a
-fill that answers two misses, a watched replay that misses again and a fill
-that names a miss after the buffer was free without it. With four waiting
-entries and four copies per TLB a fill is not held back in practice,
-because a waiter alone on its port is replayed at once.
+fill that answers two misses, a watched replay that misses again, a fill
+that names a miss after the buffer was free without it, and a link register
+held while the receive buffer is full. With four waiting entries and four
+copies per TLB a fill is not held back in practice, because a waiter alone
+on its port is replayed at once.
 
 Walk bound
 ----------
@@ -1146,6 +1174,62 @@ depth of the bound plus eight cycles every walk taken in the first three
 cycles in which a walk can start is followed to its bound, with empty walk
 caches.
 
+Store walk results
+~~~~~~~~~~~~~~~~~~
+
+``walk_store-dirty`` proves on the walk scheduler the rule that
+``slice-dirty`` assumes of the walk side: every result of a walk started for
+a store or AMO faults, carries a store fault, has a leaf that refuses the
+store, or has D set in every stage that its regime uses (a Bare regime needs
+none). The refusal is the front end's check with the privilege, SUM and
+VS-stage SUM of the walk request. The property module
+``formal/alp_walk_store_props.sv`` records these rights for every request
+key (slice and miss entry) when the scheduler takes the request, and
+checks every result that leaves on the result port.
+
+The proof runs in the harness of the walk bound proofs, with the same
+environment (memory answers within two cycles, at most one refused compare
+a walk, ports always ready, invalidations off), and binds the walk bound
+property module as well, so that its helper invariants (pipeline copies,
+result holders, legal contexts and the memory queue) are proved again in the
+same run. It is a k-induction of depth 3 (smtbmc with Bitwuzla).
+
+These helper invariants hold for every busy context of a store walk:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Statement
+   * - first-stage Svade
+     - a first-stage leaf that allows the store and has D clear comes with
+       Svadu on or with a store fault
+   * - Svadu only
+     - a first-stage A or D update, and a G-stage translation for one, are
+       made only with Svadu on for the first stage
+   * - final page
+     - once the final page is known, its G-stage leaf has D set, refuses
+       the store, or the walk carries a store fault or a first-stage leaf
+       that refuses the store
+   * - first-stage D update
+     - only a walk with a G stage has a final page, and a first-stage
+       update after it sets D and follows a G-stage leaf with D set or
+       without W
+   * - pending first-stage update
+     - an update in flight sets D, or the leaf has D set or refuses the
+       store, or it is an A update of a two-stage walk whose final page is
+       still to come. A refused compare clears the store fault, so this
+       holds without it.
+   * - G-stage update
+     - an update of the final page's G-stage leaf sets D unless the leaf
+       has it, refuses the store, or Svadu is off for the G stage
+   * - rights
+     - each busy context, the intake register and the step in P3 carry
+       the store flag, privilege, SUM and regime of the request recorded
+       for their key, and a result at the port or being pushed is ready
+       for a store of that key
+
 Slice fills
 -----------
 
@@ -1266,75 +1350,101 @@ watched miss, parked or not, against a bound of 36 cycles by BMC to 46
 cycles. It does not get past frame 42 within ten minutes, so it is not part
 of ``make formal``.
 
-Composition of the response and walk proofs
--------------------------------------------
+Chain from a lookup to its answer
+---------------------------------
 
-The walk bounds assume that the memory port answers within ``N`` cycles.
-``mem_port-bound`` proves that the port answers every accepted request
-within 15 cycles when the AXI subordinate and the check port answer within
-one or two cycles and every ready is asserted. ``walk_bound-latency``
-proves the walk bounds with that figure as ``N`` (the last column of the
-table above).
-
-The front-end bound rests on these obligations of the slice, each of which
-must be proved on the slice for the composition to hold:
+A lookup that a core port accepts is answered exactly once, within a bound,
+only if every unit on its path keeps its part. The chain below follows a
+lookup that misses in the L1 through the link, the slice, the walk
+scheduler and back. Each step names the proof that shows it and the
+assumptions that proof makes, and each assumption names the proof that
+discharges it, or says that none does.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 60 32
+   :widths: 6 40 22 32
 
-   * - No.
-     - Obligation on the slice, per core
+   * - Step
+     - What holds
      - Proved by
-   * - S1
-     - A fill names only misses that the slice has popped and not yet
-       filled, and each popped miss is named by at most one fill.
-     - ``slice-safety``, without bound
-   * - S2
-     - The misses that one fill names are of one page and one walk context.
-     - ``slice-merge`` for the waiters of a walk fill, whose entry covers
-       the page and context of each of them. A hit fill names one miss.
-   * - S3
-     - Every popped miss is named by a fill by the ``FillLatency``-th cycle
-       in which the core's fill receive buffer can take a fill (8 in
-       ``core_front-bound``, 44 in ``core_front-matched``).
-     - not proved (``slice-bound`` proves 44 cycles for a miss that is not
-       parked, with fill links that are always ready)
-   * - S4
-     - The request link is ready in every cycle.
-     - not met by the design. ``slice-link`` proves a weaker form while no
-       miss is parked (below).
-   * - S5
-     - A fill that names a store miss has D set in both stages.
-     - ``slice-dirty``, without bound, in the form below, assuming the
-       same of every store walk result
+     - Its assumptions, and what discharges them
+   * - 1
+     - A response for the watched tag comes only while it is outstanding,
+       and never on two ports in one cycle.
+     - ``resp-safety``, without bound
+     - none on other units
+   * - 2
+     - Every accepted lookup is answered within ``ResponseBound`` cycles,
+       a formula in ``P`` and ``F`` (902 cycles at ``P`` = 1 and ``F`` = 8,
+       5,474 at ``P`` = 16 and ``F`` = 44).
+     - ``core_front-bound``, ``core_front-matched``, without bound
+     - steps 3 to 6, stores of one privilege and SUM, invalidations off
+   * - 3
+     - The head of the request link is popped within ``P`` cycles.
+     - ``slice-link`` gives ``P`` = 16
+     - only in cycles where no miss is parked or retried, with fill links
+       always ready. While a miss is parked nothing bounds the pop.
+   * - 4
+     - A popped miss is named by a fill within ``F`` cycles in which the
+       core's fill buffer is free.
+     - ``slice-bound`` gives ``F`` = 44 cycles from the pop
+     - only for a miss that is never parked, with fill links always ready,
+       and with a walk side that answers every walk request within two
+       cycles. Neither the parked case, nor a stalled fill link, nor the
+       time of a real walk (step 7) is discharged.
+   * - 5
+     - A fill names only popped misses that are still owed one, each at
+       most once, and all misses that one fill names share a page and walk
+       context.
+     - ``slice-safety`` and ``slice-merge``, without bound
+     - the slice harness rules ("Slice fills")
+   * - 6
+     - A fill that names a store miss faults, carries a store fault, has a
+       leaf that refuses the store, or has D set in every stage that its
+       regime uses.
+     - ``slice-dirty``, without bound
+     - every result of a store walk has the same form (step 8), and the
+       tag engine passes the result's permissions, D bits and faults on
+       unchanged or adds an access fault. The tag engine part is read from
+       the RTL and not proved.
+   * - 7
+     - Every walk request gets exactly one result, within 2,279 cycles of
+       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
+     - ``walk_bound-progress``, ``walk_bound-latency``, without bound
+     - the memory port answers within ``N`` = 15 cycles, which
+       ``mem_port-bound`` proves when the AXI subordinate and the check port
+       answer within one or two cycles and every ready is asserted. Memory
+       refuses at most one compare a walk, the result and memory-request
+       ports are always ready, and invalidations are off (not discharged).
+   * - 8
+     - Every result of a store walk faults, carries a store fault, has a
+       leaf that refuses the store, or has D set in every stage that its
+       regime uses, for the privilege and SUM of the request.
+     - ``walk_store-dirty``, without bound
+     - the environment of step 7, whose helper invariants are proved
+       again in the same run
 
-S3 counts only cycles in which the buffer is free, because the front end
-can hold a fill for up to ``B`` cycles while its copies are in use. A slice
-bound proved with an always-ready fill link meets S3 only if the slice also
-keeps its order when the link stalls. S4 is stronger than the credit flow
-of the link, which can stall a miss, so the send bound above holds only for
-a slice that takes a miss in every cycle. A request link holds two misses
-and an L1 can have eight outstanding, so the link does fill up. What the
-slice gives is that the head of the link is popped within 16 cycles while
-no miss is parked or retried (``slice-link``), so the link is never refused
-for more than 17 cycles in a row in that case. The front-end harness could
-assume that form instead of S4. Nothing bounds the wait while a miss is
-parked, because retries of parked misses and the park space both hold back
-new lookups.
+The chain closes for a lookup whose misses are never parked in the slice,
+with fill links that never stall and with invalidations off, except at
+step 4, where the slice's fill bound counts a walk side that answers in two
+cycles. A composed figure for a real walk needs a slice fill bound that
+takes the walk and tag join times as a parameter, and none has been proved.
+Note also that step 4 counts cycles from the pop, while the front end counts
+only cycles in which its fill buffer is free. The two agree only if the
+slice keeps its order when a fill link stalls.
 
-S5 leaves out store fills that carry a store fault with D clear (Svade),
-which the front end answers with the fault. S5 as written does not hold in the design. A walk for a store
-that the leaf refuses (W clear, or a U page under the privilege and SUM
-of the miss) leaves D clear without a fault, because the store fails the
-permission check of the front end and is answered with a page fault.
-``slice-dirty`` proves S5 in the form that the permission check of the
-front end uses: the fill faults, carries a store fault, refuses the store,
-or has D set in every stage that its regime uses (a Bare regime needs
-none). It assumes the same of every result of a store walk, which is an
-obligation on the walk scheduler that is not proved there. The front-end
-harness assumes D set in both stages of every store fill, which is
-stronger than the slice gives.
+With invalidations on, the front-end bound has not been proved. The form it
+would take is a bound counted from the acknowledgment of the last operation
+that overlaps the lookup, because a refused fill and a stale copy both send
+the miss again, and an operation can arrive in every round.
+
+Step 2 needs step 3 in the form stated, which is stronger than the credit
+flow of the link. A request link holds two misses and an L1 can have eight
+outstanding, so the link does fill up, and the front end then waits for the
+slice's pop.
+
+Response and walk properties in simulation
+------------------------------------------
 
 The file list ``formal/sim/top_sva.f`` binds the core front-end, walk
 scheduler and slice property modules into the top-level testbench, and

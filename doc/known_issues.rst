@@ -20,23 +20,26 @@ Features and checks not yet built
        synthesis estimate only.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
-       filled within 44 cycles of its pop. A miss that is parked has no
-       proved bound, because the order invariant of the parked queue has not
-       been written. The core front-end bound assumes a fill for every miss
-       within that figure (S3 in ``doc/formal.rst``), a request link that is
-       ready in every cycle (S4) and store fills with D set in both stages
-       (S5). The slice meets only weaker forms: it pops a waiting miss within
-       16 cycles while no miss is parked (``slice-link``), and a store fill
-       faults, refuses the store or has D set in every stage that its regime
-       uses (``slice-dirty``). A store that the leaf refuses gets a fill with
-       D clear and no fault, which the front end answers with a page fault,
-       so the front-end bound does not cover it. The assumption of
-       ``slice-dirty`` on store walk results is not proved on the walk
-       scheduler.
+       filled within 44 cycles of its pop, and ``slice-link`` that the head
+       of a request link is popped within 16 cycles while no miss is parked
+       or retried. A parked miss has no proved bound, and nothing bounds the
+       pop while a miss is parked. The front-end bound (``core_front-bound``,
+       ``core_front-matched``) takes the pop bound and the fill bound as
+       parameters and store fills in the form that ``slice-dirty`` proves,
+       whose own assumption on store walk results ``walk_store-dirty`` now
+       proves. The chain is still open in three places: the parked case,
+       fill links that stall (the slice proofs keep them ready, the front
+       end counts only cycles in which its fill buffer is free), and the
+       walk time, because the slice's fill bound counts a walk side that
+       answers within two cycles. The tag engine's pass-through of
+       permissions, D bits and faults is read from the RTL, not proved.
    * - Proofs with invalidations off
-     - The front-end, slice and walk bounds and the slice merge proof run
-       with invalidations off, because a refused fill or a marked walk
-       repeats its work. Merging and the fill of every miss under fences are
+     - The front-end, slice and walk bounds, the store walk proof and the
+       slice merge proof run with invalidations off, because a refused fill
+       or a marked walk repeats its work. No front-end bound with
+       invalidations on has been proved. It would have to count from the
+       acknowledgment of the last operation that overlaps the lookup,
+       because an operation can refuse the fill of every round. Merging and the fill of every miss under fences are
        checked in simulation only (``formal_sva_slice_fence``,
        ``formal_sva_slice_r2``).
    * - Walk bounds at other memory latencies and with stalled ports
@@ -201,11 +204,14 @@ Weaknesses
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
-   * - Stores of different privilege merged into one slice miss entry
-     - The slice miss key leaves out the privilege and SUM of a store. A
-       store that the leaf allows can join an entry walked for one that it
-       refuses, take a fill with D clear and miss again, which costs a walk.
-       Found by reading the design, not seen in a test.
+   * - Stores of different privilege merged into one miss entry
+     - The L1 and slice miss keys leave out the privilege and SUM of a
+       store. A store that the leaf allows can join an entry walked for one
+       that it refuses, take a fill with D clear and miss again, which costs
+       a walk. Its new miss can join another such entry, so while the core
+       keeps sending refused stores to the page nothing bounds the number of
+       rounds. The front-end bound therefore holds the privilege and SUM of
+       every store fixed. Found by reading the design, not seen in a test.
    * - Slice miss counted twice by an internal assertion
      - By reasoning only, ``alp_l2_miss_held_once`` could fire on correct
        behaviour if another core's fill link stalls for about six cycles

@@ -1009,6 +1009,10 @@ module alp_core_front_fv
     end
   end
 
+  cover_clean_store_fill :
+  cover property (@(posedge clk_i)
+      rst_ni && fill_new && (fill_waiters_i & entry_store) != '0 && fill_dirty_i == '0 &&
+      fill_fault_i == FAULT_NONE && fill_store_fault_i == FAULT_NONE);
   cover_link_stall :
   cover property (@(posedge clk_i) rst_ni && dut.link_valid_q[0] && !link_ready && entry_busy != '0);
   cover_second_round :

@@ -121,12 +121,14 @@ module alp_walk_store_props
     return !walk.g_stage && (walk.phase == PH_AMO_WAIT || walk.phase == PH_AMO_CHECK);
   endfunction
 
-  // Facts about a store walk that make its result ready for the store when it finishes
-  function automatic logic [4:0] walk_sound(walk_ctx_t walk);
+  // Facts about a busy store walk that make its result ready for the store when it finishes
+  function automatic logic [5:0] walk_sound(walk_ctx_t walk);
     pte_t leaf;
+    pte_t guest;
     logic sf_set;
-    logic [4:0] facts;
+    logic [5:0] facts;
     leaf = pte_t'(walk.vs_pte);
+    guest = pte_t'(walk.g_pte);
     sf_set = walk.store_fault.kind != FAULT_NONE;
 
     // Svade on the first stage: a clean leaf that allows the store carries a store fault
@@ -139,20 +141,29 @@ module alp_walk_store_props
     facts[2] = !walk.final_done || walk.g_perm.d || !walk.g_perm.w || sf_set ||
         (walk.regime == REGIME_TWO && !leaf_allows(walk));
 
-    // A first-stage D update after the final page follows a dirty G-stage leaf
-    facts[3] = !walk.final_done || walk.purpose != GP_TABLE_WRITE || walk.phase == PH_IDLE ||
-        walk.g_perm.d || !walk.g_perm.w;
+    // A first-stage update after the final page sets D and follows a dirty G-stage leaf, and
+    // only a walk with a G stage has a final page
+    facts[3] = !walk.final_done ||
+        (!first_update(walk) && (walk.purpose != GP_TABLE_WRITE || walk.phase == PH_IDLE) ||
+         walk.vs_upd_d && (walk.g_perm.d || !walk.g_perm.w)) &&
+        walk.regime inside {REGIME_TWO, REGIME_GONLY};
 
-    // A pending first-stage update sets D unless the leaf needs none
+    // A pending first-stage update sets D unless the leaf needs none. A refused compare
+    // clears the store fault, so this must hold without it.
     facts[4] = !(first_update(walk) || (walk.purpose == GP_TABLE_WRITE && walk.phase != PH_IDLE)) ||
-        walk.vs_upd_d || leaf.d || !leaf_allows(walk) || sf_set ||
+        walk.vs_upd_d || leaf.d || !leaf_allows(walk) ||
         (walk.regime == REGIME_TWO && !walk.final_done);
-    return walk.store ? facts : '1;
+    // A G-stage update of the final page sets D unless the page needs none
+    facts[5] = !(walk.g_stage && walk.purpose == GP_FINAL &&
+                 (walk.phase == PH_AMO_WAIT || walk.phase == PH_AMO_CHECK)) ||
+        walk.g_upd_d || guest.d || !guest.w || sf_set || !walk.g_adue ||
+        (walk.regime == REGIME_TWO && !leaf_allows(walk));
+    return (walk.store && walk.phase != PH_IDLE) ? facts : '1;
   endfunction
 
   // Contexts carry the rights of the request they hold
   logic contexts_sound;
-  logic [4:0] facts_sound;
+  logic [5:0] facts_sound;
   logic intake_sound;
   logic queue_sound;
   logic push_sound;
