@@ -850,6 +850,54 @@ In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 ``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
 computes these from its parameters (``formal/alp_core_front_fv.sv``).
 
+The run times below were measured with one or two other proofs of this
+harness running beside each, on a shared machine at a load average of 30
+to 37 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 12 18 18
+
+   * - Task
+     - Engine
+     - Depth
+     - CPU time
+     - Wall time
+   * - ``core_front-bound``
+     - k-induction (Bitwuzla)
+     - 2
+     - RESULT_BOUND_CPU
+     - RESULT_BOUND_WALL
+   * - ``core_front-matched``
+     - k-induction (Bitwuzla)
+     - 2
+     - RESULT_MATCHED_CPU
+     - RESULT_MATCHED_WALL
+   * - ``core_front-reach``
+     - cover (Yices), ``P`` = 4
+     - 14
+     - RESULT_REACH_CPU
+     - RESULT_REACH_WALL
+
+Each proof was seen to fail on a fault put into a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Fault
+     - Task
+     - Result
+   * - the response check tests a store for D before it tests the leaf's
+       permission, so a store that the leaf refuses and that has D clear
+       misses again
+     - ``core_front-bound``
+     - the induction fails at ``helper_watch_left``
+   * - the link register takes a new miss only in a cycle after it was
+       empty, never in the cycle in which the slice takes the last one
+     - ``core_front-matched``
+     - the induction fails at ``helper_entry_send``
+
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
 walk-required, so the copy that answers it carries that address and the
@@ -1230,6 +1278,15 @@ These helper invariants hold for every busy context of a store walk:
        for their key, and a result at the port or being pushed is ready
        for a store of that key
 
+``walk_store-dirty`` took 119 s of CPU time and 225 s of wall time with
+one other proof beside it, at a load average near 30. ``walk_store-reach``
+runs the same harness by BMC to 24 cycles and is not part of ``make
+formal``. With a scratch copy of the RTL in which a single-stage store walk
+never asks for a D update (``need_d`` tied low after the leaf decode),
+``walk_store-dirty`` fails in the induction at FAULT_STORE_RESULT, and the
+simulation form ``alp_walk_store_result_ready`` fails in
+``formal_sva_walk_store_ad`` and ``formal_sva_walk_store_random``.
+
 Slice fills
 -----------
 
@@ -1493,6 +1550,14 @@ that re-reads the PTE after every matching compare (a fault the test itself
 did not notice), and the result check with a copy that pushes a result with
 every A/D update.
 
+The store walk property runs as ``alp_walk_store_result_ready`` in the
+walk unit tests (``formal/sim/walk_store_sva.f``: A/D updates, random,
+two-stage and invalidation tests) and in the top-level A/D race and random
+tests (``formal/sim/top_store_sva.f``). There it checks every result that
+leaves the walk scheduler, with walks restarted by invalidations included.
+The front-end harness parameters have no simulation form, because the
+top-level testbench drives the real slice and crossbar.
+
 Not covered by the response and walk proofs
 -------------------------------------------
 
@@ -1504,17 +1569,21 @@ Not covered by the response and walk proofs
   ``walk_sched-safety`` (14 cycles) is proved to a depth of 20 cycles only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
-* The bound on every lookup at the core front end holds only under the
-  slice obligations S3 and S4 above, which are not proved on the slice, and
-  with invalidations off. In simulation the bound is 65,535 cycles.
-* The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready.
-* S5 rests on the walk scheduler giving a store walk a fault, a store
-  fault, a leaf that refuses the store, or D set in every stage that its
-  regime uses, which is not proved on the walk scheduler. The harness holds
-  the privilege, SUM and MXR of every miss fixed, so it does not cover two
-  stores with different privilege or SUM that join one miss entry (the
-  lookup key leaves these out). The second can then get a fill with D clear
-  that it is allowed to use and miss again.
+* The front-end bound takes the slice's pop and fill bounds as parameters.
+  The slice proves them only for misses that are never parked, with fill
+  links that are always ready and a walk side that answers within two
+  cycles (steps 3 and 4 of the chain). With invalidations on no front-end
+  bound is proved. In simulation the bound is 65,535 cycles.
+* The front-end bound and ``slice-dirty`` hold the privilege and SUM of
+  every store fixed. Two stores with different privilege or SUM can join one
+  miss entry in the L1 or the slice (the keys leave these out), and the one
+  that the leaf allows can then get a fill with D clear and miss again. By
+  reasoning, this can repeat without bound while refused stores to the page
+  keep coming.
+* ``walk_store-dirty`` runs with invalidations off and at most one refused
+  compare a walk. The simulation form covers walks restarted by
+  invalidations.
+* The tag engine's pass-through of a walk result's permissions, D bits and
+  faults to the slice is read from the RTL and not proved.
 * The slice bound covers misses that are never parked. A parked miss has
   no proved bound.

@@ -180,9 +180,11 @@ Weaknesses
        RAM macros.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs take about 28 minutes
-       of it with four in parallel, the four bounded single-walk proofs
-       being the longest.
+       against an aim of half an hour. The 38 proofs of that run took about
+       28 minutes of it with four in parallel, the four bounded single-walk
+       proofs being the longest. ``walk_store-dirty``, added since, takes
+       about two CPU minutes, and the front-end bound proofs now take two to
+       four minutes each. No whole run has been timed since.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.

@@ -303,10 +303,10 @@ module alp_core_front_fv
   assume property (@(posedge clk_i) ports_apart);
 
   // Stores keep the fixed privilege and SUM, because merged stores share one walk
-  logic   fixed_held;
-  priv_e  fixed_priv_q;
-  logic   fixed_sum_q;
-  logic   fixed_vs_sum_q;
+  logic  fixed_held;
+  priv_e fixed_priv_q;
+  logic  fixed_sum_q;
+  logic  fixed_vs_sum_q;
 
   always_ff @(posedge clk_i) begin
     fixed_priv_q <= fixed_priv_i;
@@ -322,9 +322,10 @@ module alp_core_front_fv
 
   for (genvar port = 0; port < L1Ports; port++) begin : gen_store_rights
     logic rights_ok;
-    assign rights_ok = !req_valid_i[port] || !alp_l1_is_store(req_access_i[port]) ||
-        (req_priv_i[port] == fixed_priv_i && req_bits_i[port][7] == fixed_sum_i &&
-         req_bits_i[port][5] == fixed_vs_sum_i);
+    assign rights_ok = !req_valid_i[port] || !alp_l1_is_store(
+        req_access_i[port]
+    ) || (req_priv_i[port] == fixed_priv_i && req_bits_i[port][7] == fixed_sum_i &&
+          req_bits_i[port][5] == fixed_vs_sum_i);
     assume_store_rights :
     assume property (@(posedge clk_i) rights_ok);
   end
@@ -332,24 +333,24 @@ module alp_core_front_fv
   // Slice side: a receive buffer of two misses, its head popped within LinkBound cycles
   localparam int unsigned LinkDepth = 2;
 
-  logic        [           1:0] link_count_q;
-  l1_miss_id_t [LinkDepth-1:0]  link_id_q;
-  ghost_t                       head_age_q;
-  ghost_t                       link_wait_q;
-  logic                         link_push;
-  logic                         link_pop;
-  logic        [           1:0] link_write;
+  logic        [          1:0] link_count_q;
+  l1_miss_id_t [LinkDepth-1:0] link_id_q;
+  ghost_t                      head_age_q;
+  ghost_t                      link_wait_q;
+  logic                        link_push;
+  logic                        link_pop;
+  logic        [          1:0] link_write;
 
   assign link_ready = link_count_q != 2'(LinkDepth);
-  assign link_push = miss_valid[0] && link_ready;
-  assign link_pop = link_pop_i && link_count_q != '0;
+  assign link_push  = miss_valid[0] && link_ready;
+  assign link_pop   = link_pop_i && link_count_q != '0;
   assign link_write = link_pop ? link_count_q - 1'b1 : link_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       link_count_q <= '0;
-      head_age_q <= '0;
-      link_wait_q <= '0;
+      head_age_q   <= '0;
+      link_wait_q  <= '0;
     end else begin
       link_count_q <= link_count_q + 2'(link_push) - 2'(link_pop);
       if (link_pop || link_count_q == '0) head_age_q <= '0;
@@ -464,8 +465,9 @@ module alp_core_front_fv
     g_perm = {fill_perms_i[3:1], fill_dirty_i[0]};
     fill_store_ok = 1'b1;
     for (int unsigned index = 0; index < Misses; index++) begin
-      if (fill_waiters_i[index] && entry_store[index] &&
-          !store_ready(vs_perm, g_perm, fill_fault_i, fill_store_fault_i, entry_regime[index])) begin
+      if (fill_waiters_i[index] && entry_store[index] && !store_ready(
+              vs_perm, g_perm, fill_fault_i, fill_store_fault_i, entry_regime[index]
+          )) begin
         fill_store_ok = 1'b0;
       end
     end
@@ -506,7 +508,7 @@ module alp_core_front_fv
   regime_e     [  Waits-1:0]                wait_regime;
   logic        [  Waits-1:0]                wait_rights;
   logic        [ Misses-1:0]                entry_buffered;
-  int unsigned                              buffered_count[Misses];
+  int unsigned                              buffered_count   [Misses];
   logic        [ Misses-1:0]                entry_home;
   logic        [ Misses-1:0]                entry_busy;
   logic        [ Misses-1:0]                entry_allocate;
@@ -531,11 +533,11 @@ module alp_core_front_fv
 
   for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_wait_view
     assign wait_state[waiter] = dut.u_resp.state_q[waiter];
-    assign wait_tlb[waiter]   = int'(dut.u_resp.waiter_q[waiter].port) >= ItlbPortIndex;
-    assign wait_walk[waiter]  = dut.u_resp.waiter_q[waiter].walk_required;
+    assign wait_tlb[waiter] = int'(dut.u_resp.waiter_q[waiter].port) >= ItlbPortIndex;
+    assign wait_walk[waiter] = dut.u_resp.waiter_q[waiter].walk_required;
     assign wait_store[waiter] = alp_l1_is_store(dut.u_resp.waiter_q[waiter].req.access);
-    assign wait_miss[waiter]  = dut.u_resp.waiter_q[waiter].miss;
-    assign wait_copy[waiter]  = dut.u_resp.waiter_q[waiter].copy;
+    assign wait_miss[waiter] = dut.u_resp.waiter_q[waiter].miss;
+    assign wait_copy[waiter] = dut.u_resp.waiter_q[waiter].copy;
     assign wait_regime[waiter] = regime_of(dut.u_resp.waiter_q[waiter].req.ctx);
     assign wait_rights[waiter] = dut.u_resp.waiter_q[waiter].req.ctx.priv == fixed_priv_i &&
         dut.u_resp.waiter_q[waiter].req.ctx.sum == fixed_sum_i &&
@@ -580,13 +582,13 @@ module alp_core_front_fv
   end
 
   for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_cand_view
-    assign cand_valid[tlb] = dut.u_resp.cand_valid_q[tlb];
-    assign cand_index[tlb] = dut.u_resp.cand_index_q[tlb];
-    assign cand_walk[tlb]  = dut.u_resp.cand_key_q[tlb].walk_required;
-    assign cand_home[tlb]  = dut.u_resp.cand_key_q[tlb].slice == '0;
-    assign cand_store[tlb] = alp_l1_is_store(dut.u_resp.cand_key_q[tlb].access);
+    assign cand_valid[tlb]  = dut.u_resp.cand_valid_q[tlb];
+    assign cand_index[tlb]  = dut.u_resp.cand_index_q[tlb];
+    assign cand_walk[tlb]   = dut.u_resp.cand_key_q[tlb].walk_required;
+    assign cand_home[tlb]   = dut.u_resp.cand_key_q[tlb].slice == '0;
+    assign cand_store[tlb]  = alp_l1_is_store(dut.u_resp.cand_key_q[tlb].access);
     assign cand_regime[tlb] = regime_of(dut.u_resp.cand_key_q[tlb].ctx);
-    assign park_done[tlb]  = dut.park_done[tlb];
+    assign park_done[tlb]   = dut.park_done[tlb];
   end
 
   for (genvar port = 0; port < L1Ports; port++) begin : gen_port_view
@@ -667,9 +669,13 @@ module alp_core_front_fv
   always_comb begin
     fill_sane = !fill_valid_q || (fill_q.waiters != '0 && fill_q.fill.epoch == '0);
     for (int unsigned index = 0; index < Misses; index++) begin
-      if (fill_valid_q && fill_q.waiters[index] && entry_store[index] &&
-          !store_ready(fill_q.fill.entry.vs_perm, fill_q.fill.entry.g_perm, fill_q.fill.fault.kind,
-                       fill_q.fill.store_fault.kind, entry_regime[index])) begin
+      if (fill_valid_q && fill_q.waiters[index] && entry_store[index] && !store_ready(
+              fill_q.fill.entry.vs_perm,
+              fill_q.fill.entry.g_perm,
+              fill_q.fill.fault.kind,
+              fill_q.fill.store_fault.kind,
+              entry_regime[index]
+          )) begin
         fill_sane = 1'b0;
       end
     end
@@ -906,10 +912,10 @@ module alp_core_front_fv
     l1_req_t staged;
     assign staged = dut.u_resp.s2_req_q[port];
     helper_stage_rights :
-    assert property (@(posedge clk_i)
-        !rst_ni || !dut.u_resp.s2_valid_q[port] || !alp_l1_is_store(staged.access) ||
-        (staged.ctx.priv == fixed_priv_i && staged.ctx.sum == fixed_sum_i &&
-         staged.ctx.vs_sum == fixed_vs_sum_i));
+    assert property (@(posedge clk_i) !rst_ni || !dut.u_resp.s2_valid_q[port] || !alp_l1_is_store(
+        staged.access
+    ) || (staged.ctx.priv == fixed_priv_i && staged.ctx.sum == fixed_sum_i &&
+          staged.ctx.vs_sum == fixed_vs_sum_i));
   end
 
   // A replay answers from its own copy

@@ -86,7 +86,9 @@ module alp_walk_store_props
 
   assign result_take = result_valid_i && result_ready_i;
   assign result_key = {result_i.slice, result_i.miss_id};
-  assign result_ok = !rights_q[result_key].store || store_ready(result_i.fill, rights_q[result_key]);
+  assign result_ok = !rights_q[result_key].store || store_ready(
+      result_i.fill, rights_q[result_key]
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,7 +175,7 @@ module alp_walk_store_props
     facts_sound = '1;
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
       automatic walk_ctx_t walk = ctx_i[walker];
-      automatic rights_t rights = rights_q[{walk.slice, walk.miss_id}];
+      automatic rights_t   rights = rights_q[{walk.slice, walk.miss_id}];
       facts_sound = facts_sound & walk_sound(walk);
       if (walk.phase != PH_IDLE &&
           (!recorded_q[{walk.slice, walk.miss_id}] || walk.store != rights.store ||
@@ -189,9 +191,11 @@ module alp_walk_store_props
   rights_t pipe_rights;
 
   assign pipe_rights = rights_q[{p3_ctx_i.slice, p3_ctx_i.miss_id}];
-  assign pipe_sound = !p3_valid_i || (p3_op_i == step_of(p3_ctx_i) &&
-      walk_sound(p3_ctx_i) == '1 && p3_ctx_i.store == pipe_rights.store &&
-      p3_ctx_i.user == (pipe_rights.priv == PRIV_U) &&
+  assign pipe_sound = !p3_valid_i || (p3_op_i == step_of(
+      p3_ctx_i
+  ) && walk_sound(
+      p3_ctx_i
+  ) == '1 && p3_ctx_i.store == pipe_rights.store && p3_ctx_i.user == (pipe_rights.priv == PRIV_U) &&
       p3_ctx_i.sum == (pipe_rights.virt ? pipe_rights.vs_sum : pipe_rights.sum) &&
       p3_ctx_i.regime == pipe_rights.regime);
 
@@ -212,13 +216,19 @@ module alp_walk_store_props
   end
 
   assign intake_sound = !intake_valid_i || (recorded_q[{intake_i.slice, intake_i.miss_id}] &&
-      rights_q[{intake_i.slice, intake_i.miss_id}] == rights_of(intake_i));
+      rights_q[{intake_i.slice, intake_i.miss_id}] == rights_of(
+      intake_i
+  ));
   assign queue_sound = !result_valid_i ||
       (recorded_q[result_key] && (!rights_q[result_key].store ||
-                                  store_ready(result_i.fill, rights_q[result_key])));
+                                  store_ready(
+      result_i.fill, rights_q[result_key]
+  )));
   assign push_sound = !result_push_i ||
       !rights_q[{push_result_i.slice, push_result_i.miss_id}].store ||
-      store_ready(push_result_i.fill, rights_q[{push_result_i.slice, push_result_i.miss_id}]);
+      store_ready(
+      push_result_i.fill, rights_q[{push_result_i.slice, push_result_i.miss_id}]
+  );
 
   helper_store_facts :
   assert property (@(posedge clk_i) !rst_ni || facts_sound == '1);

@@ -6,7 +6,7 @@ reach
 dirty: mode prove
 dirty: depth 3
 reach: mode bmc
-reach: depth 16
+reach: depth 24
 timeout 900
 
 [engines]
