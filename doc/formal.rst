@@ -1575,11 +1575,14 @@ Not covered by the response and walk proofs
   cycles (steps 3 and 4 of the chain). With invalidations on no front-end
   bound is proved. In simulation the bound is 65,535 cycles.
 * The front-end bound and ``slice-dirty`` hold the privilege and SUM of
-  every store fixed. Two stores with different privilege or SUM can join one
-  miss entry in the L1 or the slice (the keys leave these out), and the one
-  that the leaf allows can then get a fill with D clear and miss again. By
-  reasoning, this can repeat without bound while refused stores to the page
-  keep coming.
+  every store fixed. The L1 miss entries merge stores that differ in these,
+  and the one that the leaf allows can then get a fill with D clear and
+  miss again. By reasoning, this can repeat without bound while refused
+  stores to the page keep coming. The slice rule that a store joins only a
+  store walk of the same privilege and SUM, or of an S-mode store with SUM
+  set, is not proved. It is checked in simulation by ``slice_store_priv``
+  and by the assertions ``alp_l2_miss_merge_store`` and
+  ``alp_l2_miss_open_unique``.
 * ``walk_store-dirty`` runs with invalidations off and at most one refused
   compare a walk. The simulation form covers walks restarted by
   invalidations.
