@@ -866,8 +866,8 @@ to 37 on eight cores.
    * - ``core_front-bound``
      - k-induction (Bitwuzla)
      - 2
-     - RESULT_BOUND_CPU
-     - RESULT_BOUND_WALL
+     - 118 s
+     - 202 s
    * - ``core_front-matched``
      - k-induction (Bitwuzla)
      - 2
@@ -1281,11 +1281,17 @@ These helper invariants hold for every busy context of a store walk:
 ``walk_store-dirty`` took 119 s of CPU time and 225 s of wall time with
 one other proof beside it, at a load average near 30. ``walk_store-reach``
 runs the same harness by BMC to 24 cycles and is not part of ``make
-formal``. With a scratch copy of the RTL in which a single-stage store walk
-never asks for a D update (``need_d`` tied low after the leaf decode),
-``walk_store-dirty`` fails in the induction at FAULT_STORE_RESULT, and the
-simulation form ``alp_walk_store_result_ready`` fails in
-``formal_sva_walk_store_ad`` and ``formal_sva_walk_store_random``.
+formal``.
+
+The proof was checked against a scratch copy of the RTL in which a
+single-stage store walk never asks for a D update (``need_d`` tied low
+after the leaf decode). ``walk_store-dirty`` then fails in the induction at
+``helper_store_push``, and ``walk_store-reach`` finds a counterexample from
+reset at step 14 (the same check, made as the result is pushed). The
+simulation form ``alp_walk_store_result_ready`` fails with the same copy in
+``formal_sva_walk_store_ad``, ``formal_sva_walk_store_random`` and
+``formal_sva_top_store_random``. The top-level A/D race test does not reach
+the fault.
 
 Slice fills
 -----------
