@@ -754,8 +754,10 @@ and a store that the leaf allows could otherwise wait on a walk started for
 a store that it refuses, take a clean fill and miss again, any number of
 times. Loads and fetches keep free privileges.
 
-``core_front-bound`` sets ``P`` = 1 and ``F`` = 8, a slice that pops a miss
-in the cycle it arrives. ``core_front-matched`` sets ``P`` = 16 and ``F`` =
+These two tasks replace the earlier ones of the same names, which assumed
+a request link that is ready in every cycle and D set in both stages of
+every store fill. Neither holds in the design. ``core_front-bound`` sets
+``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives. ``core_front-matched`` sets ``P`` = 16 and ``F`` =
 44, the figures of ``slice-link`` and ``slice-bound``. Note that the slice
 proves these only for misses that are never parked (see "Chain from a
 lookup to its answer" below).
@@ -850,9 +852,8 @@ In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 ``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
 computes these from its parameters (``formal/alp_core_front_fv.sv``).
 
-The run times below were measured with one or two other proofs of this
-harness running beside each, on a shared machine at a load average of 30
-to 37 on eight cores.
+The run times below were measured with one other proof beside each, on a
+shared machine at a load average near 28 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -871,13 +872,13 @@ to 37 on eight cores.
    * - ``core_front-matched``
      - k-induction (Bitwuzla)
      - 2
-     - RESULT_MATCHED_CPU
-     - RESULT_MATCHED_WALL
+     - 108 s
+     - 146 s
    * - ``core_front-reach``
      - cover (Yices), ``P`` = 4
      - 14
-     - RESULT_REACH_CPU
-     - RESULT_REACH_WALL
+     - 52 s
+     - 70 s
 
 Each proof was seen to fail on a fault put into a scratch copy of the RTL:
 
@@ -929,8 +930,9 @@ and was not run with the harness described here.
 The cover task ``core_front-reach`` shows that the cases the bound is about
 occur: a watched lookup answered eight or more cycles after acceptance, a
 fill that answers two misses, a watched replay that misses again, a fill
-that names a miss after the buffer was free without it, and a link register
-held while the receive buffer is full. With four waiting entries and four
+that names a miss after the buffer was free without it, a link register
+held while the receive buffer is full, and a store fill with D clear and no
+fault (steps 7 to 11). With four waiting entries and four
 copies per TLB a fill is not held back in practice, because a waiter alone
 on its port is replayed at once.
 

@@ -1550,6 +1550,6 @@ The following properties have no proof yet:
   invalidations, and the walk bounds at memory latencies other than 2 and
   15 cycles,
 * every core lookup answered within a bound while invalidations run, and
-  the slice obligations that the proved bound at the core front end rests
-  on (the formal proofs document lists them under "Composition of the
-  response and walk proofs").
+  the steps of the chain from a lookup to its answer that no proof
+  discharges (the formal proofs document lists them under "Chain from a
+  lookup to its answer").
