@@ -365,7 +365,7 @@ module alp_core_front_fv
   assume property (@(posedge clk_i)
       link_count_q == '0 || int'(head_age_q) < LinkBound - 1 || link_pop_i);
 
-  // Slice side: every miss taken on the link is owed one fill, of its own page, by the
+  // Slice side: every miss popped from the link is owed one fill, of its own page, by the
   // FillLatency-th cycle in which the fill buffer can take one
   logic     [  Misses-1:0] entry_store;
   regime_e  [  Misses-1:0] entry_regime;
