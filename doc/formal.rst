@@ -924,8 +924,10 @@ on the whole front end.
 
 ``core_front-wide`` runs the same harness with eight waiting entries, more
 than the four fill copies of a TLB, so it also covers a fill held back
-because every copy of its TLB is in use. It is not part of ``make formal``
-and was not run with the harness described here.
+because every copy of its TLB is in use. At ``P`` = 1 and ``F`` = 8 it gives
+``E`` = 109 and a ``ResponseBound`` of 2,222 cycles, by k-induction of depth 3
+in 279 s of CPU time and 444 s of wall time at the same load. It is not part
+of ``make formal`` because of that time.
 
 The cover task ``core_front-reach`` shows that the cases the bound is about
 occur: a watched lookup answered eight or more cycles after acceptance, a
