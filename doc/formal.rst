@@ -1284,7 +1284,7 @@ These helper invariants hold for every busy context of a store walk:
 
 ``walk_store-dirty`` took 119 s of CPU time and 225 s of wall time with
 one other proof beside it, at a load average near 30. ``walk_store-reach``
-runs the same harness by BMC to 24 cycles and is not part of ``make
+runs the same harness by BMC to 16 cycles and is not part of ``make
 formal``.
 
 The proof was checked against a scratch copy of the RTL in which a

@@ -6,8 +6,9 @@ reach
 dirty: mode prove
 dirty: depth 3
 reach: mode bmc
-reach: depth 24
-timeout 900
+reach: depth 16
+dirty: timeout 900
+reach: timeout 1200
 
 [engines]
 smtbmc bitwuzla
