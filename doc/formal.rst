@@ -728,17 +728,25 @@ every reachable state and not only to a depth. Both TLBs have two entries,
 and the unit has four waiting entries. A lookup meets full miss entries and
 other waiters ahead of it in the park and replay arbiters.
 
-The harness plays the slice with two figures as parameters, so that they
-can be set to whatever the slice proofs give:
+The harness plays the slice. Two of its figures are parameters, so that
+they can be set to whatever the slice proofs give.
 
-* ``LinkBound`` (``P``): the request link ends in a receive buffer of two
-  misses, as the crossbar builds it, and the miss at its head is popped
-  within ``P`` cycles of reaching the head. The link is ready while the
-  buffer has room.
-* ``FillLatency`` (``F``): every popped miss is owed exactly one fill,
-  which names it by the ``F``-th cycle after the pop in which the fill
-  buffer can take a fill. Cycles in which the front end holds a fill back
-  do not count against the slice.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Parameter
+     - Rule of the harness
+   * - ``LinkBound`` (``P``)
+     - The request link ends in a receive buffer of two misses, as the
+       crossbar builds it, and the miss at its head is popped within ``P``
+       cycles of reaching the head. The link is ready while the buffer has
+       room.
+   * - ``FillLatency`` (``F``)
+     - Every popped miss is owed exactly one fill, which names it by the
+       ``F``-th cycle after the pop in which the fill buffer can take a
+       fill. Cycles in which the front end holds a fill back do not count
+       against the slice.
 
 A fill names only owed misses, all of one page. A fill that names a store
 miss is ready for the store in the form that ``slice-dirty`` proves: it
@@ -749,7 +757,7 @@ its answer is inside the bound. Other fills may have D clear. Invalidations
 are off, because a refused fill repeats the miss.
 
 Every store and AMO keeps one privilege, SUM and VS-stage SUM for the whole
-run (free values, held). The L1 merges stores that differ only in these,
+run (free values that do not change). The L1 merges stores that differ only in these,
 and a store that the leaf allows could otherwise wait on a walk started for
 a store that it refuses, take a clean fill and miss again, any number of
 times. Loads and fetches keep free privileges.
@@ -757,10 +765,11 @@ times. Loads and fetches keep free privileges.
 These two tasks replace the earlier ones of the same names, which assumed
 a request link that is ready in every cycle and D set in both stages of
 every store fill. Neither holds in the design. ``core_front-bound`` sets
-``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives. ``core_front-matched`` sets ``P`` = 16 and ``F`` =
-44, the figures of ``slice-link`` and ``slice-bound``. Note that the slice
-proves these only for misses that are never parked (see "Chain from a
-lookup to its answer" below).
+``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives.
+``core_front-matched`` sets ``P`` = 16 and ``F`` = 44, the figures of
+``slice-link`` and ``slice-bound``. Note that the slice proves these only
+for misses that are never parked (see "Chain from a lookup to its answer"
+below).
 
 The proof follows every lookup, not only the watched one, through the
 phases below. A ghost counter measures the time spent in each phase, and an
