@@ -1293,8 +1293,8 @@ These helper invariants hold for every busy context of a store walk:
 
 ``walk_store-dirty`` took 119 s of CPU time and 225 s of wall time with
 one other proof beside it, at a load average near 30. ``walk_store-reach``
-runs the same harness by BMC to 16 cycles and is not part of ``make
-formal``.
+runs the same harness by BMC to 16 cycles. It passes on the design in 414 s
+of CPU time and is not part of ``make formal`` because of that time.
 
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
