@@ -133,7 +133,7 @@ module alp_walk_store_props
     guest = pte_t'(walk.g_pte);
     sf_set = walk.store_fault.kind != FAULT_NONE;
 
-    // Svade on the first stage: a clean leaf that allows the store carries a store fault
+    // Under Svade a clean first-stage leaf that allows the store carries a store fault
     facts[0] = !leaf_allows(walk) || leaf.d || walk.vs_adue || sf_set;
 
     // First-stage updates happen only with Svadu on
@@ -145,16 +145,15 @@ module alp_walk_store_props
 
     // A first-stage update after the final page sets D and follows a dirty G-stage leaf, and
     // only a walk with a G stage has a final page
-    facts[3] = !walk.final_done ||
-        (!first_update(walk) && (walk.purpose != GP_TABLE_WRITE || walk.phase == PH_IDLE) ||
-         walk.vs_upd_d && (walk.g_perm.d || !walk.g_perm.w)) &&
+    facts[3] = !walk.final_done || (!first_update(walk) && walk.purpose != GP_TABLE_WRITE ||
+                                    walk.vs_upd_d && (walk.g_perm.d || !walk.g_perm.w)) &&
         walk.regime inside {REGIME_TWO, REGIME_GONLY};
 
     // A pending first-stage update sets D unless the leaf needs none. A refused compare
     // clears the store fault, so this must hold without it.
-    facts[4] = !(first_update(walk) || (walk.purpose == GP_TABLE_WRITE && walk.phase != PH_IDLE)) ||
-        walk.vs_upd_d || leaf.d || !leaf_allows(walk) ||
-        (walk.regime == REGIME_TWO && !walk.final_done);
+    facts[4] = !(first_update(walk) || walk.purpose == GP_TABLE_WRITE) || walk.vs_upd_d || leaf.d ||
+        !leaf_allows(walk) || (walk.regime == REGIME_TWO && !walk.final_done);
+
     // A G-stage update of the final page sets D unless the page needs none
     facts[5] = !(walk.g_stage && walk.purpose == GP_FINAL &&
                  (walk.phase == PH_AMO_WAIT || walk.phase == PH_AMO_CHECK)) ||
