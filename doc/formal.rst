@@ -1291,9 +1291,8 @@ These helper invariants hold for every busy context of a store walk:
        for their key, and a result at the port or being pushed is ready
        for a store of that key
 
-``walk_store-dirty`` took 102 s of CPU time and 104 s of wall time alone,
-at a load average near 15, and 119 s and 225 s with one other proof beside
-it at a load average near 30. ``walk_store-reach``
+``walk_store-dirty`` took 102 s of CPU time and 104 s of wall time,
+run alone on a shared machine at a load average near 15. ``walk_store-reach``
 runs the same harness by BMC to 16 cycles. It passes on the design in 414 s
 of CPU time and is not part of ``make formal`` because of that time.
 
