@@ -20,23 +20,26 @@ Features and checks not yet built
        synthesis estimate only.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
-       filled within 44 cycles of its pop. A miss that is parked has no
-       proved bound, because the order invariant of the parked queue has not
-       been written. The core front-end bound assumes a fill for every miss
-       within that figure (S3 in ``doc/formal.rst``), a request link that is
-       ready in every cycle (S4) and store fills with D set in both stages
-       (S5). The slice meets only weaker forms: it pops a waiting miss within
-       16 cycles while no miss is parked (``slice-link``), and a store fill
-       faults, refuses the store or has D set in every stage that its regime
-       uses (``slice-dirty``). A store that the leaf refuses gets a fill with
-       D clear and no fault, which the front end answers with a page fault,
-       so the front-end bound does not cover it. The assumption of
-       ``slice-dirty`` on store walk results is not proved on the walk
-       scheduler.
+       filled within 44 cycles of its pop, and ``slice-link`` that the head
+       of a request link is popped within 16 cycles while no miss is parked
+       or retried. A parked miss has no proved bound, and nothing bounds the
+       pop while a miss is parked. The front-end bound (``core_front-bound``,
+       ``core_front-matched``) takes the pop bound and the fill bound as
+       parameters and store fills in the form that ``slice-dirty`` proves,
+       whose own assumption on store walk results ``walk_store-dirty`` now
+       proves. The chain is still open in three places: the parked case,
+       fill links that stall (the slice proofs keep them ready, the front
+       end counts only cycles in which its fill buffer is free), and the
+       walk time, because the slice's fill bound counts a walk side that
+       answers within two cycles. The tag engine's pass-through of
+       permissions, D bits and faults is read from the RTL, not proved.
    * - Proofs with invalidations off
-     - The front-end, slice and walk bounds and the slice merge proof run
-       with invalidations off, because a refused fill or a marked walk
-       repeats its work. Merging and the fill of every miss under fences are
+     - The front-end, slice and walk bounds, the store walk proof and the
+       slice merge proof run with invalidations off, because a refused fill
+       or a marked walk repeats its work. No front-end bound with
+       invalidations on has been proved. It would have to count from the
+       acknowledgment of the last operation that overlaps the lookup,
+       because an operation can refuse the fill of every round. Merging and the fill of every miss under fences are
        checked in simulation only (``formal_sva_slice_fence``,
        ``formal_sva_slice_r2``).
    * - Walk bounds at other memory latencies and with stalled ports
@@ -177,9 +180,11 @@ Weaknesses
        RAM macros.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs take about 28 minutes
-       of it with four in parallel, the four bounded single-walk proofs
-       being the longest.
+       against an aim of half an hour. The 38 proofs of that run took about
+       28 minutes of it with four in parallel, the four bounded single-walk
+       proofs being the longest. ``walk_store-dirty``, added since, takes
+       about two CPU minutes, and the front-end bound proofs now take two to
+       four minutes each. No whole run has been timed since.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
@@ -213,7 +218,10 @@ Weaknesses
      - The L1 miss entries of one core ignore privilege and SUM when they
        merge. A store that the leaf allows can still join an L1 entry sent
        for a store that it refuses, be answered with D clear and walk again.
-       Found by reading the design, not seen in a test.
+       Its new miss can join another such entry, so while the core keeps
+       sending refused stores to the page nothing bounds the number of
+       rounds. The front-end bound therefore holds the privilege and SUM of
+       every store fixed. Found by reading the design, not seen in a test.
    * - Slice misses that differ in ``ADUE`` or ``PBMTE``
      - The slice miss key leaves out the Svadu and Svpbmt enables of the
        miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
