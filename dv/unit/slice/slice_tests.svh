@@ -1199,6 +1199,8 @@ task automatic test_store_priv();
   end
 endtask
 
+`include "slice_park_starve.svh"
+
 // Test selection and result
 initial begin
   string name;
@@ -1243,6 +1245,7 @@ initial begin
     "link_space": test_link_space();
     "plru": test_plru();
     "park_order": test_park_order();
+    "park_starve": test_park_starve();
     "leaf512": test_leaf512();
     "leaf512_guest": test_leaf512_guest();
     "answered_resend": test_answered_resend();
