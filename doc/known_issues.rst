@@ -101,6 +101,18 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
+   * - ``slice_park_starve``, ``slice_park_starve_seed2``,
+       ``slice_park_starve_seed3``
+     - A parked slice miss can be overtaken by more misses popped after it
+       than the slice has park slots. In 76 rounds per seed, with every miss
+       entry held by walks, walks released one at a time and new misses from
+       all eight cores parking around one target, a target was overtaken up
+       to 18, 12 and 21 times (seeds 1, 2 and 3), and 5, 4 and 8 rounds
+       reached the eight park slots. A retry that finds no free entry parks
+       again at the tail, behind the misses that parked while it was in
+       flight, and those are retried first. Every target was still filled
+       while its stream ran, at most 382 cycles after its pop, so the runs
+       show no miss waiting without end, but they do not bound the wait.
 
 Targets
 -------

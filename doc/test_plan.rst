@@ -295,6 +295,18 @@ L2 slice
    * - ``slice_park_order``
      - a freed miss entry goes to the oldest parked miss, not to a new miss
        arriving 0 to several cycles after the free
+   * - ``slice_park_starve``, ``slice_park_starve_seed2``,
+       ``slice_park_starve_seed3``
+     - one parked target miss per round, while walks hold every miss entry,
+       new misses from every core and from the target's own core park
+       around it, and walks are released one at a time at fixed, random or
+       park-following gaps (76 rounds). The target must be filled before
+       the stream ends plus a drain allowance, and at most seven misses
+       popped after it, one fewer than the park slots, may take a miss entry
+       before it. The
+       interface specification bounds a miss only under a stream of fences,
+       so that bound is not used here. It fails on the current design (see
+       ``doc/known_issues.rst``)
    * - ``slice_credit``
      - link credits exhausted, fill links and the walk port stalled
    * - ``slice_link_space``
@@ -1026,7 +1038,8 @@ Merges, resources and errors
    * - L1 miss entries and waiting buffer full
      - ``miss_exhaust``, ``miss_loop``, ``top_exhaustion``
    * - slice miss entries full, parked misses and their order
-     - ``slice_park``, ``slice_park_order``, ``top_exhaustion``
+     - ``slice_park``, ``slice_park_order``, ``slice_park_starve``,
+       ``top_exhaustion``
    * - link credits exhausted, fill links and walk port stalled
      - ``slice_credit``, ``slice_link_space``, ``top_exhaustion``
    * - L1, slice and walk-cache replacement
