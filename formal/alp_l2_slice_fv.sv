@@ -13,6 +13,7 @@ module alp_l2_slice_fv
     parameter int unsigned WalkLatency = 2,
     parameter int unsigned FillBound = 64,
     parameter bit DirtyFree = 1'b0,
+    parameter bit InvOn = 1'b0,
     localparam int unsigned NumCores = 2,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Walks = 1 << SliceMissIdWidth
@@ -43,7 +44,23 @@ module alp_l2_slice_fv
     input logic           [1:0] result_ppn_i,
     input fault_e               result_fault_i,
     input logic           [1:0] result_dirty_i,
-    input fault_e               result_store_fault_i
+    input fault_e               result_store_fault_i,
+    input logic                 result_ahead_i,
+    input logic                 result_newer_i,
+
+    // Invalidations, when turned on
+    input logic                         inv_load_i,
+    input logic                         inv_leave_i,
+    input alp_pkg::inv_op_e             inv_op_i,
+    input logic                         inv_addr_i,
+    input logic                         inv_asid_valid_i,
+    input logic                         inv_vmid_valid_i,
+    input logic          [PageBits-1:0] inv_page_i,
+    input logic                         inv_asid_i,
+    input logic                         inv_vmid_i,
+    input logic          [         1:0] inv_first_i,
+    input logic          [         1:0] inv_last_i,
+    input logic                         inv_full_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -120,6 +137,49 @@ module alp_l2_slice_fv
     assume property (@(posedge clk_i) resend_ok);
   end
 
+  // Invalidation channel: one operation at a time, numbered one past the counter, held
+  // through the acknowledgment, and the counter moves when it leaves
+  logic   inv_valid_q;
+  inv_t   inv_q;
+  logic   inv_acked_q;
+  epoch_t epoch_q;
+  logic   inv_ack;
+  logic   inv_leave;
+  logic   inv_load;
+
+  assign inv_load  = InvOn && !inv_valid_q && inv_load_i;
+  assign inv_leave = inv_valid_q && inv_acked_q && inv_leave_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inv_valid_q <= 1'b0;
+      inv_acked_q <= 1'b0;
+      epoch_q <= '0;
+    end else begin
+      if (inv_ack) inv_acked_q <= 1'b1;
+      if (inv_leave) begin
+        inv_valid_q <= 1'b0;
+        inv_acked_q <= 1'b0;
+        epoch_q <= inv_q.epoch;
+      end else if (inv_load) begin
+        inv_valid_q <= 1'b1;
+      end
+    end
+    if (inv_load) begin
+      inv_q <= '0;
+      inv_q.epoch <= epoch_q + 1'b1;
+      inv_q.op <= inv_op_i;
+      inv_q.addr_valid <= inv_addr_i;
+      inv_q.vpn <= vpn_t'(inv_page_i);
+      inv_q.asid_valid <= inv_asid_valid_i;
+      inv_q.asid <= asid_t'(inv_asid_i);
+      inv_q.vmid_valid <= inv_vmid_valid_i;
+      inv_q.vmid <= vmid_t'(inv_vmid_i);
+      inv_q.hpa_first <= inv_full_i ? '0 : ppn_t'(inv_first_i);
+      inv_q.hpa_last <= inv_full_i ? '1 : ppn_t'(inv_last_i);
+    end
+  end
+
   // Unit under proof
   logic      fill_valid     [NumCores];
   l1_fill_t  fill           [NumCores];
@@ -129,7 +189,6 @@ module alp_l2_slice_fv
   logic      result_valid_q;
   walk_rsp_t result_q;
   logic      result_ready;
-  logic      inv_ack;
   logic      hit;
   logic      miss;
 
@@ -165,10 +224,10 @@ module alp_l2_slice_fv
       .wfill_valid_i(result_valid_q),
       .wfill_i      (result_q),
       .wfill_ready_o(result_ready),
-      .inv_valid_i  (1'b0),
-      .inv_i        ('0),
+      .inv_valid_i  (inv_valid_q),
+      .inv_i        (inv_q),
       .inv_ack_o    (inv_ack),
-      .epoch_i      ('0),
+      .epoch_i      (epoch_q),
       .hit_o        (hit),
       .miss_o       (miss)
   );
@@ -195,6 +254,19 @@ module alp_l2_slice_fv
       .alloc_index_i(dut.u_miss.free_index),
       .free_i       (dut.free),
       .free_index_i (dut.free_index),
+      .entry_valid_i(dut.u_miss.valid_q),
+      .s4_retry_i   (dut.s4_retry_q),
+      .park_valid_i (dut.park_valid),
+      .park_pop_i   (dut.park_pop),
+      .park_count_i (dut.park_count),
+      .retry_credit_i(dut.u_miss.retry_credit_q),
+      .retries_i    (dut.retries_in_flight),
+      .inv_valid_i  (inv_valid_q),
+      .load_s4_i     (dut.u_miss.load_s4),
+      .load_pending_i(dut.u_miss.load_pending),
+      .pending_index_i(dut.u_miss.pending_index),
+      .rewalk_i      (dut.rewalk),
+      .rewalk_index_i(dut.rewalk_index),
       .watch_core_i (watch_core_i),
       .watch_miss_i (watch_miss_i),
       .pair_core_i  (pair_core_i),
@@ -330,6 +402,12 @@ module alp_l2_slice_fv
       result_q.fill.fault.kind <= result_fault_i;
       result_q.fill.store_fault.kind <= result_store_fault;
       result_q.fill.gpa_vpn <= walk_held_q[result_miss_i].vpn;
+      // The walker returns the epoch of the walk, the counter after a fence it passed, or
+      // the operation in progress once it has applied it
+      if (InvOn) begin
+        result_q.fill.epoch <= (result_ahead_i && inv_valid_q) ? inv_q.epoch :
+            (result_newer_i ? epoch_q : walk_held_q[result_miss_i].epoch);
+      end
     end
   end
 
@@ -440,8 +518,27 @@ module alp_l2_slice_fv
     end
   end
 
-  helper_inv_quiet :
-  assert property (@(posedge clk_i) !rst_ni || inv_quiet);
+  if (!InvOn) begin : gen_inv_off
+    helper_inv_quiet :
+    assert property (@(posedge clk_i) !rst_ni || inv_quiet);
+  end else begin : gen_inv_on
+    logic inv_s2;
+    logic inv_s3;
+
+    assign inv_s2 = dut.s2_valid_q && dut.s2_op_q == alp_l2_pkg::OP_INV;
+    assign inv_s3 = dut.s3_valid_q && dut.s3_op_q == alp_l2_pkg::OP_INV;
+
+    // Channel, invalidation control and history agree
+    helper_inv_channel :
+    assert property (@(posedge clk_i)
+        !rst_ni || ((!inv_valid_q || inv_q.epoch == epoch_q + 1'b1) &&
+                    (inv_valid_q ? (dut.u_inv.acked_q == inv_acked_q &&
+                                    !(dut.u_inv.busy_q && inv_acked_q)) :
+                     (!inv_acked_q && !dut.u_inv.busy_q)) &&
+                    (dut.u_inv.busy_q || (!inv_s2 && !inv_s3 && !dut.u_inv.reads_left_q)) &&
+                    (!inv_acked_q || !inv_valid_q ||
+                     (dut.u_inv.hist_valid_q[0] && dut.u_inv.hist_q[0] == inv_q))));
+  end
 
   // Every valid miss entry is in one step of its walk, and a free entry in none
   alp_l2_pkg::lookup_key_t [MissEntries-1:0] entry_keys;
@@ -491,13 +588,27 @@ module alp_l2_slice_fv
     helper_entry_open :
     assert property (@(posedge clk_i)
         !rst_ni || !valid || open == !(held && hold_state >= HoldClose));
+    // A result dropped by the receipt check stays recorded until the next one
     helper_entry_record :
     assert property (@(posedge clk_i)
-        !rst_ni || !valid || (u_props.record_valid_q[entry] == held &&
+        !rst_ni || !valid || ((u_props.record_valid_q[entry] == held ||
+                               (InvOn && !held && u_props.record_valid_q[entry])) &&
                               (!held || u_props.record_q[entry] ==
                                u_props.translation_of(
         dut.u_fill.rsp_q.fill
     ))));
+  end
+
+  // A recorded result that was dropped still covers the page of its entry
+  if (InvOn) begin : gen_record_page
+    for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_entry
+      helper_entry_record_page :
+      assert property (@(posedge clk_i)
+          !rst_ni || !dut.u_miss.valid_q[entry] || !u_props.record_valid_q[entry] ||
+          u_props.own_page(
+          u_props.record_q[entry], entry_keys[entry], shared_ids_i
+      ));
+    end
   end
 
   for (genvar index = MissEntries; index < Walks; index++) begin : gen_no_entry
@@ -663,6 +774,21 @@ module alp_l2_slice_fv
        u_props.joined_q[1] ? (u_props.received_valid_q[0] && u_props.expect_valid_q[1] &&
                               u_props.expect_q[1] == u_props.received_q[0]) : 1'b1));
 
+  // Of two merged misses, one is answered ahead of the other only while the walk fill sends
+  if (InvOn) begin : gen_together_sent
+    for (genvar watch = 0; watch < Watched; watch++) begin : gen_watch
+      logic waiting;
+
+      assign waiting = u_props.joined_q[watch] &&
+          gen_watch_helpers[watch].at_entry[u_props.joined_index_q[watch]];
+
+      helper_together_sent :
+      assert property (@(posedge clk_i)
+          !rst_ni || !u_props.together_q || both_joined || !waiting ||
+          (hold_busy && hold_index == u_props.joined_index_q[watch] && hold_state == HoldSend));
+    end
+  end
+
   // Store misses wait only on store entries and store-ready fills
   if (DirtyFree) begin : gen_dirty_helpers
     logic watch_store;
@@ -769,15 +895,25 @@ module alp_l2_slice_fv
   count_t hold_age_q;
   count_t [MissEntries-1:0] entry_age_q;
 
+  // With invalidations on, the bounds count from the last cycle an operation was on the
+  // channel and from the last re-walk of the entry
+  logic [MissEntries-1:0] restart;
+
+  for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_restart
+    assign restart[entry] = inv_valid_q ||
+        (dut.rewalk && dut.rewalk_index == slice_miss_id_t'(entry));
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_age_q  <= '0;
       entry_age_q <= '0;
     end else begin
-      if (!hold_busy) hold_age_q <= '0;
+      if (!hold_busy || inv_valid_q) hold_age_q <= '0;
       else if (hold_age_q != '1) hold_age_q <= hold_age_q + 1'b1;
       for (int unsigned entry = 0; entry < MissEntries; entry++) begin
-        if (dut.u_miss.alloc && dut.u_miss.free_index == slice_miss_id_t'(entry)) begin
+        if ((dut.u_miss.alloc && dut.u_miss.free_index == slice_miss_id_t'(entry)) ||
+            restart[entry]) begin
           entry_age_q[entry] <= '0;
         end else if (dut.u_miss.valid_q[entry] && entry_age_q[entry] != '1) begin
           entry_age_q[entry] <= entry_age_q[entry] + 1'b1;
@@ -820,13 +956,20 @@ module alp_l2_slice_fv
     case (hold_state)
       HoldIdle:  hold_steps = !install_in_s2 && !install_in_s3;
       HoldCheck: hold_steps = hold_age_q == 8'd0 && !install_in_s2 && !install_in_s3;
-      HoldRead:  hold_steps = hold_age_q == 8'd1 && !install_in_s2 && !install_in_s3;
+      HoldRead: begin
+        hold_steps = (InvOn ? hold_age_q <= 8'd1 : hold_age_q == 8'd1) && !install_in_s2 &&
+            !install_in_s3;
+      end
       HoldFlight: begin
-        hold_steps = (hold_age_q == 8'd2 && install_in_s2 && !install_in_s3) ||
-            (hold_age_q == 8'd3 && !install_in_s2 && install_in_s3);
+        hold_steps = InvOn ?
+            ((hold_age_q <= 8'd2 && install_in_s2 && !install_in_s3) ||
+             (hold_age_q <= 8'd3 && !install_in_s2 && install_in_s3)) :
+            ((hold_age_q == 8'd2 && install_in_s2 && !install_in_s3) ||
+             (hold_age_q == 8'd3 && !install_in_s2 && install_in_s3));
       end
       HoldClose: begin
-        hold_steps = (hold_age_q == 8'd4 || hold_age_q == 8'd1) && !install_in_s2 && !install_in_s3;
+        hold_steps = (InvOn ? hold_age_q <= 8'd4 : (hold_age_q == 8'd4 || hold_age_q == 8'd1)) &&
+            !install_in_s2 && !install_in_s3;
       end
       default: begin
         hold_steps = hold_age_q <= 8'd5 + state_age && state_age <= 8'd4 && !install_in_s2 &&
@@ -879,6 +1022,65 @@ module alp_l2_slice_fv
          (!held || age <= 8'd25 + hold_age_q)));
   end
 
+  // A walk sent while no operation is on the channel carries the counter and is never sent
+  // again, so after the last operation an entry re-walks at most once
+  if (InvOn) begin : gen_fresh
+    logic [MissEntries-1:0] fresh_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || inv_valid_q) begin
+        fresh_q <= '0;
+      end else begin
+        if (dut.u_miss.alloc) fresh_q[dut.u_miss.free_index] <= dut.u_miss.load_s4;
+        if (dut.u_miss.load_pending) fresh_q[dut.u_miss.pending_index] <= 1'b1;
+      end
+    end
+
+    // Acknowledged operations sit in the history newest first, one epoch apart
+    epoch_t history_base;
+
+    assign history_base = (inv_valid_q && inv_acked_q) ? epoch_q + 1'b1 : epoch_q;
+
+    for (genvar slot = 0; slot <= Cfg.InvHistory; slot++) begin : gen_history
+      if (slot > 0) begin : gen_older
+        helper_history_order :
+        assert property (@(posedge clk_i)
+            !rst_ni || !dut.u_inv.hist_valid_q[slot] || dut.u_inv.hist_valid_q[slot-1]);
+      end
+      helper_history_epoch :
+      assert property (@(posedge clk_i)
+          !rst_ni || !dut.u_inv.hist_valid_q[slot] ||
+          dut.u_inv.hist_q[slot].epoch == history_base - epoch_t'(slot));
+    end
+
+    for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_fresh_entry
+      logic fresh;
+      logic held;
+      walk_req_t walked;
+
+      assign walked = walk_held_q[entry];
+      assign fresh = fresh_q[entry] && dut.u_miss.valid_q[entry];
+      assign held  = hold_busy && hold_index == slice_miss_id_t'(entry);
+
+      helper_fresh_epoch :
+      assert property (@(posedge clk_i)
+          !rst_ni || !fresh || ((!dut.u_miss.pending_q[entry]) &&
+                                (!(dut.u_miss.walk_valid_q &&
+                                   dut.u_miss.walk_index_q == slice_miss_id_t'(entry)) ||
+                                 dut.u_miss.walk_epoch_q == epoch_q) &&
+                                (!walk_owed_q[entry] || walked.epoch == epoch_q) &&
+                                (!(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
+                                 result_q.fill.epoch == epoch_q) &&
+                                (!held || (dut.u_fill.rsp_q.fill.epoch == epoch_q &&
+                                           !dut.u_fill.stale_q))));
+
+      fresh_not_rewalked :
+      assert property (@(posedge clk_i)
+          !rst_ni || inv_valid_q || !fresh ||
+          !(dut.rewalk && dut.rewalk_index == slice_miss_id_t'(entry)));
+    end
+  end
+
   // The walk fill finishes a result within its bound
   hold_in_time :
   assert property (@(posedge clk_i) !rst_ni || !hold_busy || hold_age_q < HoldBound);
@@ -890,7 +1092,8 @@ module alp_l2_slice_fv
         !rst_ni || !dut.u_miss.valid_q[entry] || entry_age_q[entry] < EntryBound);
   end
 
-  // A miss waiting on its link is popped in time while no miss is parked
+  // A miss waiting on its link is popped in time while no miss is parked and no operation
+  // is on the channel
   localparam int unsigned LinkBound = 16;
 
   logic parked;
@@ -901,7 +1104,7 @@ module alp_l2_slice_fv
     count_t wait_q;
 
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || !req_valid_q[core] || req_pop[core] || parked) wait_q <= '0;
+      if (!rst_ni || !req_valid_q[core] || req_pop[core] || parked || inv_valid_q) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + 1'b1;
     end
 
@@ -935,16 +1138,20 @@ module alp_l2_slice_fv
   assign unparked = !was_parked_q && gen_watch_helpers[0].at_park == '0;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || u_props.watched_taken[0]) watch_age_q <= '0;
-    else if (watch_age_q != '1) watch_age_q <= watch_age_q + 1'b1;
+    if (!rst_ni || u_props.watched_taken[0] || inv_valid_q ||
+        (u_props.joined_q[0] && restart[u_props.joined_index_q[0]])) begin
+      watch_age_q <= '0;
+    end else if (watch_age_q != '1) begin
+      watch_age_q <= watch_age_q + 1'b1;
+    end
   end
 
   unparked_steps_in_time :
   assert property (@(posedge clk_i)
       !rst_ni || !u_props.watch_pending_q[0] || !unparked ||
       ((!gen_watch_helpers[0].at_s2 || watch_age_q == 8'd0) &&
-       (!gen_watch_helpers[0].at_s3 || watch_age_q == 8'd1) &&
-       (!gen_watch_helpers[0].at_s4 || watch_age_q == 8'd2) &&
+       (!gen_watch_helpers[0].at_s3 || (InvOn ? watch_age_q <= 8'd1 : watch_age_q == 8'd1)) &&
+       (!gen_watch_helpers[0].at_s4 || (InvOn ? watch_age_q <= 8'd2 : watch_age_q == 8'd2)) &&
        (!u_props.joined_q[0] || !gen_watch_helpers[0].at_entry[u_props.joined_index_q[0]] ||
         watch_age_q <= 8'd3 + entry_age_q[u_props.joined_index_q[0]]) &&
        (!u_props.joined_q[0] || !gen_watch_helpers[0].at_head ||
@@ -955,6 +1162,59 @@ module alp_l2_slice_fv
   unparked_fill_in_time :
   assert property (@(posedge clk_i)
       !rst_ni || !u_props.watch_pending_q[0] || !unparked || 32'(watch_age_q) < UnparkedBound);
+
+  // Parked queue: retry credit, reservation and retry wait
+  localparam int unsigned RetryBound = 8;
+
+  logic [$clog2(MissEntries + 1)-1:0] free_entries;
+
+  assign free_entries = 2'(MissEntries) - 2'($countones(dut.u_miss.valid_q));
+
+  helper_retry_credit :
+  assert property (@(posedge clk_i)
+      !rst_ni || dut.u_miss.retry_credit_q <= dut.u_miss.park_count_q);
+
+  // A new miss takes an entry only if one stays free for every parked or retried miss
+  park_reserved :
+  assert property (@(posedge clk_i)
+      !rst_ni || !dut.u_miss.alloc || dut.s4_retry_q ||
+      32'(free_entries) > 32'(dut.u_miss.park_count_q) + 32'(dut.retries_in_flight));
+
+  // The head of the parked queue, once offered, is retried within its bound
+  count_t retry_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !dut.park_valid || dut.park_pop) retry_wait_q <= '0;
+    else if (retry_wait_q != '1) retry_wait_q <= retry_wait_q + 1'b1;
+  end
+
+  retry_pop_in_time :
+  assert property (@(posedge clk_i) !rst_ni || 32'(retry_wait_q) < RetryBound);
+
+  // Reachability of a parked miss that loses a free entry to a later miss
+  logic [NumCores-1:0][L1MissMaskWidth-1:0] later_q;
+  logic passed_q;
+  logic later_alloc;
+
+  assign later_alloc = dut.u_miss.alloc && later_q[dut.s4_req_q.core[0]][dut.s4_req_q.miss_id];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_props.watched_taken[0]) begin
+      later_q  <= '0;
+      passed_q <= 1'b0;
+    end else begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (req_valid_q[core] && req_pop[core]) begin
+          later_q[core][req_q[core].miss_id] <= was_parked_q && !u_props.joined_q[0];
+        end
+      end
+      if (was_parked_q && !u_props.joined_q[0] && later_alloc) passed_q <= 1'b1;
+    end
+  end
+
+  cover_overtaken :
+  cover property (@(posedge clk_i)
+      rst_ni && passed_q && gen_watch_helpers[0].at_s4 && dut.u_miss.park);
 
   cover_merged_fill :
   cover property (@(posedge clk_i)

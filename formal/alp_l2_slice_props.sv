@@ -8,6 +8,8 @@ module alp_l2_slice_props
     parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
     parameter int unsigned FillBound = 4096,
     parameter int unsigned EntryBound = 4096,
+    parameter int unsigned RetryBound = 4096,
+    parameter int unsigned LinkBound = 4096,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned Entries = Cfg.SliceMissEntries,
     localparam int unsigned CoreWidth = NumCores > 1 ? $clog2(NumCores) : 1
@@ -36,6 +38,23 @@ module alp_l2_slice_props
     input slice_miss_id_t alloc_index_i,
     input logic           free_i,
     input slice_miss_id_t free_index_i,
+
+    // Parked queue and invalidation channel
+    input logic         [                      Entries-1:0] entry_valid_i,
+    input logic                                             s4_retry_i,
+    input logic                                             park_valid_i,
+    input logic                                             park_pop_i,
+    input logic         [alp_l2_pkg::ParkCountWidth-1:0] park_count_i,
+    input logic         [alp_l2_pkg::ParkCountWidth-1:0] retry_credit_i,
+    input logic         [alp_l2_pkg::ParkCountWidth-1:0] retries_i,
+    input logic                                             inv_valid_i,
+
+    // Walk register loads and re-walks
+    input logic           load_s4_i,
+    input logic           load_pending_i,
+    input slice_miss_id_t pending_index_i,
+    input logic           rewalk_i,
+    input slice_miss_id_t rewalk_index_i,
 
     // Misses followed by the proofs, any values held from reset
     input logic        [CoreWidth-1:0] watch_core_i,
@@ -436,6 +455,73 @@ module alp_l2_slice_props
           fill_i[core].fill
       ) == group_fill_q[index]);
     end
+  end
+
+  // A parked miss offered for retry is popped within the bound
+  logic retry_waiting;
+  assign retry_waiting = park_valid_i && !park_pop_i;
+
+  alp_l2_slice_retry_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retry_waiting |-> ##[1:RetryBound-1] !retry_waiting);
+
+  alp_l2_slice_retry_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_credit_i <= park_count_i);
+
+  // A new miss takes an entry only if one stays free for every parked or retried miss
+  int unsigned free_entries;
+  assign free_entries = Entries - $countones(entry_valid_i);
+
+  alp_l2_slice_park_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i && !s4_retry_i |-> free_entries > 32'(park_count_i) + 32'(retries_i));
+
+  // A miss on a link is popped in time while nothing is parked and no operation is on
+  for (genvar core = 0; core < NumCores; core++) begin : gen_link_checks
+    logic waiting;
+    assign waiting = req_valid_i[core] && !req_pop_i[core] && park_count_i == '0 &&
+        retries_i == '0 && !inv_valid_i;
+
+    alp_l2_slice_link_pop_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiting |-> ##[1:LinkBound-1] !waiting);
+  end
+
+  // A walk loaded while no operation is on the channel is never sent again, and every
+  // entry is freed within the bound of its allocation, the last operation or its re-walk
+  logic [Entries-1:0] fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (inv_valid_i) begin
+      fresh_q <= '0;
+    end else begin
+      if (alloc_i) fresh_q[alloc_index_i] <= load_s4_i;
+      if (load_pending_i) fresh_q[pending_index_i] <= 1'b1;
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_restart_checks
+    logic rewalked;
+    logic restart;
+    logic [15:0] age_q;
+
+    assign rewalked = rewalk_i && rewalk_index_i == slice_miss_id_t'(entry);
+    assign restart = inv_valid_i || rewalked || (alloc_i && alloc_index_i == slice_miss_id_t'(entry));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni || restart) age_q <= '0;
+      else if (entry_valid_i[entry] && age_q != '1) age_q <= age_q + 1'b1;
+    end
+
+    alp_l2_slice_fresh_not_rewalked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !inv_valid_i && fresh_q[entry] && entry_valid_i[entry] |-> !rewalked);
+
+    alp_l2_slice_entry_restart_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid_i[entry] |-> 32'(age_q) < EntryBound);
   end
 
   // Every miss entry is freed within the bound of its allocation

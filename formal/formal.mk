@@ -22,6 +22,9 @@ FORMAL_PROOFS += l2_way-receipt l2_way-after l2_way-clear
 # Response and walk-bound proofs
 FORMAL_PROOFS += resp-safety core_front-bound core_front-matched
 FORMAL_PROOFS += slice-safety slice-merge slice-bound slice-dirty slice-link
+
+# Slice parked queue, and slice proofs with invalidations on
+FORMAL_PROOFS += slice-park slice-merge_inv slice-link_inv slice-bound_inv
 FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
 # Walk progress by induction, both contexts walking

@@ -6,20 +6,35 @@ whole
 reach
 dirty
 link
+park
+merge_inv
+link_inv
+bound_inv
+overtake
 
 [options]
 safety: mode prove
 safety: depth 4
 merge: mode prove
+merge_inv: mode prove
 merge: depth 4
+merge_inv: depth 4
 bound: mode prove
+bound_inv: mode prove
 bound: depth 4
+bound_inv: depth 4
 whole: mode bmc
 whole: depth 46
 dirty: mode prove
 dirty: depth 4
 link: mode prove
+link_inv: mode prove
 link: depth 17
+link_inv: depth 17
+park: mode prove
+park: depth 9
+overtake: mode cover
+overtake: depth 30
 reach: mode cover
 reach: depth 20
 timeout 900
@@ -27,16 +42,22 @@ timeout 900
 [engines]
 safety: smtbmc bitwuzla
 merge: smtbmc bitwuzla
+merge_inv: smtbmc bitwuzla
 bound: smtbmc bitwuzla
+bound_inv: smtbmc bitwuzla
 whole: abc bmc3
 dirty: smtbmc bitwuzla
 link: smtbmc bitwuzla
+link_inv: smtbmc bitwuzla
+park: smtbmc bitwuzla
+overtake: smtbmc yices
 reach: smtbmc yices
 
 [script]
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
-output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free)
+inv_on = " -G InvOn=1" if task.endswith("_inv") else ""
+output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on)
 --pycode-end--
 prep -top alp_l2_slice_fv
 flatten
@@ -44,14 +65,20 @@ memory_map
 opt -fast
 safety: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 merge: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+merge_inv: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 bound: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+bound_inv: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 whole: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 safety: chformal -remove alp_l2_slice_fv/*in_time
 safety: chformal -remove alp_l2_slice_fv/*merge_same*
 merge: chformal -remove alp_l2_slice_fv/*in_time
+merge_inv: chformal -remove alp_l2_slice_fv/*in_time
 bound: chformal -remove alp_l2_slice_fv/*expected
+bound_inv: chformal -remove alp_l2_slice_fv/*expected
 bound: chformal -remove alp_l2_slice_fv/*merge_same*
+bound_inv: chformal -remove alp_l2_slice_fv/*merge_same*
 bound: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+bound_inv: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 whole: chformal -remove alp_l2_slice_fv/*expected
 whole: chformal -remove alp_l2_slice_fv/*merge_same*
 whole: chformal -remove alp_l2_slice_fv/*helper_*
@@ -64,14 +91,58 @@ dirty: chformal -remove alp_l2_slice_fv/*in_time
 dirty: chformal -remove alp_l2_slice_fv/*merge_same*
 safety: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 merge: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+merge_inv: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 bound: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+bound_inv: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 whole: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 dirty: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 link: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+link_inv: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link: chformal -remove alp_l2_slice_fv/*expected
+link_inv: chformal -remove alp_l2_slice_fv/*expected
 link: chformal -remove alp_l2_slice_fv/*merge_same*
+link_inv: chformal -remove alp_l2_slice_fv/*merge_same*
 link: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+link_inv: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+safety: chformal -remove alp_l2_slice_fv/*retry_*
+merge: chformal -remove alp_l2_slice_fv/*retry_*
+merge_inv: chformal -remove alp_l2_slice_fv/*retry_*
+bound: chformal -remove alp_l2_slice_fv/*retry_*
+bound_inv: chformal -remove alp_l2_slice_fv/*retry_*
+whole: chformal -remove alp_l2_slice_fv/*retry_*
+dirty: chformal -remove alp_l2_slice_fv/*retry_*
+link: chformal -remove alp_l2_slice_fv/*retry_*
+link_inv: chformal -remove alp_l2_slice_fv/*retry_*
+safety: chformal -remove alp_l2_slice_fv/park_reserved
+merge: chformal -remove alp_l2_slice_fv/park_reserved
+merge_inv: chformal -remove alp_l2_slice_fv/park_reserved
+bound: chformal -remove alp_l2_slice_fv/park_reserved
+bound_inv: chformal -remove alp_l2_slice_fv/park_reserved
+whole: chformal -remove alp_l2_slice_fv/park_reserved
+dirty: chformal -remove alp_l2_slice_fv/park_reserved
+link: chformal -remove alp_l2_slice_fv/park_reserved
+link_inv: chformal -remove alp_l2_slice_fv/park_reserved
+park: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+park: chformal -remove alp_l2_slice_fv/*expected
+park: chformal -remove alp_l2_slice_fv/*merge_same*
+park: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+park: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+park: chformal -remove alp_l2_slice_fv/unparked_*
+link_inv: chformal -remove alp_l2_slice_fv/*steps_in_time
+link_inv: chformal -remove alp_l2_slice_fv/*drain_in_time
+link_inv: chformal -remove alp_l2_slice_fv/hold_in_time
+link_inv: chformal -remove alp_l2_slice_fv/*entry_in_time
+link_inv: chformal -remove alp_l2_slice_fv/unparked_fill_in_time
+merge_inv: chformal -remove alp_l2_slice_fv/*fresh*
+merge_inv: chformal -remove alp_l2_slice_fv/*history_*
+link_inv: chformal -remove alp_l2_slice_fv/*fresh*
+link_inv: chformal -remove alp_l2_slice_fv/*history_*
 reach: chformal -remove -assert
+overtake: chformal -remove -assert
+overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
+overtake: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
+overtake: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
+reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
 
 [files]
 ../rtl/alp_pkg.sv

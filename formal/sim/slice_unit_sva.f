@@ -1,0 +1,3 @@
+-f dv/unit/slice/slice.f
+formal/alp_l2_slice_props.sv
+formal/alp_l2_slice_bind.sv
