@@ -651,10 +651,11 @@ last eight operations that started in the slice.
 Not covered
 -----------
 
-* The slice merge proof runs without invalidations, so a walk result
-  dropped by the receipt check and walked again is not covered by it. The
-  slice invalidation proofs assume that miss entry keys hold only what the
-  links send.
+* The slice merge proof with invalidations (``slice-merge_inv``) covers
+  walk results dropped by the receipt check and walked again, with a walker
+  that returns the epoch of the walk, the counter or the operation in
+  progress. The slice invalidation proofs assume that miss entry keys hold
+  only what the links send.
 * The L1 receipt check and CAM clear are proved for the L1 of one core. That
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
@@ -1169,6 +1170,16 @@ bits and the store fault of a result are free as well, except that a result
 of a store walk must fault, carry a store fault, refuse the store, or have
 D set in every stage that its regime uses.
 
+The tasks whose names end in ``_inv`` turn invalidations on. The harness
+then drives the channel by the rules that ``shootdown-channel`` proves: one
+operation at a time, numbered one past the epoch counter, held through the
+acknowledgment and for any time after it, and the counter moves when the
+operation leaves. Operations are of every kind, with the page, ASID and
+VMID bits of the links and tag-policy ranges over the two low host page
+bits or the full range. A walk result carries the epoch of its walk
+request, the epoch counter, or the number of the operation in progress,
+so the receipt check can drop it and a held result can be marked stale.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 50 32
@@ -1198,10 +1209,32 @@ D set in every stage that its regime uses.
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
-     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
+     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s, and 357 s
+       with three other proofs running
+   * - ``slice-park``
+     - The invariants of the parked queue below. Once the queue offers its
+       head for a retry, the head is popped within 8 cycles.
+     - k-induction (Bitwuzla), k = 9, unbounded, 213 s
+   * - ``slice-merge_inv``
+     - ``slice-merge`` with invalidations on, so with walk results that the
+       receipt check drops, or that an operation marks stale during their
+       install, and that are walked again.
+     - k-induction (Bitwuzla), unbounded, 218 s
+   * - ``slice-bound_inv``
+     - The three bounds of ``slice-bound`` with invalidations on, each
+       counted from the later of its own start and the last cycle in which
+       an operation was on the channel, and for a miss entry and the misses
+       that joined it also from the entry's last re-walk. A walk that was
+       loaded while no operation was on the channel is never walked again.
+     - k-induction (Bitwuzla), unbounded, 239 s
+   * - ``slice-link_inv``
+     - ``slice-link`` with invalidations on, counted while no miss is parked
+       or being retried and no operation is on the channel.
+     - k-induction (Bitwuzla), k = 17, unbounded, LINKINV_TIME
 
-The proofs use k-induction with k = 4, except ``slice-link``, which needs
-k = 17 because its wait counter has no helper invariant. The induction rests on helper
+The proofs use k-induction with k = 4, except ``slice-link`` and
+``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
+k = 9, because their wait counters have no helper invariant. The induction rests on helper
 invariants that place each watched miss in exactly one of the stages, the
 parked queue, the waiter masks of the valid entries (less the cores that
 the walk fill has already answered) and the fill queues while it is owed a
@@ -1255,16 +1288,87 @@ can fail:
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
        passes the same check to 13 cycles
 
-The bound on a miss that is parked is not proved. Parked misses are retried
-in order once an entry is freed or allocated, and a retried miss that finds
-no free entry in S4 is parked again at the tail, which the misses retried
-after it reach later, so the queue keeps its order. The wait of a parked
-miss is therefore bounded by the lifetimes of the entries that the misses
-ahead of it take, but this argument needs an invariant on the order of the
-parked queue that was not written. The task ``slice-whole`` checks the
-watched miss, parked or not, against a bound of 36 cycles by BMC to 46
-cycles. It does not get past frame 42 within ten minutes, so it is not part
-of ``make formal``.
+Parked misses
+~~~~~~~~~~~~~
+
+A miss that can neither merge nor allocate in S4 is parked in a ring of
+eight slots, in the order in which misses reach S4. An allocation or a free
+loads the retry credit with the number of parked misses. While credit is
+left, or while more entries are free than retries in S2 to S4, S1 takes the
+head of the ring ahead of new lookups. A retry can hit in S3, or merge or
+allocate in S4, and otherwise it is parked again at the tail. ``slice-park``
+proves these invariants of the ring, with the helpers of ``slice-bound``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_park_count``
+     - The parked misses and the lookups in S2 to S4 number at most eight,
+       and the tail is the head plus the count. New lookups wait while eight
+       are held.
+   * - ``helper_retry_credit``
+     - The retry credit never exceeds the number of parked misses, so one
+       round retries each parked miss at most once, in ring order.
+   * - ``park_reserved``
+     - A miss that is not a retry allocates an entry only while more entries
+       are free than misses parked and retries in S2 to S4. An entry that
+       frees therefore goes to a parked or retried miss first.
+   * - ``retry_pop_in_time``
+     - Once the ring offers its head for a retry, the head is popped within
+       8 cycles. Only an install request, its write slot, a full fill queue
+       of the head's core or a walk fill waiting to send to that core holds
+       it back.
+
+It follows that after an entry is freed, each miss parked at that time is
+retried within 8 cycles of the one ahead of it. This is derived from the
+invariants and is not asserted.
+
+The ring does not bound the wait of a parked miss, because a retry loses
+its place. A retried miss that is parked again goes to the tail, behind
+every miss that reached S4 while the retry was in S2 to S4. A miss that was
+popped from a link just before a round started can therefore pass a parked
+miss retried in that round, and it is ahead of that miss when the next
+entry frees. The cover task ``slice-overtake`` (OVERTAKE_RESULT) looks for
+a watched parked miss that is parked again after a miss popped later than
+it has taken an entry. Whether the passing can repeat without end, which
+would hang the parked miss, was not decided. No proof bounds the fill of a
+parked miss, and none bounds the pop of a request link while misses are
+parked, because a link waits while eight misses are parked or in S2 to S4.
+
+The task ``slice-whole`` checks the watched miss, parked or not, against a
+bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
+within ten minutes, so it is not part of ``make formal``.
+
+Bounds under invalidations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With invalidations on, the receipt check can drop a walk result, an
+operation can mark a held result stale during its install, and the entry
+then walks again. Sweep reads also take S1 slots ahead of lookups. No bound
+holds while overlapping operations keep arriving, so ``slice-bound_inv``
+and ``slice-link_inv`` count from the last cycle in which an operation was
+on the channel. An operation leaves the channel when every target has
+acknowledged it, so this is the cycle in which the last operation
+completed. The counts restart while an operation is on the channel, and a
+miss entry's count and the count of every miss that joined it also restart
+when the entry walks again.
+
+A walk that is loaded into the walk register while no operation is on the
+channel carries the epoch counter, and no history entry is newer, so
+``fresh_not_rewalked`` shows that it is never walked again. After the last
+operation each entry therefore walks again at most once. Its first walk
+ends within 40 cycles of that operation, and the second within 40 cycles
+of the re-walk, so a miss that is never parked is filled within
+40 + 44 = 84 cycles of the later of its pop and the completion of the last
+operation. This sum is derived from the proved bounds and is not asserted.
+The helper invariants add that acknowledged operations sit in the history
+newest first, one epoch apart, that a walk loaded since the last operation
+carries the epoch counter in the walk register, at the walk side, in the
+result register and in the walk fill, and that a dropped result recorded
+for an entry still covers the entry's page.
 
 Composition of the response and walk proofs
 -------------------------------------------
@@ -1298,12 +1402,18 @@ must be proved on the slice for the composition to hold:
      - Every popped miss is named by a fill by the ``FillLatency``-th cycle
        in which the core's fill receive buffer can take a fill (8 in
        ``core_front-bound``, 44 in ``core_front-matched``).
-     - not proved (``slice-bound`` proves 44 cycles for a miss that is not
-       parked, with fill links that are always ready)
+     - not proved. ``slice-bound`` proves 44 cycles for a miss that is not
+       parked, with fill links that are always ready, and
+       ``slice-bound_inv`` the same with invalidations on, counted from the
+       completion of the last operation and the last re-walk of the miss's
+       entry (84 cycles from the completion, derived). A parked miss has no
+       proved bound and can be passed by later misses.
    * - S4
      - The request link is ready in every cycle.
-     - not met by the design. ``slice-link`` proves a weaker form while no
-       miss is parked (below).
+     - not met by the design. ``slice-link`` and ``slice-link_inv`` prove a
+       weaker form while no miss is parked or retried (below), and
+       ``slice-park`` that a parked miss offered for a retry is popped
+       within 8 cycles.
    * - S5
      - A fill that names a store miss has D set in both stages.
      - ``slice-dirty``, without bound, in the form below, assuming the
@@ -1318,10 +1428,12 @@ a slice that takes a miss in every cycle. A request link holds two misses
 and an L1 can have eight outstanding, so the link does fill up. What the
 slice gives is that the head of the link is popped within 16 cycles while
 no miss is parked or retried (``slice-link``), so the link is never refused
-for more than 17 cycles in a row in that case. The front-end harness could
-assume that form instead of S4. Nothing bounds the wait while a miss is
-parked, because retries of parked misses and the park space both hold back
-new lookups.
+for more than 17 cycles in a row in that case. With invalidations on, the
+same holds counted only while no operation is on the channel
+(``slice-link_inv``). The front-end harness could assume that form instead
+of S4. Nothing bounds the wait while a miss is parked, because retries of
+parked misses and the park space both hold back new lookups, and a parked
+miss has no proved fill bound.
 
 S5 leaves out store fills that carry a store fault with D clear (Svade),
 which the front end answers with the fault. S5 as written does not hold in the design. A walk for a store
@@ -1398,7 +1510,13 @@ Not covered by the response and walk proofs
   slice obligations S3 and S4 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready.
+  retried, with fill links that are always ready, and with invalidations on
+  only while no operation is on the channel.
+* The slice bounds with invalidations on count from the completion of the
+  last operation. While overlapping operations keep arriving, a miss entry
+  can walk again after each of them, and no bound is proved. The walk side
+  of the harness answers within two cycles whatever the operations do, so
+  the restarts of the walk scheduler are not part of these bounds.
 * S5 rests on the walk scheduler giving a store walk a fault, a store
   fault, a leaf that refuses the store, or D set in every stage that its
   regime uses, which is not proved on the walk scheduler. The harness holds
@@ -1407,4 +1525,8 @@ Not covered by the response and walk proofs
   lookup key leaves these out). The second can then get a fill with D clear
   that it is allowed to use and miss again.
 * The slice bound covers misses that are never parked. A parked miss has
-  no proved bound.
+  no proved bound, and a miss popped later can pass it (see "Parked
+  misses").
+* The slice proofs run at two miss entries, eight park slots and a walk
+  side that answers within two cycles. The figures of 40 and 44 cycles are
+  not proved as functions of the entry count or the walk latency.

@@ -21,8 +21,11 @@ Features and checks not yet built
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop. A miss that is parked has no
-       proved bound, because the order invariant of the parked queue has not
-       been written. The core front-end bound assumes a fill for every miss
+       proved bound. ``slice-park`` proves the order invariant of the parked
+       queue and that an offered retry is popped within 8 cycles, but a
+       retried miss that is parked again can be passed by later misses (see
+       the weakness below), so the queue order gives no bound. The core
+       front-end bound assumes a fill for every miss
        within that figure (S3 in ``doc/formal.rst``), a request link that is
        ready in every cycle (S4) and store fills with D set in both stages
        (S5). The slice meets only weaker forms: it pops a waiting miss within
@@ -34,11 +37,12 @@ Features and checks not yet built
        ``slice-dirty`` on store walk results is not proved on the walk
        scheduler.
    * - Proofs with invalidations off
-     - The front-end, slice and walk bounds and the slice merge proof run
-       with invalidations off, because a refused fill or a marked walk
-       repeats its work. Merging and the fill of every miss under fences are
-       checked in simulation only (``formal_sva_slice_fence``,
-       ``formal_sva_slice_r2``).
+     - The front-end and walk bounds run with invalidations off, because a
+       refused fill or a marked walk repeats its work. The slice bound, link
+       pop bound and merge proof also run with invalidations on
+       (``slice-bound_inv``, ``slice-link_inv``, ``slice-merge_inv``), but
+       the two bounds count only from the completion of the last operation,
+       and no bound is proved while overlapping operations keep arriving.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
@@ -206,6 +210,15 @@ Weaknesses
        store that the leaf allows can join an entry walked for one that it
        refuses, take a fill with D clear and miss again, which costs a walk.
        Found by reading the design, not seen in a test.
+   * - A parked slice miss can be passed by later misses
+     - Found by reasoning. A retried miss that finds no free entry is
+       parked again at the tail, behind every miss that reached S4 while the
+       retry was in S2 to S4, so a miss popped from a link just before a
+       retry round can take the next free entry ahead of it. Whether this can
+       repeat without end, which would hang the parked miss and its L1
+       request, was not decided, and no proof bounds the wait of a parked
+       miss. The L1 starvation flag holds only shootdown operations, so it
+       does not help here. No fix has been tried.
    * - Slice miss counted twice by an internal assertion
      - By reasoning only, ``alp_l2_miss_held_once`` could fire on correct
        behaviour if another core's fill link stalls for about six cycles

@@ -50,7 +50,7 @@ dirty: smtbmc bitwuzla
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
 park: smtbmc bitwuzla
-overtake: smtbmc yices
+overtake: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
