@@ -1214,19 +1214,19 @@ so the receipt check can drop it and a held result can be marked stale.
    * - ``slice-park``
      - The invariants of the parked queue below. Once the queue offers its
        head for a retry, the head is popped within 8 cycles.
-     - k-induction (Bitwuzla), k = 9, unbounded, 213 s
+     - k-induction (Bitwuzla), k = 9, unbounded, 249 s
    * - ``slice-merge_inv``
      - ``slice-merge`` with invalidations on, so with walk results that the
        receipt check drops, or that an operation marks stale during their
        install, and that are walked again.
-     - k-induction (Bitwuzla), unbounded, 218 s
+     - k-induction (Bitwuzla), unbounded, 238 s
    * - ``slice-bound_inv``
      - The three bounds of ``slice-bound`` with invalidations on, each
        counted from the later of its own start and the last cycle in which
        an operation was on the channel, and for a miss entry and the misses
        that joined it also from the entry's last re-walk. A walk that was
        loaded while no operation was on the channel is never walked again.
-     - k-induction (Bitwuzla), unbounded, 239 s
+     - k-induction (Bitwuzla), unbounded, 275 s
    * - ``slice-link_inv``
      - ``slice-link`` with invalidations on, counted while no miss is parked
        or being retried and no operation is on the channel.
@@ -1287,6 +1287,18 @@ can fail:
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
        passes the same check to 13 cycles
+   * - a parked miss is retried only when no link offers a lookup
+     - ``slice-park`` fails in the induction at ``retry_pop_in_time``
+   * - the receipt check also drops a result as new as the newest history
+       entry
+     - ``slice-bound_inv`` fails in the induction at
+       ``fresh_not_rewalked``
+   * - the walk fill sends a result that an operation marked stale during
+       its install, and the entry also walks again
+     - ``slice-merge_inv`` fails in the induction at ``helper_entry_step``
+       and ``helper_entry_open``
+   * - lookups of core 1 wait while the slice history holds an operation
+     - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -1331,9 +1343,9 @@ its place. A retried miss that is parked again goes to the tail, behind
 every miss that reached S4 while the retry was in S2 to S4. A miss that was
 popped from a link just before a round started can therefore pass a parked
 miss retried in that round, and it is ahead of that miss when the next
-entry frees. The cover task ``slice-overtake`` (OVERTAKE_RESULT) looks for
-a watched parked miss that is parked again after a miss popped later than
-it has taken an entry. Whether the passing can repeat without end, which
+entry frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla,
+137 s) reaches this at step 21: a watched miss that was parked is parked again after a miss popped
+from a link later than it has taken a miss entry. Whether the passing can repeat without end, which
 would hang the parked miss, was not decided. No proof bounds the fill of a
 parked miss, and none bounds the pop of a request link while misses are
 parked, because a link waits while eight misses are parked or in S2 to S4.
@@ -1475,6 +1487,30 @@ a store hit even when the entry needs D set, ``formal_sva_top_random``
 fails on ``alp_l2_slice_store_dirty``. The walk-fill and step bounds of
 ``slice-bound`` are helper invariants of the proof and have no simulation
 form.
+
+The properties of ``slice-park``, ``slice-link``, ``slice-link_inv`` and
+``slice-bound_inv`` have these simulation forms, with bounds of 65,535
+cycles unless a define sets them (``ALP_SLICE_RETRY_BOUND``,
+``ALP_SLICE_LINK_BOUND``, ``ALP_SLICE_ENTRY_BOUND``):
+``alp_l2_slice_retry_in_time``, ``alp_l2_slice_retry_credit``,
+``alp_l2_slice_park_reserved``, ``alp_l2_slice_link_pop_in_time`` (counted
+while no miss is parked or retried and no operation is on the channel),
+``alp_l2_slice_fresh_not_rewalked`` and ``alp_l2_slice_entry_restart_in_time``
+(counted from the latest of the allocation, the last operation on the
+channel and the entry's last re-walk). The fill of every miss is checked by
+``alp_l2_slice_fill_in_time`` from its pop. ``formal/sim/slice_unit_sva.f``
+binds the property module into the slice testbench, and
+``formal/sim/tests.list`` runs it in the slice park, park order, random and
+invalidation race tests, where misses are parked and retried and walk
+results are dropped by the receipt check. These checks were seen to fail:
+``formal_sva_slice_random`` fails on ``alp_l2_slice_retry_in_time`` with
+``ALP_SLICE_RETRY_BOUND`` set to 2, and on
+``alp_l2_slice_link_pop_in_time`` with ``ALP_SLICE_LINK_BOUND`` set to 2.
+``formal_sva_slice_inv_race`` fails on
+``alp_l2_slice_entry_restart_in_time`` with ``ALP_SLICE_ENTRY_BOUND`` set
+to 3, and on ``alp_l2_slice_fresh_not_rewalked`` with a scratch copy of the
+RTL whose receipt check also drops a result as new as the newest history
+entry.
 
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the

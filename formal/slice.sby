@@ -34,7 +34,7 @@ link_inv: depth 17
 park: mode prove
 park: depth 9
 overtake: mode cover
-overtake: depth 30
+overtake: depth 22
 reach: mode cover
 reach: depth 20
 timeout 900
@@ -128,15 +128,8 @@ park: chformal -remove alp_l2_slice_fv/*merge_same*
 park: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 park: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 park: chformal -remove alp_l2_slice_fv/unparked_*
-link_inv: chformal -remove alp_l2_slice_fv/*steps_in_time
-link_inv: chformal -remove alp_l2_slice_fv/*drain_in_time
-link_inv: chformal -remove alp_l2_slice_fv/hold_in_time
-link_inv: chformal -remove alp_l2_slice_fv/*entry_in_time
-link_inv: chformal -remove alp_l2_slice_fv/unparked_fill_in_time
 merge_inv: chformal -remove alp_l2_slice_fv/*fresh*
 merge_inv: chformal -remove alp_l2_slice_fv/*history_*
-link_inv: chformal -remove alp_l2_slice_fv/*fresh*
-link_inv: chformal -remove alp_l2_slice_fv/*history_*
 reach: chformal -remove -assert
 overtake: chformal -remove -assert
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
