@@ -1174,11 +1174,15 @@ The tasks whose names end in ``_inv`` turn invalidations on. The harness
 then drives the channel by the rules that ``shootdown-channel`` proves: one
 operation at a time, numbered one past the epoch counter, held through the
 acknowledgment and for any time after it, and the counter moves when the
-operation leaves. Operations are of every kind, with the page, ASID and
-VMID bits of the links and tag-policy ranges over the two low host page
-bits or the full range. A walk result carries the epoch of its walk
-request, the epoch counter, or the number of the operation in progress,
-so the receipt check can drop it and a held result can be marked stale.
+operation leaves. Operations are of every kind, with the page and ASID bits
+that the links use, one free VMID bit, and tag-policy ranges over the two
+low host page bits or the full range. A walk result carries the epoch of its
+walk request, the epoch counter, or the number of the operation in progress,
+so the receipt check can drop it and a held result can be marked stale. The
+channel rules are proved on the shootdown controller
+(``shootdown-channel``). The rule on result epochs is not proved on the walk
+scheduler, and epochs between that of the walk request and the counter are
+not drawn.
 
 .. list-table::
    :header-rows: 1
@@ -1209,8 +1213,7 @@ so the receipt check can drop it and a held result can be marked stale.
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
-     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s, and 357 s
-       with three other proofs running
+     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
    * - ``slice-park``
      - The invariants of the parked queue below. Once the queue offers its
        head for a retry, the head is popped within 8 cycles.
@@ -1230,20 +1233,28 @@ so the receipt check can drop it and a held result can be marked stale.
    * - ``slice-link_inv``
      - ``slice-link`` with invalidations on, counted while no miss is parked
        or being retried and no operation is on the channel.
-     - k-induction (Bitwuzla), k = 17, unbounded, LINKINV_TIME
+     - fails. The inductive step passes at k = 17 in 532 s, but the base
+       case does not get past step 14 within the limit of 900 s
+
+All slice tasks were run again on the current design with two of them in
+parallel, at a load average of about 30 on eight cores. The new tasks took
+the times in the table. The older ones took 108 s (``slice-safety``), 103 s
+(``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
+607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
+the five minutes that a proof of ``make formal`` should take.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
 ``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
-k = 9, because their wait counters have no helper invariant. The induction rests on helper
-invariants that place each watched miss in exactly one of the stages, the
-parked queue, the waiter masks of the valid entries (less the cores that
-the walk fill has already answered) and the fill queues while it is owed a
-fill, and in none otherwise. For ``slice-dirty`` a watched store miss
-waits only on store entries, and the result, the walk fill and the queued
-fills of a store entry are ready for a store. Each valid miss
-entry is in exactly one step of its walk (pending, walk register, walk
-taken, result register, walk fill), and each step has a time bound in
-cycles since the entry was allocated.
+k = 9, because their wait counters have no helper invariant. The induction rests
+on helper invariants that place each watched miss in exactly one of the
+stages, the parked queue, the waiter masks of the valid entries (less the
+cores that the walk fill has already answered) and the fill queues while it
+is owed a fill, and in none otherwise. For ``slice-dirty`` a watched store
+miss waits only on store entries, and the result, the walk fill and the
+queued fills of a store entry are ready for a store. Each valid miss entry
+is in exactly one step of its walk (pending, walk register, walk taken,
+result register, walk fill), and each step has a time bound in cycles since
+the entry was allocated.
 
 The bound of 44 cycles is the sum of its parts. A miss is in S2, S3 and S4
 in its first three cycles after the pop. A miss that hits in S3 is filled
@@ -1338,17 +1349,18 @@ It follows that after an entry is freed, each miss parked at that time is
 retried within 8 cycles of the one ahead of it. This is derived from the
 invariants and is not asserted.
 
-The ring does not bound the wait of a parked miss, because a retry loses
-its place. A retried miss that is parked again goes to the tail, behind
-every miss that reached S4 while the retry was in S2 to S4. A miss that was
-popped from a link just before a round started can therefore pass a parked
-miss retried in that round, and it is ahead of that miss when the next
-entry frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla,
-137 s) reaches this at step 21: a watched miss that was parked is parked again after a miss popped
-from a link later than it has taken a miss entry. Whether the passing can repeat without end, which
-would hang the parked miss, was not decided. No proof bounds the fill of a
-parked miss, and none bounds the pop of a request link while misses are
-parked, because a link waits while eight misses are parked or in S2 to S4.
+The ring does not bound the wait of a parked miss, because a retry loses its
+place. A retried miss that is parked again goes to the tail, behind every
+miss that reached S4 while the retry was in S2 to S4. A miss that was popped
+from a link just before a round started can therefore pass a parked miss
+retried in that round, and it is ahead of that miss when the next entry
+frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla, 137 s)
+reaches this at step 21: a watched miss that was parked is parked again
+after a miss popped from a link later than it has taken a miss entry.
+Whether the passing can repeat without end, which would hang the parked
+miss, was not decided. No proof bounds the fill of a parked miss, and none
+bounds the pop of a request link while misses are parked, because a link
+waits while eight misses are parked or in S2 to S4.
 
 The task ``slice-whole`` checks the watched miss, parked or not, against a
 bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
@@ -1362,7 +1374,8 @@ operation can mark a held result stale during its install, and the entry
 then walks again. Sweep reads also take S1 slots ahead of lookups. No bound
 holds while overlapping operations keep arriving, so ``slice-bound_inv``
 and ``slice-link_inv`` count from the last cycle in which an operation was
-on the channel. An operation leaves the channel when every target has
+on the channel (``slice-link_inv`` has not finished, see "Slice fills"
+above). An operation leaves the channel when every target has
 acknowledged it, so this is the cycle in which the last operation
 completed. The counts restart while an operation is on the channel, and a
 miss entry's count and the count of every miss that joined it also restart
@@ -1422,30 +1435,31 @@ must be proved on the slice for the composition to hold:
        proved bound and can be passed by later misses.
    * - S4
      - The request link is ready in every cycle.
-     - not met by the design. ``slice-link`` and ``slice-link_inv`` prove a
-       weaker form while no miss is parked or retried (below), and
-       ``slice-park`` that a parked miss offered for a retry is popped
-       within 8 cycles.
+     - not met by the design. ``slice-link`` proves a weaker form while no
+       miss is parked or retried (below), and ``slice-park`` that a parked
+       miss offered for a retry is popped within 8 cycles. The same form
+       with invalidations on (``slice-link_inv``) has not finished.
    * - S5
      - A fill that names a store miss has D set in both stages.
      - ``slice-dirty``, without bound, in the form below, assuming the
        same of every store walk result
 
-S3 counts only cycles in which the buffer is free, because the front end
-can hold a fill for up to ``B`` cycles while its copies are in use. A slice
+S3 counts only cycles in which the buffer is free, because the front end can
+hold a fill for up to ``B`` cycles while its copies are in use. A slice
 bound proved with an always-ready fill link meets S3 only if the slice also
-keeps its order when the link stalls. S4 is stronger than the credit flow
-of the link, which can stall a miss, so the send bound above holds only for
-a slice that takes a miss in every cycle. A request link holds two misses
-and an L1 can have eight outstanding, so the link does fill up. What the
-slice gives is that the head of the link is popped within 16 cycles while
-no miss is parked or retried (``slice-link``), so the link is never refused
-for more than 17 cycles in a row in that case. With invalidations on, the
-same holds counted only while no operation is on the channel
-(``slice-link_inv``). The front-end harness could assume that form instead
-of S4. Nothing bounds the wait while a miss is parked, because retries of
-parked misses and the park space both hold back new lookups, and a parked
-miss has no proved fill bound.
+keeps its order when the link stalls. S4 is stronger than the credit flow of
+the link, which can stall a miss, so the send bound above holds only for a
+slice that takes a miss in every cycle. A request link holds two misses and
+an L1 can have eight outstanding, so the link does fill up. What the slice
+gives is that the head of the link is popped within 16 cycles while no miss
+is parked or retried (``slice-link``), so the link is never refused for more
+than 17 cycles in a row in that case. With invalidations on, the task
+``slice-link_inv`` states the same, counted only while no operation is on
+the channel, but its base case has not finished, so that form is not proved.
+The front-end harness could assume the first form instead of S4. Nothing
+bounds the wait while a miss is parked, because retries of parked misses and
+the park space both hold back new lookups, and a parked miss has no proved
+fill bound.
 
 S5 leaves out store fills that carry a store fault with D clear (Svade),
 which the front end answers with the fault. S5 as written does not hold in the design. A walk for a store
@@ -1546,8 +1560,9 @@ Not covered by the response and walk proofs
   slice obligations S3 and S4 above, which are not proved on the slice, and
   with invalidations off. In simulation the bound is 65,535 cycles.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready, and with invalidations on
-  only while no operation is on the channel.
+  retried, with fill links that are always ready and invalidations off. Its
+  form with invalidations on (``slice-link_inv``) has passed its inductive
+  step but not its base case.
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side

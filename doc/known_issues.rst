@@ -36,13 +36,20 @@ Features and checks not yet built
        so the front-end bound does not cover it. The assumption of
        ``slice-dirty`` on store walk results is not proved on the walk
        scheduler.
+   * - ``slice-link_inv`` does not finish
+     - The link pop bound with invalidations on fails ``make formal``: its
+       inductive step passes at k = 17 in 532 s, but the base case does not
+       get past step 14 within the 900-second limit. LINKBASE_RESULT
+       Until it finishes, the link pop bound with invalidations on is not
+       proved.
    * - Proofs with invalidations off
      - The front-end and walk bounds run with invalidations off, because a
-       refused fill or a marked walk repeats its work. The slice bound, link
-       pop bound and merge proof also run with invalidations on
-       (``slice-bound_inv``, ``slice-link_inv``, ``slice-merge_inv``), but
-       the two bounds count only from the completion of the last operation,
-       and no bound is proved while overlapping operations keep arriving.
+       refused fill or a marked walk repeats its work. The slice bound and
+       merge proof also run with invalidations on (``slice-bound_inv``,
+       ``slice-merge_inv``), but the bound counts only from the completion
+       of the last operation, and no bound is proved while overlapping
+       operations keep arriving. The link pop bound with invalidations on
+       has not finished (above).
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
@@ -191,6 +198,7 @@ Weaknesses
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
        have hit their limits. The four bounded single-walk proofs take 3 to
        11 minutes each, so ``make formal`` exceeds 10 minutes.
+       ``slice-link`` took 607 s at a load average of about 30.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
