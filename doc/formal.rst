@@ -1233,8 +1233,12 @@ not drawn.
    * - ``slice-link_inv``
      - ``slice-link`` with invalidations on, counted while no miss is parked
        or being retried and no operation is on the channel.
-     - fails. The inductive step passes at k = 17 in 532 s, but the base
-       case does not get past step 14 within the limit of 900 s
+     - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
+       step passes in 532 s, but the base case does not get past step 14
+       within the limit of 900 s. ``slice-link_inv_base`` checks the base
+       case to 17 cycles by BMC (ABC ``bmc3``) in 373 s, so the two runs
+       together complete the induction. ABC ``pdr`` did not finish within
+       900 s
 
 All slice tasks were run again on the current design with two of them in
 parallel, at a load average of about 30 on eight cores. The new tasks took
@@ -1372,14 +1376,13 @@ Bounds under invalidations
 With invalidations on, the receipt check can drop a walk result, an
 operation can mark a held result stale during its install, and the entry
 then walks again. Sweep reads also take S1 slots ahead of lookups. No bound
-holds while overlapping operations keep arriving, so ``slice-bound_inv``
-and ``slice-link_inv`` count from the last cycle in which an operation was
-on the channel (``slice-link_inv`` has not finished, see "Slice fills"
-above). An operation leaves the channel when every target has
-acknowledged it, so this is the cycle in which the last operation
-completed. The counts restart while an operation is on the channel, and a
-miss entry's count and the count of every miss that joined it also restart
-when the entry walks again.
+holds while overlapping operations keep arriving, so ``slice-bound_inv`` and
+``slice-link_inv`` count from the last cycle in which an operation was on
+the channel. An operation leaves the channel when every target has
+acknowledged it, so this is the cycle in which the last operation completed.
+The counts restart while an operation is on the channel, and a miss entry's
+count and the count of every miss that joined it also restart when the entry
+walks again.
 
 A walk that is loaded into the walk register while no operation is on the
 channel carries the epoch counter, and no history entry is newer, so
@@ -1438,7 +1441,9 @@ must be proved on the slice for the composition to hold:
      - not met by the design. ``slice-link`` proves a weaker form while no
        miss is parked or retried (below), and ``slice-park`` that a parked
        miss offered for a retry is popped within 8 cycles. The same form
-       with invalidations on (``slice-link_inv``) has not finished.
+       with invalidations on (``slice-link_inv``) holds by the inductive
+       step of that task and the base case of ``slice-link_inv_base``, but
+       the task of ``make formal`` times out.
    * - S5
      - A fill that names a store miss has D set in both stages.
      - ``slice-dirty``, without bound, in the form below, assuming the
@@ -1453,10 +1458,11 @@ slice that takes a miss in every cycle. A request link holds two misses and
 an L1 can have eight outstanding, so the link does fill up. What the slice
 gives is that the head of the link is popped within 16 cycles while no miss
 is parked or retried (``slice-link``), so the link is never refused for more
-than 17 cycles in a row in that case. With invalidations on, the task
-``slice-link_inv`` states the same, counted only while no operation is on
-the channel, but its base case has not finished, so that form is not proved.
-The front-end harness could assume the first form instead of S4. Nothing
+than 17 cycles in a row in that case. With invalidations on, the same
+holds counted only while no operation is on the channel, proved in two runs
+(the inductive step of ``slice-link_inv`` and the base case of
+``slice-link_inv_base``) because the single task times out. The front-end
+harness could assume the first form instead of S4. Nothing
 bounds the wait while a miss is parked, because retries of parked misses and
 the park space both hold back new lookups, and a parked miss has no proved
 fill bound.
@@ -1561,8 +1567,8 @@ Not covered by the response and walk proofs
   with invalidations off. In simulation the bound is 65,535 cycles.
 * The pop bound of a request link holds only while no miss is parked or
   retried, with fill links that are always ready and invalidations off. Its
-  form with invalidations on (``slice-link_inv``) has passed its inductive
-  step but not its base case.
+  form with invalidations on is proved in two runs, and its task in
+  ``make formal`` times out.
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side

@@ -36,12 +36,13 @@ Features and checks not yet built
        so the front-end bound does not cover it. The assumption of
        ``slice-dirty`` on store walk results is not proved on the walk
        scheduler.
-   * - ``slice-link_inv`` does not finish
-     - The link pop bound with invalidations on fails ``make formal``: its
+   * - ``slice-link_inv`` times out
+     - The link pop bound with invalidations on fails ``make formal``. Its
        inductive step passes at k = 17 in 532 s, but the base case does not
-       get past step 14 within the 900-second limit. LINKBASE_RESULT
-       Until it finishes, the link pop bound with invalidations on is not
-       proved.
+       get past step 14 within the limit of 900 s. The base case was
+       checked apart by ``slice-link_inv_base`` (BMC to 17 cycles, 373 s),
+       which is not part of ``make formal``, so the bound holds by two runs
+       only. The task stays in ``make formal`` until it finishes there.
    * - Proofs with invalidations off
      - The front-end and walk bounds run with invalidations off, because a
        refused fill or a marked walk repeats its work. The slice bound and
@@ -49,7 +50,7 @@ Features and checks not yet built
        ``slice-merge_inv``), but the bound counts only from the completion
        of the last operation, and no bound is proved while overlapping
        operations keep arriving. The link pop bound with invalidations on
-       has not finished (above).
+       holds by two runs only (above).
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With

@@ -9,6 +9,7 @@ link
 park
 merge_inv
 link_inv
+link_inv_base
 bound_inv
 overtake
 
@@ -29,8 +30,10 @@ dirty: mode prove
 dirty: depth 4
 link: mode prove
 link_inv: mode prove
+link_inv_base: mode bmc
 link: depth 17
 link_inv: depth 17
+link_inv_base: depth 17
 park: mode prove
 park: depth 9
 overtake: mode cover
@@ -49,6 +52,7 @@ whole: abc bmc3
 dirty: smtbmc bitwuzla
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
+link_inv_base: abc bmc3
 park: smtbmc bitwuzla
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
@@ -56,7 +60,7 @@ reach: smtbmc yices
 [script]
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
-inv_on = " -G InvOn=1" if task.endswith("_inv") else ""
+inv_on = " -G InvOn=1" if "_inv" in task else ""
 output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on)
 --pycode-end--
 prep -top alp_l2_slice_fv
@@ -98,12 +102,16 @@ whole: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 dirty: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 link: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link_inv: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+link_inv_base: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link: chformal -remove alp_l2_slice_fv/*expected
 link_inv: chformal -remove alp_l2_slice_fv/*expected
+link_inv_base: chformal -remove alp_l2_slice_fv/*expected
 link: chformal -remove alp_l2_slice_fv/*merge_same*
 link_inv: chformal -remove alp_l2_slice_fv/*merge_same*
+link_inv_base: chformal -remove alp_l2_slice_fv/*merge_same*
 link: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 link_inv: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+link_inv_base: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 safety: chformal -remove alp_l2_slice_fv/*retry_*
 merge: chformal -remove alp_l2_slice_fv/*retry_*
 merge_inv: chformal -remove alp_l2_slice_fv/*retry_*
@@ -113,6 +121,7 @@ whole: chformal -remove alp_l2_slice_fv/*retry_*
 dirty: chformal -remove alp_l2_slice_fv/*retry_*
 link: chformal -remove alp_l2_slice_fv/*retry_*
 link_inv: chformal -remove alp_l2_slice_fv/*retry_*
+link_inv_base: chformal -remove alp_l2_slice_fv/*retry_*
 safety: chformal -remove alp_l2_slice_fv/park_reserved
 merge: chformal -remove alp_l2_slice_fv/park_reserved
 merge_inv: chformal -remove alp_l2_slice_fv/park_reserved
@@ -122,6 +131,7 @@ whole: chformal -remove alp_l2_slice_fv/park_reserved
 dirty: chformal -remove alp_l2_slice_fv/park_reserved
 link: chformal -remove alp_l2_slice_fv/park_reserved
 link_inv: chformal -remove alp_l2_slice_fv/park_reserved
+link_inv_base: chformal -remove alp_l2_slice_fv/park_reserved
 park: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 park: chformal -remove alp_l2_slice_fv/*expected
 park: chformal -remove alp_l2_slice_fv/*merge_same*
