@@ -1237,7 +1237,7 @@ not drawn.
        step passes in 532 s, but the base case does not get past step 14
        within the limit of 900 s. ``slice-link_inv_base``, which is not
        part of ``make formal``, checks the base case to 17 cycles by BMC
-       (ABC ``bmc3``) in 373 s, so the two runs
+       (ABC ``bmc3``) in 286 to 373 s, so the two runs
        together complete the induction. ABC ``pdr`` did not finish within
        900 s
 

@@ -40,7 +40,7 @@ Features and checks not yet built
      - The link pop bound with invalidations on fails ``make formal``. Its
        inductive step passes at k = 17 in 532 s, but the base case does not
        get past step 14 within the limit of 900 s. The base case was
-       checked apart by ``slice-link_inv_base`` (BMC to 17 cycles, 373 s),
+       checked apart by ``slice-link_inv_base`` (BMC to 17 cycles, 286 s),
        which is not part of ``make formal``, so the bound holds by two runs
        only. The task stays in ``make formal`` until it finishes there.
    * - Proofs with invalidations off
