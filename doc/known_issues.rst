@@ -237,6 +237,13 @@ Weaknesses
        request, was not decided, and no proof bounds the wait of a parked
        miss. The L1 starvation flag holds only shootdown operations, so it
        does not help here. No fix has been tried.
+   * - Slice misses that differ in ``ADUE`` or ``PBMTE``
+     - The slice miss key leaves out the Svadu and Svpbmt enables of the
+       miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
+       ``menvcfg`` or ``henvcfg`` differ can share one walk, and the second
+       then takes a result (for example a page fault for A = 0 under Svade)
+       that its own walk would not give. Found by reading the design, not
+       seen in a test.
    * - Superpage install over pieces of a smaller leaf
      - A superpage install clears the way entries whose filter bits name the
        same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a
