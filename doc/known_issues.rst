@@ -228,15 +228,15 @@ Weaknesses
        for a store that it refuses, be answered with D clear and walk again.
        Found by reading the design, not seen in a test.
    * - A parked slice miss can be passed by later misses
-     - A retried miss that finds no free entry is parked again at the
-       tail, behind every miss that reached S4 while the retry was in S2 to
-       S4, so a miss popped from a link just before a retry round can take
-       the next free entry ahead of it. The cover task ``slice-overtake``
-       reaches this at step 21. Whether this can
-       repeat without end, which would hang the parked miss and its L1
-       request, was not decided, and no proof bounds the wait of a parked
-       miss. The L1 starvation flag holds only shootdown operations, so it
-       does not help here. No fix has been tried.
+     - A retried miss that finds no free entry is parked again at the tail,
+       behind every miss that reached S4 while the retry was in S2 to S4, so
+       a miss popped from a link just before a retry round can take the next
+       free entry ahead of it. The cover task ``slice-overtake`` reaches
+       this at step 21. Whether this can repeat without end, which would
+       hang the parked miss and its L1 request, was not decided, and no
+       proof bounds the wait of a parked miss. The L1 starvation flag holds
+       only shootdown operations, so it does not help here. No fix has been
+       tried.
    * - Slice misses that differ in ``ADUE`` or ``PBMTE``
      - The slice miss key leaves out the Svadu and Svpbmt enables of the
        miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
