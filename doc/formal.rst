@@ -1359,13 +1359,14 @@ place. A retried miss that is parked again goes to the tail, behind every
 miss that reached S4 while the retry was in S2 to S4. A miss that was popped
 from a link just before a round started can therefore pass a parked miss
 retried in that round, and it is ahead of that miss when the next entry
-frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla, 137 s)
-reaches this at step 21: a watched miss that was parked is parked again
-after a miss popped from a link later than it has taken a miss entry.
-Whether the passing can repeat without end, which would hang the parked
-miss, was not decided. No proof bounds the fill of a parked miss, and none
-bounds the pop of a request link while misses are parked, because a link
-waits while eight misses are parked or in S2 to S4.
+frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla, 43 to 137 s,
+not part of ``make formal``) reaches this at step 21 and writes its trace: a
+watched miss that was parked is parked again after a miss popped from a link
+later than it has taken a miss entry. Whether the passing can repeat without
+end, which would hang the parked miss, was not decided. No proof bounds the
+fill of a parked miss, and none bounds the pop of a request link while
+misses are parked, because a link waits while eight misses are parked or in
+S2 to S4.
 
 The task ``slice-whole`` checks the watched miss, parked or not, against a
 bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42

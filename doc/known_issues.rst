@@ -232,7 +232,7 @@ Weaknesses
        behind every miss that reached S4 while the retry was in S2 to S4, so
        a miss popped from a link just before a retry round can take the next
        free entry ahead of it. The cover task ``slice-overtake`` reaches
-       this at step 21. Whether this can repeat without end, which would
+       this at step 21 and writes its trace. Whether this can repeat without end, which would
        hang the parked miss and its L1 request, was not decided, and no
        proof bounds the wait of a parked miss. The L1 starvation flag holds
        only shootdown operations, so it does not help here. No fix has been
