@@ -651,10 +651,11 @@ last eight operations that started in the slice.
 Not covered
 -----------
 
-* The slice merge proof runs without invalidations, so a walk result
-  dropped by the receipt check and walked again is not covered by it. The
-  slice invalidation proofs assume that miss entry keys hold only what the
-  links send.
+* The slice merge proof with invalidations (``slice-merge_inv``) covers
+  walk results dropped by the receipt check and walked again, with a walker
+  that returns the epoch of the walk, the counter or the operation in
+  progress. The slice invalidation proofs assume that miss entry keys hold
+  only what the links send.
 * The L1 receipt check and CAM clear are proved for the L1 of one core. That
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
@@ -1329,6 +1330,20 @@ bits and the store fault of a result are free as well, except that a result
 of a store walk must fault, carry a store fault, refuse the store, or have
 D set in every stage that its regime uses.
 
+The tasks whose names end in ``_inv`` turn invalidations on. The harness
+then drives the channel by the rules that ``shootdown-channel`` proves: one
+operation at a time, numbered one past the epoch counter, held through the
+acknowledgment and for any time after it, and the counter moves when the
+operation leaves. Operations are of every kind, with the page and ASID bits
+that the links use, one free VMID bit, and tag-policy ranges over the two
+low host page bits or the full range. A walk result carries the epoch of its
+walk request, the epoch counter, or the number of the operation in progress,
+so the receipt check can drop it and a held result can be marked stale. The
+channel rules are proved on the shootdown controller
+(``shootdown-channel``). The rule on result epochs is not proved on the walk
+scheduler, and epochs between that of the walk request and the counter are
+not drawn.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 50 32
@@ -1359,18 +1374,52 @@ D set in every stage that its regime uses.
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
      - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
+   * - ``slice-park``
+     - The invariants of the parked queue below. Once the queue offers its
+       head for a retry, the head is popped within 8 cycles.
+     - k-induction (Bitwuzla), k = 9, unbounded, 249 s
+   * - ``slice-merge_inv``
+     - ``slice-merge`` with invalidations on, so with walk results that the
+       receipt check drops, or that an operation marks stale during their
+       install, and that are walked again.
+     - k-induction (Bitwuzla), unbounded, 238 s
+   * - ``slice-bound_inv``
+     - The three bounds of ``slice-bound`` with invalidations on, each
+       counted from the later of its own start and the last cycle in which
+       an operation was on the channel, and for a miss entry and the misses
+       that joined it also from the entry's last re-walk. A walk that was
+       loaded while no operation was on the channel is never walked again.
+     - k-induction (Bitwuzla), unbounded, 275 s
+   * - ``slice-link_inv``
+     - ``slice-link`` with invalidations on, counted while no miss is parked
+       or being retried and no operation is on the channel.
+     - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
+       step passes in 532 s, but the base case does not get past step 14
+       within the limit of 900 s. ``slice-link_inv_base``, which is not
+       part of ``make formal``, checks the base case to 17 cycles by BMC
+       (ABC ``bmc3``) in 286 to 373 s, so the two runs
+       together complete the induction. ABC ``pdr`` did not finish within
+       900 s
 
-The proofs use k-induction with k = 4, except ``slice-link``, which needs
-k = 17 because its wait counter has no helper invariant. The induction rests on helper
-invariants that place each watched miss in exactly one of the stages, the
-parked queue, the waiter masks of the valid entries (less the cores that
-the walk fill has already answered) and the fill queues while it is owed a
-fill, and in none otherwise. For ``slice-dirty`` a watched store miss
-waits only on store entries, and the result, the walk fill and the queued
-fills of a store entry are ready for a store. Each valid miss
-entry is in exactly one step of its walk (pending, walk register, walk
-taken, result register, walk fill), and each step has a time bound in
-cycles since the entry was allocated.
+All slice tasks were run again on the current design with two of them in
+parallel, at a load average of about 30 on eight cores. The new tasks took
+the times in the table. The older ones took 108 s (``slice-safety``), 103 s
+(``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
+607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
+the five minutes that a proof of ``make formal`` should take.
+
+The proofs use k-induction with k = 4, except ``slice-link`` and
+``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
+k = 9, because their wait counters have no helper invariant. The induction rests
+on helper invariants that place each watched miss in exactly one of the
+stages, the parked queue, the waiter masks of the valid entries (less the
+cores that the walk fill has already answered) and the fill queues while it
+is owed a fill, and in none otherwise. For ``slice-dirty`` a watched store
+miss waits only on store entries, and the result, the walk fill and the
+queued fills of a store entry are ready for a store. Each valid miss entry
+is in exactly one step of its walk (pending, walk register, walk taken,
+result register, walk fill), and each step has a time bound in cycles since
+the entry was allocated.
 
 The bound of 44 cycles is the sum of its parts. A miss is in S2, S3 and S4
 in its first three cycles after the pop. A miss that hits in S3 is filled
@@ -1414,17 +1463,102 @@ can fail:
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
        passes the same check to 13 cycles
+   * - a parked miss is retried only when no link offers a lookup
+     - ``slice-park`` fails in the induction at ``retry_pop_in_time``
+   * - the receipt check also drops a result as new as the newest history
+       entry
+     - ``slice-bound_inv`` fails in the induction at
+       ``fresh_not_rewalked``
+   * - the walk fill sends a result that an operation marked stale during
+       its install, and the entry also walks again
+     - ``slice-merge_inv`` fails in the induction at ``helper_entry_step``
+       and ``helper_entry_open``
+   * - lookups of core 1 wait while the slice history holds an operation
+     - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
 
-The bound on a miss that is parked is not proved. Parked misses are retried
-in order once an entry is freed or allocated, and a retried miss that finds
-no free entry in S4 is parked again at the tail, which the misses retried
-after it reach later, so the queue keeps its order. The wait of a parked
-miss is therefore bounded by the lifetimes of the entries that the misses
-ahead of it take, but this argument needs an invariant on the order of the
-parked queue that was not written. The task ``slice-whole`` checks the
-watched miss, parked or not, against a bound of 36 cycles by BMC to 46
-cycles. It does not get past frame 42 within ten minutes, so it is not part
-of ``make formal``.
+Parked misses
+~~~~~~~~~~~~~
+
+A miss that can neither merge nor allocate in S4 is parked in a ring of
+eight slots, in the order in which misses reach S4. An allocation or a free
+loads the retry credit with the number of parked misses. While credit is
+left, or while more entries are free than retries in S2 to S4, S1 takes the
+head of the ring ahead of new lookups. A retry can hit in S3, or merge or
+allocate in S4, and otherwise it is parked again at the tail. ``slice-park``
+proves these invariants of the ring, with the helpers of ``slice-bound``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_park_count``
+     - The parked misses and the lookups in S2 to S4 number at most eight,
+       and the tail is the head plus the count. New lookups wait while eight
+       are held.
+   * - ``helper_retry_credit``
+     - The retry credit never exceeds the number of parked misses, so one
+       round retries each parked miss at most once, in ring order.
+   * - ``park_reserved``
+     - A miss that is not a retry allocates an entry only while more entries
+       are free than misses parked and retries in S2 to S4. An entry that
+       frees therefore goes to a parked or retried miss first.
+   * - ``retry_pop_in_time``
+     - Once the ring offers its head for a retry, the head is popped within
+       8 cycles. Only an install request, its write slot, a full fill queue
+       of the head's core or a walk fill waiting to send to that core holds
+       it back.
+
+It follows that after an entry is freed, each miss parked at that time is
+retried within 8 cycles of the one ahead of it. This is derived from the
+invariants and is not asserted.
+
+The ring does not bound the wait of a parked miss, because a retry loses its
+place. A retried miss that is parked again goes to the tail, behind every
+miss that reached S4 while the retry was in S2 to S4. A miss that was popped
+from a link just before a round started can therefore pass a parked miss
+retried in that round, and it is ahead of that miss when the next entry
+frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla, 43 to 137 s,
+not part of ``make formal``) reaches this at step 21 and writes its trace: a
+watched miss that was parked is parked again after a miss popped from a link
+later than it has taken a miss entry. Whether the passing can repeat without
+end, which would hang the parked miss, was not decided. No proof bounds the
+fill of a parked miss, and none bounds the pop of a request link while
+misses are parked, because a link waits while eight misses are parked or in
+S2 to S4.
+
+The task ``slice-whole`` checks the watched miss, parked or not, against a
+bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
+within ten minutes, so it is not part of ``make formal``.
+
+Bounds under invalidations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With invalidations on, the receipt check can drop a walk result, an
+operation can mark a held result stale during its install, and the entry
+then walks again. Sweep reads also take S1 slots ahead of lookups. No bound
+holds while overlapping operations keep arriving, so ``slice-bound_inv`` and
+``slice-link_inv`` count from the last cycle in which an operation was on
+the channel. An operation leaves the channel when every target has
+acknowledged it, so this is the cycle in which the last operation completed.
+The counts restart while an operation is on the channel, and a miss entry's
+count and the count of every miss that joined it also restart when the entry
+walks again.
+
+A walk that is loaded into the walk register while no operation is on the
+channel carries the epoch counter, and no history entry is newer, so
+``fresh_not_rewalked`` shows that it is never walked again. After the last
+operation each entry therefore walks again at most once. Its first walk
+ends within 40 cycles of that operation, and the second within 40 cycles
+of the re-walk, so a miss that is never parked is filled within
+40 + 44 = 84 cycles of the later of its pop and the completion of the last
+operation. This sum is derived from the proved bounds and is not asserted.
+The helper invariants add that acknowledged operations sit in the history
+newest first, one epoch apart, that a walk loaded since the last operation
+carries the epoch counter in the walk register, at the walk side, in the
+result register and in the walk fill, and that a dropped result recorded
+for an entry still covers the entry's page.
 
 Chain from a lookup to its answer
 ---------------------------------
@@ -1459,7 +1593,11 @@ discharges it, or says that none does.
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
-       always ready. While a miss is parked nothing bounds the pop.
+       always ready. ``slice-park`` proves that a parked miss offered for a
+       retry is popped within 8 cycles, but while a miss is parked nothing
+       bounds the pop. With invalidations on, the same form counted only
+       while no operation is on the channel holds by the inductive step of
+       ``slice-link_inv`` and the base case of ``slice-link_inv_base``.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
@@ -1467,7 +1605,12 @@ discharges it, or says that none does.
      - only for a miss that is never parked, with fill links always ready,
        and with a walk side that answers every walk request within two
        cycles. Neither the parked case, nor a stalled fill link, nor the
-       time of a real walk (step 7) is discharged.
+       time of a real walk (step 7) is discharged. With invalidations on,
+       ``slice-bound_inv`` proves the same figures counted from the latest
+       of the pop, the completion of the last operation and the last
+       re-walk of the miss's entry (84 cycles from the later of the pop and
+       the completion, derived). A parked miss has no proved bound and can
+       be passed by later misses (``slice-overtake``).
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -1550,6 +1693,30 @@ fails on ``alp_l2_slice_store_dirty``. The walk-fill and step bounds of
 ``slice-bound`` are helper invariants of the proof and have no simulation
 form.
 
+The properties of ``slice-park``, ``slice-link``, ``slice-link_inv`` and
+``slice-bound_inv`` have these simulation forms, with bounds of 65,535
+cycles unless a define sets them (``ALP_SLICE_RETRY_BOUND``,
+``ALP_SLICE_LINK_BOUND``, ``ALP_SLICE_ENTRY_BOUND``):
+``alp_l2_slice_retry_in_time``, ``alp_l2_slice_retry_credit``,
+``alp_l2_slice_park_reserved``, ``alp_l2_slice_link_pop_in_time`` (counted
+while no miss is parked or retried and no operation is on the channel),
+``alp_l2_slice_fresh_not_rewalked`` and ``alp_l2_slice_entry_restart_in_time``
+(counted from the latest of the allocation, the last operation on the
+channel and the entry's last re-walk). The fill of every miss is checked by
+``alp_l2_slice_fill_in_time`` from its pop. ``formal/sim/slice_unit_sva.f``
+binds the property module into the slice testbench, and
+``formal/sim/tests.list`` runs it in the slice park, park order, random and
+invalidation race tests, where misses are parked and retried and walk
+results are dropped by the receipt check. These checks were seen to fail:
+``formal_sva_slice_random`` fails on ``alp_l2_slice_retry_in_time`` with
+``ALP_SLICE_RETRY_BOUND`` set to 2, and on
+``alp_l2_slice_link_pop_in_time`` with ``ALP_SLICE_LINK_BOUND`` set to 2.
+``formal_sva_slice_inv_race`` fails on
+``alp_l2_slice_entry_restart_in_time`` with ``ALP_SLICE_ENTRY_BOUND`` set
+to 3, and on ``alp_l2_slice_fresh_not_rewalked`` with a scratch copy of the
+RTL whose receipt check also drops a result as new as the newest history
+entry.
+
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
 top-level tests run. In simulation it checks that a result comes only for a
@@ -1607,5 +1774,17 @@ Not covered by the response and walk proofs
   invalidations.
 * The tag engine's pass-through of a walk result's permissions, D bits and
   faults to the slice is read from the RTL and not proved.
+* The pop bound of a request link holds only while no miss is parked or
+  retried, with fill links that are always ready. Its form with invalidations
+  on is proved in two runs, because its task in ``make formal`` times out.
+* The slice bounds with invalidations on count from the completion of the
+  last operation. While overlapping operations keep arriving, a miss entry
+  can walk again after each of them, and no bound is proved. The walk side
+  of the harness answers within two cycles whatever the operations do, so
+  the restarts of the walk scheduler are not part of these bounds.
 * The slice bound covers misses that are never parked. A parked miss has
-  no proved bound.
+  no proved bound, and a miss popped later can pass it (see "Parked
+  misses").
+* The slice proofs run at two miss entries, eight park slots and a walk
+  side that answers within two cycles. The figures of 40 and 44 cycles are
+  not proved as functions of the entry count or the walk latency.

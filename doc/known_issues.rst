@@ -23,7 +23,10 @@ Features and checks not yet built
        filled within 44 cycles of its pop, and ``slice-link`` that the head
        of a request link is popped within 16 cycles while no miss is parked
        or retried. A parked miss has no proved bound, and nothing bounds the
-       pop while a miss is parked. The front-end bound (``core_front-bound``,
+       pop while a miss is parked. ``slice-park`` proves the order invariant
+       of the parked queue and that an offered retry is popped within 8
+       cycles, but a retried miss that is parked again can be passed by later
+       misses (see the weakness below), so the queue order gives no bound. The front-end bound (``core_front-bound``,
        ``core_front-matched``) takes the pop bound and the fill bound as
        parameters and store fills in the form that ``slice-dirty`` proves,
        whose own assumption on store walk results ``walk_store-dirty`` now
@@ -33,15 +36,24 @@ Features and checks not yet built
        walk time, because the slice's fill bound counts a walk side that
        answers within two cycles. The tag engine's pass-through of
        permissions, D bits and faults is read from the RTL, not proved.
+   * - ``slice-link_inv`` times out
+     - The link pop bound with invalidations on does not finish in
+       ``make formal``. Its inductive step passes at k = 17 in 532 s, but the
+       base case does not get past step 14 within the limit of 900 s. The
+       base case was checked apart by ``slice-link_inv_base`` (BMC to 17
+       cycles, 286 s), which is not part of ``make formal``, so the bound
+       holds by two runs only. ``make formal`` runs the task as an open
+       proof that reports its result without failing the target.
    * - Proofs with invalidations off
-     - The front-end, slice and walk bounds, the store walk proof and the
-       slice merge proof run with invalidations off, because a refused fill
-       or a marked walk repeats its work. No front-end bound with
-       invalidations on has been proved. It would have to count from the
-       acknowledgment of the last operation that overlaps the lookup,
-       because an operation can refuse the fill of every round. Merging and the fill of every miss under fences are
-       checked in simulation only (``formal_sva_slice_fence``,
-       ``formal_sva_slice_r2``).
+     - The front-end bound and the store walk proof run with invalidations
+       off, because a refused fill or a marked walk repeats its work. No
+       front-end bound with invalidations on has been proved. It would have
+       to count from the acknowledgment of the last operation that overlaps
+       the lookup, because an operation can refuse the fill of every round.
+       The slice bound and merge proof also run with invalidations on
+       (``slice-bound_inv``, ``slice-merge_inv``), but the bound counts only
+       from the completion of the last operation, and no bound is proved
+       while overlapping operations keep arriving.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
@@ -204,6 +216,7 @@ Weaknesses
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
        have hit their limits. The four bounded single-walk proofs take 3 to
        11 minutes each, so ``make formal`` exceeds 10 minutes.
+       ``slice-link`` took 607 s at a load average of about 30.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
@@ -234,6 +247,18 @@ Weaknesses
        sending refused stores to the page nothing bounds the number of
        rounds. The front-end bound therefore holds the privilege and SUM of
        every store fixed. Found by reading the design, not seen in a test.
+   * - A parked slice miss can be passed by later misses
+     - A retried miss that finds no free entry is parked again at the tail,
+       behind every miss that reached S4 while the retry was in S2 to S4, so
+       a miss popped from a link just before a retry round can take the next
+       free entry ahead of it. The cover task ``slice-overtake`` reaches
+       this at step 21 and writes its trace. In simulation
+       ``slice_park_starve`` saw one parked miss passed up to 21 times with
+       8 park slots, each time still answered within 400 cycles of its pop.
+       Whether this can repeat without end, which would hang the parked miss
+       and its L1 request, was not decided, and no proof bounds the wait of
+       a parked miss. The L1 starvation flag holds only shootdown
+       operations, so it does not help here. No fix has been tried.
    * - Slice misses that differ in ``ADUE`` or ``PBMTE``
      - The slice miss key leaves out the Svadu and Svpbmt enables of the
        miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
