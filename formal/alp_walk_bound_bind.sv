@@ -8,12 +8,28 @@
 `ifndef ALP_WALK_MEM_LATENCY
 `define ALP_WALK_MEM_LATENCY 2
 `endif
+`ifndef ALP_WALK_CALM_BOUND
+`define ALP_WALK_CALM_BOUND 16383
+`endif
+`ifndef ALP_WALK_REFUSAL_BOUND
+`define ALP_WALK_REFUSAL_BOUND 16383
+`endif
+`ifndef ALP_WALK_PROOF_INVALIDATIONS
+`define ALP_WALK_PROOF_INVALIDATIONS 0
+`endif
+`ifndef ALP_WALK_PROOF_SINGLE
+`define ALP_WALK_PROOF_SINGLE 0
+`endif
 
 bind alp_walk_sched alp_walk_bound_props #(
     .Cfg         (Cfg),
     .GrantBound  (`ALP_WALK_GRANT_BOUND),
     .SegmentBound(`ALP_WALK_SEGMENT_BOUND),
-    .MemLatency  (`ALP_WALK_MEM_LATENCY)
+    .MemLatency  (`ALP_WALK_MEM_LATENCY),
+    .CalmBound   (`ALP_WALK_CALM_BOUND),
+    .RefusalBound(`ALP_WALK_REFUSAL_BOUND),
+    .Invalidations(`ALP_WALK_PROOF_INVALIDATIONS),
+    .SingleWalk  (`ALP_WALK_PROOF_SINGLE)
 ) u_walk_bound_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -37,6 +53,8 @@ bind alp_walk_sched alp_walk_bound_props #(
     .step_ready_i   (step_ready),
     .grant_i        (grant),
     .in_pipe_i      (in_pipe_q),
+    .active_i       (active_q),
+    .inv_busy_i     (inv_busy),
     .p1_valid_i     (p1_valid_q),
     .p1_index_i     (p1_index_q),
     .p1_op_i        (p1_op_q),

@@ -12,6 +12,11 @@ module alp_walk_bound_props
     parameter int unsigned GrantBound = 255,
     parameter int unsigned SegmentBound = 1023,
     parameter int unsigned MemLatency = 2,
+    parameter int unsigned CalmBound = 16383,
+    parameter int unsigned RefusalBound = 16383,
+    // Proof settings: invalidations on, or one walk at a time
+    parameter bit Invalidations = 1'b0,
+    parameter bit SingleWalk = 1'b0,
     localparam int unsigned Walkers = Cfg.NumWalkers,
     localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
@@ -43,6 +48,8 @@ module alp_walk_bound_props
     input logic      [     Walkers-1:0] step_ready_i,
     input logic      [     Walkers-1:0] grant_i,
     input logic      [     Walkers-1:0] in_pipe_i,
+    input logic                         active_i,
+    input logic                         inv_busy_i,
 
     // Step pipeline
     input logic                         p1_valid_i,
@@ -70,6 +77,10 @@ module alp_walk_bound_props
   localparam int unsigned SegmentWidth = $clog2(SegmentBound + 2);
   localparam int unsigned WaitWidth = $clog2(GrantBound + 2);
   localparam int unsigned AgeWidth = $clog2(MemLatency + 2);
+
+  // A step spends four cycles in the pipeline, plus a cycle's wait while another context steps
+  localparam int unsigned GrantWait = SingleWalk ? 0 : 1;
+  localparam int unsigned StepCost = 4 + GrantWait;
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [CostWidth-1:0] cost_t;
@@ -226,15 +237,16 @@ module alp_walk_bound_props
     endcase
   endfunction
 
-  // Cycles from an answer to the next access or the result: five a step, with a cycle's wait
-  // for the other context, and two for the memory queue
+  // Cycles from an answer to the next access or the result: a step cost for each of at most
+  // three steps (one outside two-stage walks), the answer's cycle and the grant wait
   function automatic cost_t segment_limit(walk_ctx_t walk);
-    return (walk.regime == REGIME_TWO) ? cost_t'(17) : cost_t'(7);
+    return cost_t'(StepCost) * ((walk.regime == REGIME_TWO) ? cost_t'(3) : cost_t'(1)) +
+        cost_t'(1) + cost_t'(GrantWait);
   endfunction
 
-  // A result is pushed in the last step, so it needs no cycles of the memory queue
+  // A result is pushed in P3 of the last step, so it needs neither the queue nor the last cycle
   function automatic cost_t result_limit(walk_ctx_t walk);
-    return segment_limit(walk) - cost_t'(2);
+    return segment_limit(walk) - cost_t'(StepCost) + cost_t'(3);
   endfunction
 
   // Cycles from allocation to the result
@@ -258,6 +270,22 @@ module alp_walk_bound_props
     walk.vs_wide = 1'b1;
     walk.g_wide = 1'b1;
     return busy_limit(walk) + hold_t'(1);
+  endfunction
+
+  // Cycles from the end of the last invalidation to the restart of a walk that it marked
+  function automatic hold_t restart_limit(walk_ctx_t walk);
+    return hold_t'(segment_limit(walk)) + hold_t'(MemLatency);
+  endfunction
+
+  // Longest wait of a refused request: a context must free, and with invalidations the walks
+  // may first restart
+  function automatic hold_t refusal_limit();
+    walk_ctx_t walk;
+    walk = '0;
+    walk.regime = REGIME_TWO;
+    walk.vs_wide = 1'b1;
+    walk.g_wide = 1'b1;
+    return Invalidations ? intake_limit() + restart_limit(walk) : intake_limit();
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
@@ -392,6 +420,10 @@ module alp_walk_bound_props
   segment_t               segment_age_q[Walkers];
   hold_t                  hold_q       [Walkers];
 
+  // An invalidation holds back grants and intake until its acknowledgment, so every count below
+  // starts again in each cycle of one and the bounds count from the end of the last
+  hold_t since_calm_q[Walkers];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       segment_q <= '0;
@@ -399,10 +431,11 @@ module alp_walk_bound_props
         wait_q[walker] <= '0;
         segment_age_q[walker] <= '0;
         hold_q[walker] <= '0;
+        since_calm_q[walker] <= '0;
       end
     end else begin
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        if (!step_ready_i[walker] || grant_i[walker]) wait_q[walker] <= '0;
+        if (!step_ready_i[walker] || grant_i[walker] || inv_busy_i) wait_q[walker] <= '0;
         else if (wait_q[walker] != '1) wait_q[walker] <= wait_q[walker] + wait_t'(1);
 
         if (take[walker] || answer[walker] || restart[walker]) begin
@@ -410,13 +443,34 @@ module alp_walk_bound_props
           segment_age_q[walker] <= segment_t'(1);
         end else if (issue[walker] || finish[walker]) begin
           segment_q[walker] <= 1'b0;
+        end else if (inv_busy_i) begin
+          segment_age_q[walker] <= segment_t'(1);
         end else if (segment_q[walker] && segment_age_q[walker] != '1) begin
           segment_age_q[walker] <= segment_age_q[walker] + segment_t'(1);
         end
 
-        if (take[walker] || restart[walker]) hold_q[walker] <= hold_t'(1);
+        if (take[walker] || restart[walker] || inv_busy_i) hold_q[walker] <= hold_t'(1);
         else if (!idle[walker] && hold_q[walker] != '1)
           hold_q[walker] <= hold_q[walker] + hold_t'(1);
+
+        // Unlike the walk count, a restart leaves this one running
+        if (take[walker] || inv_busy_i) since_calm_q[walker] <= hold_t'(1);
+        else if (!idle[walker] && since_calm_q[walker] != '1)
+          since_calm_q[walker] <= since_calm_q[walker] + hold_t'(1);
+      end
+    end
+  end
+
+  // Cycles a slice request has been refused, counted from the end of the last invalidation
+  hold_t refused_q[Cfg.NumSlices];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) refused_q[slice] <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+        if (!walk_valid_i[slice] || walk_ready_i[slice] || inv_busy_i) refused_q[slice] <= '0;
+        else if (refused_q[slice] != '1) refused_q[slice] <= refused_q[slice] + hold_t'(1);
       end
     end
   end
@@ -427,7 +481,9 @@ module alp_walk_bound_props
   logic [Walkers-1:0] segment_in_time;
   logic [Walkers-1:0] last_in_time;
   logic [Walkers-1:0] walk_in_time;
+  logic [Walkers-1:0] calm_in_time;
   logic               result_owed;
+  logic               refusal_in_time;
 
   logic [   Keys-1:0] result_in_time;
 
@@ -450,6 +506,15 @@ module alp_walk_bound_props
       last_in_time[walker] = !finish[walker] ||
           cost_t'(segment_age_q[walker]) <= result_limit(ctx_i[walker]);
       walk_in_time[walker] = !finish[walker] || hold_q[walker] <= walk_limit(ctx_i[walker]);
+      calm_in_time[walker] = !finish[walker] ||
+          since_calm_q[walker] <= walk_limit(ctx_i[walker]) + restart_limit(ctx_i[walker]);
+    end
+  end
+
+  always_comb begin
+    refusal_in_time = 1'b1;
+    for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+      if (refused_q[slice] > refusal_limit()) refusal_in_time = 1'b0;
     end
   end
 
@@ -469,6 +534,8 @@ module alp_walk_bound_props
 
   assume_walk_not_pending :
   assume property (@(posedge clk_i) !accept || !pending_q[accept_key]);
+  assume_single_walk :
+  assume property (@(posedge clk_i) !SingleWalk || !accept || pending_q == '0);
 
   // Step pipeline copies
   logic [Walkers-1:0] staged;
@@ -581,7 +648,8 @@ module alp_walk_bound_props
       end
       if (holders != int'(pending_q[key])) results_ok = 1'b0;
 
-      // Waits of a pending walk by its place
+      // Waits of a pending walk by its place, which invalidations stretch
+      if (Invalidations) continue;
       if (intake_valid_i && {intake_i.slice, intake_i.miss_id} == key_t'(key)) begin
         if (wait_for_result_q[key] > intake_limit()) results_ok = 1'b0;
         for (int unsigned walker = 0; walker < Walkers; walker++) begin
@@ -607,7 +675,8 @@ module alp_walk_bound_props
   logic contexts_ok;
 
   always_comb begin
-    contexts_ok = marked_i == '0;
+    contexts_ok = Invalidations || marked_i == '0;
+    if (SingleWalk && $countones(pending_q) > 1) contexts_ok = 1'b0;
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
       if (ctx_i[walker].phase > PH_AMO_CHECK || ctx_i[walker].purpose > GP_FINAL) begin
         contexts_ok = 1'b0;
@@ -677,6 +746,7 @@ module alp_walk_bound_props
   logic [Walkers-1:0] access_budget_ok;
   logic [Walkers-1:0] segment_budget_ok;
   logic [Walkers-1:0] walk_budget_ok;
+  logic [Walkers-1:0] calm_ok;
 
   always_comb begin
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
@@ -697,15 +767,16 @@ module alp_walk_bound_props
           spent + left <= whole + spare && answers_q[walker] <= spent &&
           answers_q[walker] + cost_t'(queued[walker]) + cost_t'(owed_q[walker]) == spent);
 
-      // Segment: five cycles a step, less the cycles already in the pipeline or waited
+      // Segment: a step cost a step, less the cycles already in the pipeline or waited
       if (p1_valid_i && p1_index_i == ContextWidth'(walker)) stage = cost_t'(1);
       if (p2_valid_i && p2_index_i == ContextWidth'(walker)) stage = cost_t'(2);
       if (p3_valid_i && p3_index_i == ContextWidth'(walker)) stage = cost_t'(3);
-      if (stage != '0) cycles = cost_t'(5) * steps_left(walk) - stage;
+      if (stage != '0) cycles = cost_t'(StepCost) * steps_left(walk) - stage;
       else if (phase_steps(walk.phase))
-        cycles = cost_t'(5) * steps_left(walk) + cost_t'(1) - cost_t'(wait_q[walker]);
+        cycles = cost_t'(StepCost) * steps_left(walk) + cost_t'(GrantWait) -
+            cost_t'(wait_q[walker]);
       else cycles = cost_t'(position[walker]);
-      segment_budget_ok[walker] = wait_q[walker] <= wait_t'(1) &&
+      segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantWait) &&
           (wait_q[walker] == '0 || (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&
           segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
           (!segment_q[walker] || (steps_left(walk) != '0 || !phase_steps(walk.phase)) &&
@@ -718,6 +789,33 @@ module alp_walk_bound_props
           (segment_q[walker] && hold_q[walker] <= answered + cost_t'(segment_age_q[walker]) ||
            owed_q[walker] &&
            hold_q[walker] <= answered + segment_limit(walk) + cost_t'(age_q[walker]));
+
+      // Since the last invalidation: a marked walk has not restarted yet and restarts within
+      // its segment or memory wait, and a walk that has restarted is behind by at most that
+      // A walk that finishes as an operation starts is marked too, until its context is taken
+      if (idle[walker]) begin
+        calm_ok[walker] = 1'b1;
+      end else if (marked_i[walker]) begin
+        calm_ok[walker] = since_calm_q[walker] == hold_q[walker] &&
+            (segment_q[walker] ? since_calm_q[walker] == hold_t'(segment_age_q[walker]) :
+             since_calm_q[walker] <= hold_t'(segment_limit(walk)) + hold_t'(age_q[walker]));
+      end else begin
+        calm_ok[walker] = since_calm_q[walker] <= hold_q[walker] + restart_limit(walk) &&
+            (Invalidations || since_calm_q[walker] == hold_q[walker]);
+      end
+    end
+  end
+
+  // A refused request waits only while every context is busy, each since before it
+  logic refusal_ok;
+
+  always_comb begin
+    refusal_ok = active_i || (idle == '1 && !intake_valid_i);
+    for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+      if (!active_i && refused_q[slice] != '0) refusal_ok = 1'b0;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!idle[walker] && refused_q[slice] > since_calm_q[walker]) refusal_ok = 1'b0;
+      end
     end
   end
 
@@ -737,6 +835,10 @@ module alp_walk_bound_props
   assert property (@(posedge clk_i) !rst_ni || segment_budget_ok == '1);
   helper_walk_budget :
   assert property (@(posedge clk_i) !rst_ni || walk_budget_ok == '1);
+  helper_calm :
+  assert property (@(posedge clk_i) !rst_ni || calm_ok == '1);
+  helper_refusal :
+  assert property (@(posedge clk_i) !rst_ni || refusal_ok);
 
   // One-expression forms for the property checker
   result_once :
@@ -753,6 +855,10 @@ module alp_walk_bound_props
   assert property (@(posedge clk_i) !rst_ni || result_in_time == '1);
   walk_in_bound :
   assert property (@(posedge clk_i) !rst_ni || walk_in_time == '1);
+  calm_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || calm_in_time == '1);
+  refusal_in_bound :
+  assert property (@(posedge clk_i) !rst_ni || refusal_in_time);
 
 `ifdef ALP_WALK_COVER
   // Behaviour the proofs must not rule out
@@ -810,6 +916,18 @@ module alp_walk_bound_props
     alp_walk_bound_segment :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         answer[walker] && !marked_i[walker] |-> ##[1:SegmentBound] issue[walker] || finish[walker]);
+
+    // The result follows the allocation or the end of the last invalidation within the bound
+    alp_walk_bound_calm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        finish[walker] |-> since_calm_q[walker] <= hold_t'(CalmBound));
+  end
+
+  // A refused walk request is taken within the bound
+  for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : gen_refusal_checks
+    alp_walk_bound_refusal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        walk_valid_i[slice] && !walk_ready_i[slice] |-> refused_q[slice] <= hold_t'(RefusalBound));
   end
 `endif
 

@@ -180,27 +180,29 @@ module alp_walk_sched_fv
       !SingleWalk || !walk_valid_i || walk_held_q || walk_busy_q == '0);
 
   // Pin the regime and the table formats
-  logic regime_ok;
-
-  always_comb begin
+  function automatic logic in_regime(walk_req_t request);
     case (Regime)
       1, 2: begin
-        regime_ok = walk_in.ctx.priv != PRIV_M && !walk_in.ctx.virt &&
-            walk_in.ctx.satp_mode == ((Regime == 1) ? AtpSv39 : AtpSv48);
+        return request.ctx.priv != PRIV_M && !request.ctx.virt &&
+            request.ctx.satp_mode == ((Regime == 1) ? AtpSv39 : AtpSv48);
       end
       3, 4: begin
-        regime_ok = walk_in.ctx.priv != PRIV_M && walk_in.ctx.virt &&
-            walk_in.ctx.vsatp_mode == AtpBare &&
-            walk_in.ctx.hgatp_mode == ((Regime == 3) ? AtpSv39 : AtpSv48);
+        return request.ctx.priv != PRIV_M && request.ctx.virt &&
+            request.ctx.vsatp_mode == AtpBare &&
+            request.ctx.hgatp_mode == ((Regime == 3) ? AtpSv39 : AtpSv48);
       end
       5, 6: begin
-        regime_ok = walk_in.ctx.priv != PRIV_M && walk_in.ctx.virt &&
-            walk_in.ctx.vsatp_mode == ((Regime == 5) ? AtpSv39 : AtpSv48) &&
-            walk_in.ctx.hgatp_mode == ((Regime == 5) ? AtpSv39 : AtpSv48);
+        return request.ctx.priv != PRIV_M && request.ctx.virt &&
+            request.ctx.vsatp_mode == ((Regime == 5) ? AtpSv39 : AtpSv48) &&
+            request.ctx.hgatp_mode == ((Regime == 5) ? AtpSv39 : AtpSv48);
       end
-      default: regime_ok = 1'b1;
+      default: return 1'b1;
     endcase
-  end
+  endfunction
+
+  logic regime_ok;
+
+  assign regime_ok = in_regime(walk_in);
 
   assume_walk_regime :
   assume property (@(posedge clk_i) !walk_valid_i || regime_ok);
@@ -323,5 +325,51 @@ module alp_walk_sched_fv
   assume property (@(posedge clk_i) !(inv_valid_q && inv_valid_i) || inv_i == inv_q);
   assume_inv_held :
   assume property (@(posedge clk_i) !inv_valid_q || inv_acked_q || inv_valid_i);
+
+`ifdef ALP_WALK_HOLD_LINK
+  // Tie the context hold count of the scheduler properties to the one of the progress
+  // properties, which runs a cycle ahead, so the progress invariants bound it
+  logic [Walkers-1:0] hold_linked;
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      hold_linked[walker] = dut.ctx_q[walker].phase == alp_walk_pkg::PH_IDLE ||
+          int'(dut.u_walk_sched_props.hold_q[walker]) + 1 ==
+          int'(dut.u_walk_bound_props.hold_q[walker]);
+    end
+  end
+
+  helper_hold_link :
+  assert property (@(posedge clk_i) !rst_ni || hold_linked == '1);
+
+  // Held walks keep the pinned regime
+  logic shapes_ok;
+
+  always_comb begin
+    shapes_ok = !dut.intake_valid_q || in_regime(dut.intake_q);
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (dut.ctx_q[walker].phase != alp_walk_pkg::PH_IDLE) begin
+        case (Regime)
+          1, 2: begin
+            if (dut.ctx_q[walker].regime != REGIME_SINGLE ||
+                dut.ctx_q[walker].vs_wide != (Regime == 2)) begin
+              shapes_ok = 1'b0;
+            end
+          end
+          3, 4: begin
+            if (dut.ctx_q[walker].regime != REGIME_GONLY ||
+                dut.ctx_q[walker].g_wide != (Regime == 4)) begin
+              shapes_ok = 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  helper_regime_kept :
+  assert property (@(posedge clk_i) !rst_ni || shapes_ok);
+`endif
 
 endmodule

@@ -8,27 +8,21 @@ sv48x4 bound
 [options]
 safety: mode bmc
 safety: depth 20
-sv39: mode bmc
-sv39: depth 64
-sv48: mode bmc
-sv48: depth 72
-sv39x4: mode bmc
-sv39x4: depth 64
-sv48x4: mode bmc
-sv48x4: depth 72
 safety: timeout 900
-bound: timeout 1500
+bound: mode prove
+bound: depth 3
+bound: timeout 900
 
 [engines]
 safety: smtbmc bitwuzla
-bound: abc bmc3
+bound: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=14 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
-sv39: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=1 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
-sv48: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=2 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
-sv39x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=3 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
-sv48x4: read_slang -D FORMAL -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=4 -G Invalidations=0 -G LimitCompares=1 -G FailedCompares=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1 -G SingleWalk=1
+sv39: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=1 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
+sv48: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=2 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
+sv39x4: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=3 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
+sv48x4: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=4 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
 prep -top alp_walk_sched_fv
 flatten
 memory_map
@@ -48,4 +42,6 @@ bound: chformal -remove alp_walk_sched_fv/*result_for_walk alp_walk_sched_fv/*on
 alp_fv_pkg.sv
 alp_walk_sched_props.sv
 alp_walk_sched_bind.sv
+alp_walk_bound_props.sv
+alp_walk_bound_bind.sv
 alp_walk_sched_fv.sv
