@@ -22,14 +22,14 @@
 `endif
 
 bind alp_walk_sched alp_walk_bound_props #(
-    .Cfg         (Cfg),
-    .GrantBound  (`ALP_WALK_GRANT_BOUND),
-    .SegmentBound(`ALP_WALK_SEGMENT_BOUND),
-    .MemLatency  (`ALP_WALK_MEM_LATENCY),
-    .CalmBound   (`ALP_WALK_CALM_BOUND),
-    .RefusalBound(`ALP_WALK_REFUSAL_BOUND),
+    .Cfg          (Cfg),
+    .GrantBound   (`ALP_WALK_GRANT_BOUND),
+    .SegmentBound (`ALP_WALK_SEGMENT_BOUND),
+    .MemLatency   (`ALP_WALK_MEM_LATENCY),
+    .CalmBound    (`ALP_WALK_CALM_BOUND),
+    .RefusalBound (`ALP_WALK_REFUSAL_BOUND),
     .Invalidations(`ALP_WALK_PROOF_INVALIDATIONS),
-    .SingleWalk  (`ALP_WALK_PROOF_SINGLE)
+    .SingleWalk   (`ALP_WALK_PROOF_SINGLE)
 ) u_walk_bound_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

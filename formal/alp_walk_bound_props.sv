@@ -422,7 +422,7 @@ module alp_walk_bound_props
 
   // An invalidation holds back grants and intake until its acknowledgment, so every count below
   // starts again in each cycle of one and the bounds count from the end of the last
-  hold_t since_calm_q[Walkers];
+  hold_t                  since_calm_q [Walkers];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -758,6 +758,7 @@ module alp_walk_bound_props
       automatic cost_t stage = '0;
       automatic cost_t cycles = '0;
       automatic cost_t per_access = cost_t'(MemLatency) + segment_limit(walk);
+      automatic cost_t step_cycles = cost_t'(StepCost) * steps_left(walk);
       automatic cost_t answered;
 
       // Accesses
@@ -771,10 +772,9 @@ module alp_walk_bound_props
       if (p1_valid_i && p1_index_i == ContextWidth'(walker)) stage = cost_t'(1);
       if (p2_valid_i && p2_index_i == ContextWidth'(walker)) stage = cost_t'(2);
       if (p3_valid_i && p3_index_i == ContextWidth'(walker)) stage = cost_t'(3);
-      if (stage != '0) cycles = cost_t'(StepCost) * steps_left(walk) - stage;
+      if (stage != '0) cycles = step_cycles - stage;
       else if (phase_steps(walk.phase))
-        cycles = cost_t'(StepCost) * steps_left(walk) + cost_t'(GrantWait) -
-            cost_t'(wait_q[walker]);
+        cycles = step_cycles + cost_t'(GrantWait) - cost_t'(wait_q[walker]);
       else cycles = cost_t'(position[walker]);
       segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantWait) &&
           (wait_q[walker] == '0 || (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&

@@ -95,16 +95,16 @@ module alp_walk_sched_fv
   assign walk_in = Narrow ? (walk_i & walk_mask()) : walk_i;
   assign mem_rsp = Narrow ? (mem_rsp_i & rsp_mask()) : mem_rsp_i;
 
-  logic                             walk_valid      [1];
-  walk_req_t                        walk            [1];
-  logic                             walk_ready      [1];
-  logic                             result_valid;
-  walk_rsp_t                        result;
-  logic                             mem_req_valid;
-  mem_req_t                         mem_req;
-  logic                             inv_ack;
-  logic      [BusyCountWidth-1:0]   busy;
-  logic                             walk_starving;
+  logic                           walk_valid    [1];
+  walk_req_t                      walk          [1];
+  logic                           walk_ready    [1];
+  logic                           result_valid;
+  walk_rsp_t                      result;
+  logic                           mem_req_valid;
+  mem_req_t                       mem_req;
+  logic                           inv_ack;
+  logic      [BusyCountWidth-1:0] busy;
+  logic                           walk_starving;
 
   assign walk_valid[0] = walk_valid_i;
   assign walk[0] = walk_in;
@@ -153,9 +153,9 @@ module alp_walk_sched_fv
   assume property (@(posedge clk_i) !started_q || ctrl_i == ctrl_q);
 
   // The slice holds a stalled request and has one walk per miss entry
-  logic            walk_held_q;
-  walk_req_t       walk_held_req_q;
-  logic [Keys-1:0] walk_busy_q;
+  logic                 walk_held_q;
+  walk_req_t            walk_held_req_q;
+  logic      [Keys-1:0] walk_busy_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -228,7 +228,7 @@ module alp_walk_sched_fv
 
   // Memory answers each access once, a cycle or more later and within the latency
   logic [     Walkers-1:0] mem_owed_q;
-  logic [MemWaitWidth-1:0] mem_age_q [Walkers];
+  logic [MemWaitWidth-1:0] mem_age_q  [Walkers];
   logic                    mem_late;
 
   always_ff @(posedge clk_i) begin
@@ -243,7 +243,7 @@ module alp_walk_sched_fv
         if (mem_rsp_valid_i && int'(mem_rsp.src) == walker) mem_owed_q[walker] <= 1'b0;
         if (mem_req_valid && mem_req_ready_i && int'(mem_req.src) == walker) begin
           mem_owed_q[walker] <= 1'b1;
-          mem_age_q[walker] <= '0;
+          mem_age_q[walker]  <= '0;
         end
       end
     end
@@ -260,8 +260,8 @@ module alp_walk_sched_fv
   if (LimitCompares) begin : gen_compare_budget
     localparam int unsigned FailWidth = $clog2(FailedCompares + 2);
 
-    logic [Walkers-1:0]   amo_owed_q;
-    logic [XlenWidth-1:0] amo_compare_q[Walkers];
+    logic [  Walkers-1:0] amo_owed_q;
+    logic [XlenWidth-1:0] amo_compare_q  [Walkers];
     logic [FailWidth-1:0] failed_q;
     logic                 compare_failed;
 
@@ -278,7 +278,7 @@ module alp_walk_sched_fv
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         amo_owed_q <= '0;
-        failed_q <= '0;
+        failed_q   <= '0;
       end else begin
         if (compare_failed && failed_q != FailedCompares) failed_q <= failed_q + 1'b1;
         for (int unsigned walker = 0; walker < Walkers; walker++) begin
