@@ -224,7 +224,10 @@ test or run that covers the case, or says that none exists yet.
        four restarts), ``l1_starving`` (the miss-entry flag), and at the top
        level ``sys_s5_gvma_stream`` (two cores
        stream single-page HFENCE.GVMA operations while a third core walks in
-       the same VMID).
+       the same VMID). The proofs ``walk_bound-progress_inv`` and
+       ``walk_bound-latency_inv`` show the walker's side of the hold: once no
+       further operation arrives, every walk pushes its result within a
+       bound of the last acknowledgment.
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.

@@ -976,7 +976,7 @@ These helper invariants are proved with it:
    * - ``helper_contexts``
      - phases and purposes are legal encodings, single-stage walks never
        enter the G stage, G-stage-only walks stay in it, and no context is
-       marked
+       marked while invalidations are off
    * - ``helper_cache_levels``
      - the non-leaf walk caches hold, compare and answer no level-0 entry
    * - ``helper_access_budget``
@@ -989,6 +989,14 @@ These helper invariants are proved with it:
      - cycles since allocation are at most ``N`` + ``C`` for every answered
        access plus the current segment or memory wait, and at most
        ``A`` x (``N`` + ``C``) + ``C``
+   * - ``helper_calm``
+     - a marked walk has not restarted since the last invalidation, and it
+       restarts within ``C`` + ``N`` cycles of it. The walk count of any
+       other busy context lags the count since the last invalidation by at
+       most ``C`` + ``N``, and by nothing while invalidations are off
+   * - ``helper_refusal``
+     - a request is refused only while every busy context took its walk
+       before the refusal began, and never in the cycle after reset
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1006,6 +1014,90 @@ properties give exactly one result per walk request. Every request key
 on the slice rule that a miss entry sends no second walk before its
 result. The older ``result_for_walk`` of ``walk_sched-safety`` states the
 same at most one result, to a depth of 20 cycles.
+
+A request that the scheduler refuses (``walk_ready_o`` low) is held by the
+slice. ``refusal_in_bound`` shows that it is taken within the longest walk
+plus one cycle (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15). A
+request is refused only while the intake register is full and every
+context is busy, so it waits for the first context to free, and age
+priority among the contexts does not enter the figure. With ``W`` contexts
+and ``S`` slices the same argument gives at most ``S`` x (``B`` + 1)
+cycles, where ``B`` is the longest context hold, because the intake round
+robin serves at most ``S`` - 1 other slices first. That general figure is
+reasoning only. The proof has one slice and two contexts, and ``B`` is
+proved only for two contexts.
+
+Walks under invalidations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An invalidation marks every busy walk that it may touch. A marked walk
+restarts from the root when its step leaves P3 or its outstanding access
+returns, and the data of that access is dropped. While the operation is
+applied, from its first cycle to its acknowledgment, the scheduler grants
+no step and takes no walk into a context. A walk can therefore be delayed
+without limit by a stream of operations, and each one that marks it costs
+a whole walk.
+
+The tasks ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` run
+the same property module with the invalidation channel free under the
+channel rules (one operation at a time, its payload stable, held at least
+through the acknowledgment). Every count of the module starts again in each
+cycle in which an operation is applied, and the walk count also at a
+restart. So every bound above holds unchanged, counted from the later of
+the walk's allocation, its last restart and the acknowledgment of the last
+operation. The proofs choose this reading, and not a bound as a function
+of the operations in the window. ``calm_in_bound`` then bounds the whole
+walk from the later of its allocation and the last acknowledgment, which
+covers the restart as well. A marked walk restarts within ``R`` = ``C`` +
+``N`` cycles of the acknowledgment, so the result is pushed within the
+walk bound plus ``R``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 21 21
+
+   * - Regime
+     - ``R`` at ``N`` = 2
+     - ``R`` at ``N`` = 15
+     - From the last acknowledgment at ``N`` = 2
+     - From the last acknowledgment at ``N`` = 15
+   * - Bare
+     - 9
+     - 22
+     - 14
+     - 27
+   * - Sv39, or Sv39x4 alone
+     - 9
+     - 22
+     - 68
+     - 159
+   * - Sv48, or Sv48x4 alone
+     - 9
+     - 22
+     - 77
+     - 181
+   * - Sv39 over Sv39x4
+     - 19
+     - 32
+     - 870
+     - 1,455
+   * - Sv48 over Sv48x4
+     - 19
+     - 32
+     - 1,155
+     - 1,935
+
+The refused request is bounded in the same way. It is taken within the
+longest walk plus ``R`` plus one cycle of the last acknowledgment or of its
+first refusal, whichever is later (1,158 cycles at ``N`` = 2 and 1,938 at
+``N`` = 15). The bound from a request to its result (``result_in_bound``)
+is left out of these two tasks, because an operation also holds a walk in
+the intake register.
+
+If the bound is wanted as a function of the operations instead, note that
+an operation that does not mark a walk costs it only the cycles in which
+the operation is applied, while one that marks it costs up to the whole
+walk done so far plus ``R``. Neither form is proved in that shape.
 
 Environment
 ~~~~~~~~~~~
@@ -1033,8 +1125,11 @@ environment:
    * - walk requests
      - a slice sends a miss entry again only after its result
    * - ports
-     - the result and memory-request ports are always ready, and
-       invalidations are off, because a marked walk restarts
+     - the result and memory-request ports are always ready
+   * - invalidations
+     - off, except in the ``_inv`` tasks, where the channel presents one
+       operation at a time with a stable payload and holds it at least
+       through the acknowledgment
 
 The task ``walk_bound-cover`` shows that both contexts can walk at once,
 that a ready context waits for the other, that a segment can take eight
@@ -1060,16 +1155,28 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 105 s
-     - 117 s
+     - 110 s
+     - 208 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 114 s
-     - 258 s
+     - 117 s
+     - 202 s
+   * - ``walk_bound-progress_inv`` (``N`` = 2, invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 101 s
+     - 164 s
+   * - ``walk_bound-latency_inv`` (``N`` = 15, invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 93 s
+     - 134 s
 
 The times were measured with one other proof running beside each on a
-shared machine. The module was checked against these faults, each put into
+shared machine at a load average near 30. Earlier runs of the first two,
+before the invalidation and refusal properties were added, took 105 s and
+114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
 
 .. list-table::
@@ -1090,61 +1197,85 @@ a scratch copy of the RTL:
      - the induction fails on ``accesses_in_bound``
    * - a G-stage pointer that keeps its level
      - the induction fails on ``helper_access_budget``
+   * - a marked walk that restarts in P3 stays marked
+     - ``walk_bound-progress_inv`` fails in the induction on
+       ``helper_calm``, and a BMC run of the same setting with the
+       induction helpers reaches a failure of ``helper_calm`` at step 13
+   * - a first-stage re-read after every compare, matching or not
+     - ``walk_sched-sv39`` fails in the induction on ``accesses_in_bound``
+       and ``helper_access_budget``
+   * - a G-stage re-read after every compare that does not fault
+     - ``walk_sched-sv39x4`` fails in the induction on
+       ``accesses_in_bound`` and ``helper_access_budget``
 
-Bounded proofs of one walk
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Single walks
+~~~~~~~~~~~~
 
-The earlier proofs ``walk_sched-sv39``, ``-sv48``, ``-sv39x4`` and
-``-sv48x4`` check by BMC that one walk in flight ends within 56 cycles
-(Sv39 and Sv39x4) or 64 cycles (Sv48 and Sv48x4) at ``N`` = 2, with one
-refused compare allowed in the run. They are kept. Their harness passes
-only the bits of a request and of a PTE that steer a walk (the lowest bit of
-each table index, the top address bit, one bit of the ASID and VMID, all
-PTE flags, PBMT, N, one reserved bit and the low four page-number bits),
-and the table roots are zero. The induction proofs take every bit of a
-request and of a PTE, and their cover task uses the narrowing.
+``walk_sched-sv39``, ``-sv48``, ``-sv39x4`` and ``-sv48x4`` show that a
+context that takes a walk is idle again within 56 cycles (Sv39, or Sv39x4
+alone) or 64 cycles (Sv48, or Sv48x4 alone) at ``N`` = 2, while the slice
+sends a walk only when no other walk is in flight. The property is
+``context_in_time`` of the scheduler property module, the same that the
+walk unit and top-level tests run. Each task pins the regime of every walk
+and proves the property by k-induction of depth 3 over the invariants of
+the walk progress module, bound beside it. Two invariants of the harness
+tie the two modules together: the context hold count of the scheduler
+module runs one behind the walk count of the progress module
+(``helper_hold_link``), and every held walk keeps the pinned regime
+(``helper_regime_kept``).
+
+With one walk in flight no context waits for a grant, so the progress
+module takes four cycles a step instead of five (``ALP_WALK_PROOF_SINGLE``).
+Then ``C`` = 5 and ``D`` = 4, and the same run proves that the result is
+pushed within 46 cycles of the allocation (Sv39, Sv39x4) or 53 cycles
+(Sv48, Sv48x4), which is what makes 56 and 64 hold.
+
+These tasks replace the bounded runs that checked the same property by BMC
+(abc ``bmc3``) to depths of 64 and 72 cycles from reset. Those runs passed
+only the bits of a request and of a PTE that steer a walk and allowed one
+refused compare in the whole run. The induction takes every bit of a
+request and of a PTE, allows one refused compare in every walk, and holds
+in every reachable state.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 24 16 10 14 14
+   :widths: 22 12 20 14 16 16
 
-   * - Regime
-     - Proof
-     - Bound at ``N`` = 2
-     - Depth
+   * - Proof
+     - Bound
      - Engine
-     - CPU time
-   * - Sv39
-     - ``walk_sched-sv39``
+     - Depth
+     - Before (BMC, CPU)
+     - After (CPU, wall)
+   * - ``walk_sched-sv39``
      - 56 cycles
-     - 64
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 333 s
-   * - Sv48
-     - ``walk_sched-sv48``
+     - 62 s, 160 s
+   * - ``walk_sched-sv48``
      - 64 cycles
-     - 72
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 489 s
-   * - Sv39x4, G-stage only
-     - ``walk_sched-sv39x4``
+     - 58 s, 118 s
+   * - ``walk_sched-sv39x4``
      - 56 cycles
-     - 64
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 188 s
-   * - Sv48x4, G-stage only
-     - ``walk_sched-sv48x4``
+     - 71 s, 135 s
+   * - ``walk_sched-sv48x4``
      - 64 cycles
-     - 72
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 448 s
+     - 54 s, 100 s
 
-The BMC engine is abc ``bmc3``. The CPU times were measured with three proofs
-in parallel on a shared machine, where wall times were three to four times
-longer. The first walk can be taken five cycles after reset, and with a
-depth of the bound plus eight cycles every walk taken in the first three
-cycles in which a walk can start is followed to its bound, with empty walk
-caches.
+The earlier CPU times were measured with three proofs in parallel, where
+wall times were three to four times longer. The new times were measured
+with one other proof beside each, on a shared machine at a load average
+near 30.
 
 Slice fills
 -----------
@@ -1383,15 +1514,40 @@ that re-reads the PTE after every matching compare (a fault the test itself
 did not notice), and the result check with a copy that pushes a result with
 every A/D update.
 
+Two more checks of the same module follow the invalidation tasks. A walk
+pushes its result within ``ALP_WALK_CALM_BOUND`` cycles (16,383 unless set)
+of the later of its allocation and the last acknowledgment
+(``alp_walk_bound_calm``), and a refused walk request is taken within
+``ALP_WALK_REFUSAL_BOUND`` cycles (16,383 unless set) of its first refusal
+or of the last acknowledgment (``alp_walk_bound_refusal``). Both use the
+counts of the proofs. The first fails in ``walk_inv`` with a bound of 8,
+and the second in ``formal_sva_top_random`` with a bound of 2, so both can
+fail. With the defaults all seven walk and top-level tests of
+``formal/sim/tests.list`` that bind the module pass.
+
 Not covered by the response and walk proofs
 -------------------------------------------
 
-* The walk bounds exclude invalidations, which restart a marked walk, and
-  allow one refused compare per walk. The proofs assume that the result and
-  memory-request ports are always ready.
-* The unbounded grant bound holds for two contexts with those ports ready.
-  With ready stalls and invalidations, the grant bound of
-  ``walk_sched-safety`` (14 cycles) is proved to a depth of 20 cycles only.
+* The walk bounds allow one refused compare per walk and assume that the
+  result and memory-request ports are always ready. With invalidations on
+  they count from the acknowledgment of the last operation, so they bound
+  nothing while operations keep arriving.
+* The unbounded grant bound holds for two contexts with those ports ready,
+  counted from the last acknowledgment. With ready stalls and invalidations
+  the grant bound of ``walk_sched-safety`` (14 cycles, counted in every
+  cycle) is proved to a depth of 20 cycles only, and it does not hold
+  beyond. The same task run by BMC to 28 cycles fails ``step_in_time`` at
+  step 20. Under the channel rules an operation may follow the last one's
+  acknowledgment with a single free cycle between them, and in the trace
+  three operations come that way. The older walk takes the grant in both
+  free cycles, so the younger one waits 14 cycles. If every operation also
+  marks the older walk, it restarts in P3 and is ready again by each free
+  cycle, and the younger walk is never granted (found by reasoning, not
+  run). At the top level the scheduler's starving flag should stop this
+  after four restarts, because the shootdown controller then holds the
+  next operation until the walk has filled, but no proof covers that.
+* The wait of a refused walk request is proved for one slice and two
+  contexts only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The bound on every lookup at the core front end holds only under the

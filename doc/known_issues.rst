@@ -34,17 +34,21 @@ Features and checks not yet built
        ``slice-dirty`` on store walk results is not proved on the walk
        scheduler.
    * - Proofs with invalidations off
-     - The front-end, slice and walk bounds and the slice merge proof run
-       with invalidations off, because a refused fill or a marked walk
-       repeats its work. Merging and the fill of every miss under fences are
-       checked in simulation only (``formal_sva_slice_fence``,
-       ``formal_sva_slice_r2``).
+     - The front-end and slice bounds and the slice merge proof run with
+       invalidations off, because a refused fill repeats its work. Merging
+       and the fill of every miss under fences are checked in simulation only
+       (``formal_sva_slice_fence``, ``formal_sva_slice_r2``). The walk bounds
+       are also proved with invalidations on (``walk_bound-progress_inv``,
+       ``walk_bound-latency_inv``), but counted from the acknowledgment of
+       the last operation, so they bound nothing while operations keep
+       arriving.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
        ready stalls and invalidations the step grant bound is proved to a
-       depth of 20 cycles only (``walk_sched-safety``). The wait of a walk
-       request for a free context is not bounded by a proof.
+       depth of 20 cycles only (``walk_sched-safety``). The wait of a
+       refused walk request for a free context is proved for one slice and
+       two contexts only.
    * - Bounded proofs
      - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
        refused fill answers nobody) is bounded at 8 cycles. The slice receipt
@@ -177,16 +181,19 @@ Weaknesses
        RAM macros.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs take about 28 minutes
+       against an aim of half an hour. The 38 proofs took about 28 minutes
        of it with four in parallel, the four bounded single-walk proofs
-       being the longest.
+       being the longest. Those four are now proved by induction in under
+       two minutes each, and two walk proofs with invalidations were added,
+       but the whole target has not been timed again.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The four bounded single-walk proofs take 3 to
-       11 minutes each, so ``make formal`` exceeds 10 minutes.
+       have hit their limits. The walk proofs take about one to three
+       minutes each at a load average near 30 (``doc/formal.rst``), and
+       ``make formal`` still exceeds 10 minutes.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
@@ -198,6 +205,16 @@ Weaknesses
      - The message model uses absolute epochs with at most five operations,
        and its liveness check has no fairness assumption. The pipeline model
        has one core and one operation.
+   * - A younger walk can be held off the step pipeline by operations
+     - An operation may follow the last one's acknowledgment after a single
+       free cycle, and the oldest ready walk takes the grant in every free
+       cycle. A BMC run of the ``walk_sched-safety`` setting to 28 cycles
+       shows a younger walk waiting 14 cycles, beyond the bound that the task
+       proves to 20 cycles. If each operation also marks the oldest walk, it
+       restarts in P3 and the younger walk is never granted (reasoning only).
+       The walk's starving flag makes the shootdown controller hold
+       operations after four restarts, which should end this at the top
+       level, but no proof or test covers it.
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
