@@ -1207,6 +1207,13 @@ a scratch copy of the RTL:
    * - a G-stage re-read after every compare that does not fault
      - ``walk_sched-sv39x4`` fails in the induction on
        ``accesses_in_bound`` and ``helper_access_budget``
+   * - the intake register refuses a request in the cycle in which it
+       hands its walk to a freed context
+     - ``walk_bound-progress`` fails in the induction on
+       ``helper_refusal``. The fault adds only a cycle to the wait, so the
+       invariant fails and not ``refusal_in_bound``. No single-line fault
+       was found that lengthens the wait without first breaking the walk
+       holders or the walk bounds
 
 Single walks
 ~~~~~~~~~~~~

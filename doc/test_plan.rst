@@ -1501,7 +1501,9 @@ cycles.
 
 Whole walks of every regime, two-stage walks included, have proved bounds
 with both contexts walking, which the formal proofs document gives under
-"Walk bound" with their memory latency.
+"Walk bound" with their memory latency. With invalidations the same bounds
+are proved counted from the acknowledgment of the last operation, and the
+wait of a refused walk request is bounded too.
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1527,8 +1529,8 @@ The following properties have no proof yet:
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
 * the walk scheduler's grant bound beyond 20 cycles with stalled ports and
-  invalidations, and the walk bounds at memory latencies other than 2 and
-  15 cycles,
+  invalidations (counted in every cycle it fails at 21), and the walk bounds
+  at memory latencies other than 2 and 15 cycles,
 * every core lookup answered within a bound while invalidations run, and
   the slice obligations that the proved bound at the core front end rests
   on (the formal proofs document lists them under "Composition of the
