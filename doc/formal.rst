@@ -1198,15 +1198,18 @@ a scratch copy of the RTL:
    * - a G-stage pointer that keeps its level
      - the induction fails on ``helper_access_budget``
    * - a marked walk that restarts in P3 stays marked
-     - ``walk_bound-progress_inv`` fails in the induction on
-       ``helper_calm``, and a BMC run of the same setting with the
+     - ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` fail in
+       the induction on ``helper_calm``, and a BMC run of the same setting with the
        induction helpers reaches a failure of ``helper_calm`` at step 13
    * - a first-stage re-read after every compare, matching or not
      - ``walk_sched-sv39`` fails in the induction on ``accesses_in_bound``
-       and ``helper_access_budget``
+       and ``helper_access_budget``, and ``walk_sched-sv48`` on
+       ``helper_access_budget``
    * - a G-stage re-read after every compare that does not fault
-     - ``walk_sched-sv39x4`` fails in the induction on
-       ``accesses_in_bound`` and ``helper_access_budget``
+     - ``walk_sched-sv39x4`` and ``walk_sched-sv48x4`` fail in the induction
+       on ``accesses_in_bound`` and ``helper_access_budget``. The former
+       BMC setting of ``walk_sched-sv39x4`` (abc ``bmc3``, narrowed
+       requests, no helpers) fails ``context_in_time`` itself at step 61
    * - the intake register refuses a request in the cycle in which it
        hands its walk to a freed context
      - ``walk_bound-progress`` fails in the induction on
