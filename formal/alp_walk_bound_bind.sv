@@ -20,6 +20,9 @@
 `ifndef ALP_WALK_PROOF_SINGLE
 `define ALP_WALK_PROOF_SINGLE 0
 `endif
+`ifndef ALP_WALK_PROOF_STALLS
+`define ALP_WALK_PROOF_STALLS 0
+`endif
 
 bind alp_walk_sched alp_walk_bound_props #(
     .Cfg          (Cfg),
@@ -29,7 +32,8 @@ bind alp_walk_sched alp_walk_bound_props #(
     .CalmBound    (`ALP_WALK_CALM_BOUND),
     .RefusalBound (`ALP_WALK_REFUSAL_BOUND),
     .Invalidations(`ALP_WALK_PROOF_INVALIDATIONS),
-    .SingleWalk   (`ALP_WALK_PROOF_SINGLE)
+    .SingleWalk   (`ALP_WALK_PROOF_SINGLE),
+    .Stalls       (`ALP_WALK_PROOF_STALLS)
 ) u_walk_bound_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -17,6 +17,7 @@ module alp_walk_bound_props
     // Proof settings: invalidations on, or one walk at a time
     parameter bit Invalidations = 1'b0,
     parameter bit SingleWalk = 1'b0,
+    parameter bit Stalls = 1'b0,
     localparam int unsigned Walkers = Cfg.NumWalkers,
     localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
@@ -557,6 +558,10 @@ module alp_walk_bound_props
       end
     end
     if (p1_valid_i && p2_valid_i && p1_index_i == p2_index_i) pipe_ok = 1'b0;
+    if (Stalls && int'(alp_walk_sched.u_result_queue.count_q) + int'(p1_valid_i) +
+        int'(p2_valid_i) + int'(p3_valid_i) > ResultQueueDepth) begin
+      pipe_ok = 1'b0;
+    end
     if (p1_valid_i && p3_valid_i && p1_index_i == p3_index_i) pipe_ok = 1'b0;
     if (p2_valid_i && p3_valid_i && p2_index_i == p3_index_i) pipe_ok = 1'b0;
     if (p1_valid_i && (p1_ctx_i != ctx_i[p1_index_i] || p1_op_i != step_of(
@@ -628,7 +633,7 @@ module alp_walk_bound_props
 
   always_comb begin
     int unsigned holders;
-    results_ok = int'(alp_walk_sched.u_result_queue.count_q) <= 1 &&
+    results_ok = int'(alp_walk_sched.u_result_queue.count_q) <= (Stalls ? ResultQueueDepth : 1) &&
         int'(alp_walk_sched.u_result_queue.tail_q) ==
         (int'(alp_walk_sched.u_result_queue.head_q) +
          int'(alp_walk_sched.u_result_queue.count_q)) % ResultQueueDepth;
@@ -640,16 +645,20 @@ module alp_walk_bound_props
           holders++;
         end
       end
-      if (alp_walk_sched.u_result_queue.count_q != '0 &&
-          {alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].slice,
-           alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].miss_id} ==
-          key_t'(key)) begin
-        holders++;
+      for (int unsigned slot = 0; slot < (Stalls ? ResultQueueDepth : 1); slot++) begin
+        if (slot < int'(alp_walk_sched.u_result_queue.count_q) &&
+            {alp_walk_sched.u_result_queue.slots_q[
+             (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth].slice,
+             alp_walk_sched.u_result_queue.slots_q[
+             (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth].miss_id} ==
+            key_t'(key)) begin
+          holders++;
+        end
       end
       if (holders != int'(pending_q[key])) results_ok = 1'b0;
 
-      // Waits of a pending walk by its place, which invalidations stretch
-      if (Invalidations) continue;
+      // Waits of a pending walk by its place, which invalidations and stalls stretch
+      if (Invalidations || Stalls) continue;
       if (intake_valid_i && {intake_i.slice, intake_i.miss_id} == key_t'(key)) begin
         if (wait_for_result_q[key] > intake_limit()) results_ok = 1'b0;
         for (int unsigned walker = 0; walker < Walkers; walker++) begin
@@ -802,6 +811,15 @@ module alp_walk_bound_props
       end else begin
         calm_ok[walker] = since_calm_q[walker] <= hold_q[walker] + restart_limit(walk) &&
             (Invalidations || since_calm_q[walker] == hold_q[walker]);
+      end
+
+      // With stalled ports only the grant wait is bounded, so the time budgets are left out
+      if (Stalls) begin
+        segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantBound) &&
+            segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
+            (!owed_q[walker] || (age_q[walker] != '0 && age_q[walker] <= age_t'(MemLatency)));
+        walk_budget_ok[walker] = 1'b1;
+        calm_ok[walker] = 1'b1;
       end
     end
   end

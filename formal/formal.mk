@@ -25,7 +25,7 @@ FORMAL_PROOFS += slice-safety slice-merge slice-bound slice-dirty slice-link
 FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
 # Walk progress by induction, both contexts walking
-FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv
+FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
