@@ -1099,6 +1099,29 @@ an operation that does not mark a walk costs it only the cycles in which
 the operation is applied, while one that marks it costs up to the whole
 walk done so far plus ``R``. Neither form is proved in that shape.
 
+Grant wait with stalled ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``walk_bound-stall_inv`` lets the result and memory-request ports stall for
+up to two cycles at a time, with invalidations on. It proves that a context
+that is ready to step is granted within 1 cycle, counted from the later
+of the cycle it became ready and the last acknowledgment (``grant_in_bound``),
+together with ``result_once`` and ``accesses_in_bound``. The time budgets
+of the other walk bounds do not hold with stalls, so they are left out of
+this task (``ALP_WALK_PROOF_STALLS``). The induction has depth 12 and needs
+one invariant more, that the result queue and the step pipeline together
+never hold more than the result queue's four entries. The result queue may
+then hold up to four results, and every held one is still counted as a
+holder of its walk.
+
+So with two contexts the stalls never hold a ready context back beyond the
+one cycle in which the other context takes the grant. The memory queue
+cannot, because a context that is ready to step has no access queued. For
+the result queue the proof shows it, but the reason was not worked out by
+hand. With the bound set to 0 the base case fails, so the task can fail.
+Counted in every cycle, the wait is not bounded, because of the operations
+(see "Not covered by the response and walk proofs").
+
 Environment
 ~~~~~~~~~~~
 
@@ -1125,7 +1148,9 @@ environment:
    * - walk requests
      - a slice sends a miss entry again only after its result
    * - ports
-     - the result and memory-request ports are always ready
+     - the result and memory-request ports are always ready, except in
+       ``walk_bound-stall_inv``, where each may stall for up to two cycles
+       at a time
    * - invalidations
      - off, except in the ``_inv`` tasks, where the channel presents one
        operation at a time with a stable payload and holds it at least
@@ -1172,6 +1197,11 @@ Results
      - unbounded
      - 93 s
      - 134 s
+   * - ``walk_bound-stall_inv`` (``N`` = 2, invalidations, stalls, k = 12)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 227 s
+     - 241 s
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average near 30. Earlier runs of the first two,
@@ -1210,6 +1240,10 @@ a scratch copy of the RTL:
        on ``accesses_in_bound`` and ``helper_access_budget``. The former
        BMC setting of ``walk_sched-sv39x4`` (abc ``bmc3``, narrowed
        requests, no helpers) fails ``context_in_time`` itself at step 61
+   * - the result-queue credit check counts the queue as two entries deep
+     - ``walk_bound-stall_inv`` fails in the induction on
+       ``grant_in_bound`` and ``helper_segment_budget`` (its base case, 12
+       cycles from reset, passes)
    * - the intake register refuses a request in the cycle in which it
        hands its walk to a freed context
      - ``walk_bound-progress`` fails in the induction on
@@ -1542,11 +1576,12 @@ Not covered by the response and walk proofs
   result and memory-request ports are always ready. With invalidations on
   they count from the acknowledgment of the last operation, so they bound
   nothing while operations keep arriving.
-* The unbounded grant bound holds for two contexts with those ports ready,
-  counted from the last acknowledgment. With ready stalls and invalidations
-  the grant bound of ``walk_sched-safety`` (14 cycles, counted in every
-  cycle) is proved to a depth of 20 cycles only, and it does not hold
-  beyond. The same task run by BMC to 28 cycles fails ``step_in_time`` at
+* The unbounded grant bound of one cycle holds for two contexts, with the
+  ports ready (``walk_bound-progress``) or stalled for up to two cycles
+  (``walk_bound-stall_inv``), counted from the last acknowledgment. The
+  other walk bounds are not proved with stalled ports. The grant bound of
+  ``walk_sched-safety`` (14 cycles, counted in every cycle) is proved to a
+  depth of 20 cycles only, and it does not hold beyond. The same task run by BMC to 28 cycles fails ``step_in_time`` at
   step 20. Under the channel rules an operation may follow the last one's
   acknowledgment with a single free cycle between them, and in the trace
   three operations come that way. The older walk takes the grant in both

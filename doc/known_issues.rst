@@ -45,8 +45,10 @@ Features and checks not yet built
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
-       ready stalls and invalidations the step grant bound is proved to a
-       depth of 20 cycles only (``walk_sched-safety``). The wait of a
+       ready stalls only the step grant bound is proved without a depth
+       limit, and counted from the last acknowledgment
+       (``walk_bound-stall_inv``). Counted in every cycle it is proved to 20
+       cycles only (``walk_sched-safety``) and fails at 21. The wait of a
        refused walk request for a free context is proved for one slice and
        two contexts only.
    * - Bounded proofs

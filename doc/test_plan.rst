@@ -1528,9 +1528,10 @@ The following properties have no proof yet:
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
-* the walk scheduler's grant bound beyond 20 cycles with stalled ports and
-  invalidations (counted in every cycle it fails at 21), and the walk bounds
-  at memory latencies other than 2 and 15 cycles,
+* the walk scheduler's grant bound in every cycle beyond 20 cycles with
+  invalidations (it fails at 21, and is proved only counted from the last
+  acknowledgment), the whole-walk bounds with stalled ports, and the walk
+  bounds at memory latencies other than 2 and 15 cycles,
 * every core lookup answered within a bound while invalidations run, and
   the slice obligations that the proved bound at the core front end rests
   on (the formal proofs document lists them under "Composition of the
