@@ -1104,11 +1104,12 @@ Grant wait with stalled ports
 
 ``walk_bound-stall_inv`` lets the result and memory-request ports stall for
 up to two cycles at a time, with invalidations on. It proves that a context
-that is ready to step is granted within 1 cycle, counted from the later
-of the cycle it became ready and the last acknowledgment (``grant_in_bound``),
+that is ready to step waits at most one cycle for its grant, counted from
+the later of the cycle it became ready and the last acknowledgment
+(``grant_in_bound``),
 together with ``result_once`` and ``accesses_in_bound``. The time budgets
-of the other walk bounds do not hold with stalls, so they are left out of
-this task (``ALP_WALK_PROOF_STALLS``). The induction has depth 12 and needs
+of the other walk bounds are written for ports that are always ready, so
+they are left out of this task (``ALP_WALK_PROOF_STALLS``). The induction has depth 12 and needs
 one invariant more, that the result queue and the step pipeline together
 never hold more than the result queue's four entries. The result queue may
 then hold up to four results, and every held one is still counted as a
@@ -1180,31 +1181,31 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 110 s
-     - 208 s
+     - 104 s
+     - 198 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 117 s
-     - 202 s
+     - 98 s
+     - 150 s
    * - ``walk_bound-progress_inv`` (``N`` = 2, invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 101 s
-     - 164 s
+     - 82 s
+     - 116 s
    * - ``walk_bound-latency_inv`` (``N`` = 15, invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 93 s
-     - 134 s
+     - 73 s
+     - 109 s
    * - ``walk_bound-stall_inv`` (``N`` = 2, invalidations, stalls, k = 12)
      - k-induction (Bitwuzla)
      - unbounded
-     - 227 s
-     - 241 s
+     - 221 s
+     - 272 s
 
 The times were measured with one other proof running beside each on a
-shared machine at a load average near 30. Earlier runs of the first two,
+shared machine at a load average of 20 to 30. Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
@@ -1272,7 +1273,8 @@ With one walk in flight no context waits for a grant, so the progress
 module takes four cycles a step instead of five (``ALP_WALK_PROOF_SINGLE``).
 Then ``C`` = 5 and ``D`` = 4, and the same run proves that the result is
 pushed within 46 cycles of the allocation (Sv39, Sv39x4) or 53 cycles
-(Sv48, Sv48x4), which is what makes 56 and 64 hold.
+(Sv48, Sv48x4), which is what makes 56 and 64 hold, and that a ready
+context is granted in the cycle in which it becomes ready.
 
 These tasks replace the bounded runs that checked the same property by BMC
 (abc ``bmc3``) to depths of 64 and 72 cycles from reset. Those runs passed
@@ -1296,30 +1298,30 @@ in every reachable state.
      - k-induction (Bitwuzla)
      - unbounded
      - 333 s
-     - 62 s, 160 s
+     - 42 s, 85 s
    * - ``walk_sched-sv48``
      - 64 cycles
      - k-induction (Bitwuzla)
      - unbounded
      - 489 s
-     - 58 s, 118 s
+     - 45 s, 86 s
    * - ``walk_sched-sv39x4``
      - 56 cycles
      - k-induction (Bitwuzla)
      - unbounded
      - 188 s
-     - 71 s, 135 s
+     - 52 s, 102 s
    * - ``walk_sched-sv48x4``
      - 64 cycles
      - k-induction (Bitwuzla)
      - unbounded
      - 448 s
-     - 54 s, 100 s
+     - 49 s, 97 s
 
 The earlier CPU times were measured with three proofs in parallel, where
 wall times were three to four times longer. The new times were measured
-with one other proof beside each, on a shared machine at a load average
-near 30.
+with one other proof beside each, on a shared machine at a load average of
+20 to 30.
 
 Slice fills
 -----------
@@ -1567,7 +1569,9 @@ or of the last acknowledgment (``alp_walk_bound_refusal``). Both use the
 counts of the proofs. The first fails in ``walk_inv`` with a bound of 8,
 and the second in ``formal_sva_top_random`` with a bound of 2, so both can
 fail. With the defaults all seven walk and top-level tests of
-``formal/sim/tests.list`` that bind the module pass.
+``formal/sim/tests.list`` that bind the module pass. The grant bound of
+``walk_bound-stall_inv`` runs as the grant check above, which counts every
+cycle and so also the cycles in which an operation is applied.
 
 Not covered by the response and walk proofs
 -------------------------------------------

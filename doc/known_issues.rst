@@ -185,17 +185,18 @@ Weaknesses
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
        against an aim of half an hour. The 38 proofs took about 28 minutes
        of it with four in parallel, the four bounded single-walk proofs
-       being the longest. Those four are now proved by induction in under
-       two minutes each, and two walk proofs with invalidations were added,
-       but the whole target has not been timed again.
+       being the longest. Those four are now proved by induction in about a
+       minute of CPU time each, and three walk proofs with invalidations and
+       stalled ports were added, but the whole target has not been timed
+       again.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The walk proofs take about one to three
-       minutes each at a load average near 30 (``doc/formal.rst``), and
-       ``make formal`` still exceeds 10 minutes.
+       have hit their limits. The walk proofs take about one to four
+       minutes each at a load average near 30 (``doc/formal.rst``).
+       ``make formal`` as a whole has not been timed since they changed.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
