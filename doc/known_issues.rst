@@ -53,13 +53,20 @@ Features and checks not yet built
        The slice bound and merge proof also run with invalidations on
        (``slice-bound_inv``, ``slice-merge_inv``), but the bound counts only
        from the completion of the last operation, and no bound is proved
-       while overlapping operations keep arriving.
+       while overlapping operations keep arriving. The walk bounds
+       are also proved with invalidations on (``walk_bound-progress_inv``,
+       ``walk_bound-latency_inv``), but counted from the acknowledgment of
+       the last operation, so they bound nothing while operations keep
+       arriving.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
-       ready stalls and invalidations the step grant bound is proved to a
-       depth of 20 cycles only (``walk_sched-safety``). The wait of a walk
-       request for a free context is not bounded by a proof.
+       ready stalls only the step grant bound is proved without a depth
+       limit, and counted from the last acknowledgment
+       (``walk_bound-stall_inv``). Counted in every cycle it is proved to 20
+       cycles only (``walk_sched-safety``) and fails at 21. The wait of a
+       refused walk request for a free context is proved for one slice and
+       two contexts only.
    * - Bounded proofs
      - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
        refused fill answers nobody) is bounded at 8 cycles. The slice receipt
@@ -206,16 +213,15 @@ Weaknesses
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
        against an aim of half an hour. The 38 proofs of that run took about
        28 minutes of it with four in parallel, the four bounded single-walk
-       proofs being the longest. ``walk_store-dirty``, added since, takes
-       about two CPU minutes, and the front-end bound proofs now take two to
-       four minutes each. No whole run has been timed since.
+       proofs being the longest. Those four are now proved by induction in
+       about a minute of CPU time each.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The four bounded single-walk proofs take 3 to
-       11 minutes each, so ``make formal`` exceeds 10 minutes.
+       have hit their limits. The walk proofs take about one to four
+       minutes each at a load average near 30 (``doc/formal.rst``).
        ``slice-link`` took 607 s at a load average of about 30.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
@@ -228,6 +234,16 @@ Weaknesses
      - The message model uses absolute epochs with at most five operations,
        and its liveness check has no fairness assumption. The pipeline model
        has one core and one operation.
+   * - A younger walk can be held off the step pipeline by operations
+     - An operation may follow the last one's acknowledgment after a single
+       free cycle, and the oldest ready walk takes the grant in every free
+       cycle. A BMC run of the ``walk_sched-safety`` setting to 28 cycles
+       shows a younger walk waiting 14 cycles, beyond the bound that the task
+       proves to 20 cycles. If each operation also marks the oldest walk, it
+       restarts in P3 and the younger walk is never granted (reasoning only).
+       The walk's starving flag makes the shootdown controller hold
+       operations after four restarts, which should end this at the top
+       level, but no proof or test covers it.
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.

@@ -1534,7 +1534,9 @@ cycles.
 
 Whole walks of every regime, two-stage walks included, have proved bounds
 with both contexts walking, which the formal proofs document gives under
-"Walk bound" with their memory latency.
+"Walk bound" with their memory latency. With invalidations the same bounds
+are proved counted from the acknowledgment of the last operation, and the
+wait of a refused walk request is bounded too.
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1559,9 +1561,10 @@ The following properties have no proof yet:
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
-* the walk scheduler's grant bound beyond 20 cycles with stalled ports and
-  invalidations, and the walk bounds at memory latencies other than 2 and
-  15 cycles,
+* the walk scheduler's grant bound in every cycle beyond 20 cycles with
+  invalidations (it fails at 21, and is proved only counted from the last
+  acknowledgment), the whole-walk bounds with stalled ports, and the walk
+  bounds at memory latencies other than 2 and 15 cycles,
 * every core lookup answered within a bound while invalidations run, and
   the steps of the chain from a lookup to its answer that no proof
   discharges (the formal proofs document lists them under "Chain from a
