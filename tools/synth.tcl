@@ -5,13 +5,27 @@ set defines [lrange $argv 6 end]
 file mkdir $out_dir
 
 # Read the cell and macro libraries, macros last
+# Leave out the ICG*DC clock gates, which have more than twice the area of
+# the plain ICGx* gates
 set libs [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)]
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*DC*} {*}$libs
 
 # Set the rules
 set_thread_count $threads
 set_design_rules -same_polarity -keep_macros
 set_reset_inputs rst_ni
+
+# Gate the clocks of registers that an enable holds
+# Keep rst_ni out of every gate enable. The reset is a false path until the
+# layout buffers it, so a reset term in an enable would be an untimed path
+# into the gate latch, and shutting the gates in reset needs a reset timed to
+# the clock. A register whose enable is unknown in reset keeps its multiplexer.
+# Put at most 16 bits behind a gate so that each gate drives its flops with no
+# tree of its own. The gated flops then see the clock one gate later than the
+# rest, which the clock tree balances, and the router adds few hold buffers on
+# paths into them. A gate has the area of two to three hold multiplexers, so
+# sets under 4 bits keep their multiplexers.
+set_clock_gating -min_bits 4 -max_bits 16 -not_by_async_resets
 
 # Read the sources named by the file list
 set root [file dirname [file dirname [file normalize $file_list]]]
@@ -41,8 +55,10 @@ if {$mode eq "elab"} {
 
 # Build against the constraints
 read_sdc $sdc
-synthesize
+synthesize -stages $out_dir/stages
 puts "synth: $top built"
+write_hints $out_dir/hints
+puts "synth: $top stages and hints for the equivalence check in $out_dir"
 
 # Write the cheap reports first, then the ideal-clock paths and the netlist
 report_results > $out_dir/results.txt
@@ -50,6 +66,7 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_worst_slack -max > $out_dir/worst_slack.txt
+write_register_record -declared $out_dir/registers.tsv
 puts "synth: $top figures in $out_dir"
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 3 > $out_dir/paths.txt

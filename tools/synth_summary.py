@@ -14,6 +14,10 @@ MACRO_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fakeram\S+)")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)")
 NOTE_LOOSE = re.compile(r"\[FLOW-041\] .*a build for speed would have some (\d+) ps to spare")
 ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)")
+NOTE_GATING = re.compile(
+    r"\[SEQ-011\] module (\S+): (\d+) clock gates for (\d+) bits, of which (\d+) keep a multiplexer"
+)
+GATE_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(ICG\S+)")
 BIT_INDEX = re.compile(r"\[\d+\](?=(\$|/|$))")
 
 
@@ -52,6 +56,23 @@ def read_unit(unit_dir):
             raise ParseError(f"{unit}: loose-clock note not understood")
         headroom = loose.group(1)
 
+    # Count the gated flops from the gating notes, one per module, and require
+    # their gates to be the clock gates of the cell report
+    gating_lines = [line for line in log.splitlines() if "[SEQ-011]" in line]
+    if not gating_lines:
+        raise ParseError(f"{unit}: no clock gating note in synth.log")
+    gates = 0
+    gated = 0
+    for line in gating_lines:
+        match = NOTE_GATING.search(line)
+        if not match:
+            raise ParseError(f"{unit}: clock gating note not understood: {line.strip()}")
+        gates += int(match.group(2))
+        gated += int(match.group(3))
+    gate_cells = sum(int(match.group(1)) for match in map(GATE_CELL.match, cells.splitlines()) if match)
+    if gate_cells != gates:
+        raise ParseError(f"{unit}: {gates} clock gates noted but {gate_cells} in cells.txt")
+
     # Take the timing and size from the ideal-clock report
     row = {
         "unit": unit,
@@ -62,6 +83,8 @@ def read_unit(unit_dir):
         "cells": int(field(r"^cells (\d+)", results, "cell count", unit)),
         "flops": int(field(r"^registers (\d+)", results, "register count", unit)),
         "area": float(field(r"^area ([\d.]+)", results, "area", unit)),
+        "gates": gates,
+        "gated": gated,
         "cpu": float(field(r"^cpu ([\d.]+) s", results, "CPU time", unit)),
     }
 
@@ -110,12 +133,13 @@ def main():
             failed.append(f"{unit_dir.name}: {error}")
             print(f"synth summary: FAILED {unit_dir.name}: {error}")
 
-    header = ["unit", "slack ps", "speed headroom ps", "ideal slack ps", "ideal TNS ps", "cells", "flops", "area um2", "macros", "CPU s"]
+    header = ["unit", "slack ps", "speed headroom ps", "ideal slack ps", "ideal TNS ps", "cells", "flops", "gated flops", "clock gates", "area um2", "macros", "CPU s"]
     lines = [
         "Synthesis at the slow corner, 2604 ps clock",
         "slack: layout estimate (wires, port buffers), after area recovery, so a met unit sits near 0",
         "speed headroom: spare time of a build for speed (tight: none is noted)",
         "ideal: ideal clock, wires by fan-out",
+        "gated flops: register bits behind a clock gate",
         "",
     ]
     table = [header]
@@ -128,6 +152,8 @@ def main():
             f"{row['tns']:.0f}",
             str(row["cells"]),
             str(row["flops"]),
+            str(row["gated"]),
+            str(row["gates"]),
             f"{row['area']:.1f}",
             row["macros"],
             f"{row['cpu']:.0f}",
