@@ -68,10 +68,20 @@ module alp_l1_plru #(
     end
   end
 
+  // Write the tree only when a touch is valid so that synthesis can gate its clock
+  logic touch_any;
+
+  always_comb begin
+    touch_any = 1'b0;
+    for (int unsigned touch_port = 0; touch_port < Touches; touch_port++) begin
+      touch_any = touch_any || touch_valid_i[touch_port];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_q <= '0;
-    end else begin
+    end else if (touch_any) begin
       tree_q <= tree_d;
     end
   end

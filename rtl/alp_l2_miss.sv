@@ -221,20 +221,36 @@ module alp_l2_miss
   assign s4_core = CoreIndexWidth'(s4_req_i.core);
 
   // Set waiter masks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        for (int unsigned core = 0; core < NumCores; core++) waiters_q[entry][core] <= '0;
-      end
-    end else begin
-      if (alloc) begin
-        for (int unsigned core = 0; core < NumCores; core++) begin
-          waiters_q[free_index][core] <=
-              (core_id_t'(core) == s4_req_i.core) ? l1_miss_mask_t'(1) << s4_req_i.miss_id : '0;
+  // Write each entry under one enable so that synthesis can gate its clock.
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_waiters
+    logic alloc_here;
+    logic merge_here;
+    l1_miss_mask_t next_mask[NumCores];
+
+    assign alloc_here = alloc && free_index == slice_miss_id_t'(entry);
+    assign merge_here = merge && merge_index == slice_miss_id_t'(entry);
+
+    always_comb begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (alloc_here) begin
+          next_mask[core] = (core_id_t'(core) == s4_req_i.core) ?
+              l1_miss_mask_t'(1) << s4_req_i.miss_id : '0;
+        end else begin
+          next_mask[core] = waiters_q[entry][core];
+        end
+        if (merge_here && s4_core == CoreIndexWidth'(core)) begin
+          next_mask[core] = next_mask[core] | (l1_miss_mask_t'(1) << s4_req_i.miss_id);
         end
       end
-      if (merge) begin
-        waiters_q[merge_index][s4_core][s4_req_i.miss_id] <= 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int unsigned core = 0; core < NumCores; core++) waiters_q[entry][core] <= '0;
+      end else if (alloc_here || merge_here) begin
+        for (int unsigned core = 0; core < NumCores; core++) begin
+          waiters_q[entry][core] <= next_mask[core];
+        end
       end
     end
   end

@@ -140,31 +140,50 @@ module alp_l2_ways
   end
 
   // Update valid bits, a fill winning over clears decided on older data
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned set = 0; set < Sets; set++) valid_q[set] <= '0;
-    end else begin
-      for (int unsigned set = 0; set < Sets; set++) begin
-        for (int unsigned way = 0; way < Ways; way++) begin
-          if (flash_i && inv_flash_way(
-                  inv_i, filter_q[set][way], region_match[set][way], vmid_hash_match[set][way]
-              )) begin
-            valid_q[set][way] <= 1'b0;
-          end
-          if (leaf_clear_i && leaf_piece_of(
-                  filter_q[set][way],
-                  leaf_filter_i,
-                  region_match[set][way],
-                  vmid_hash_match[set][way]
-              )) begin
-            valid_q[set][way] <= 1'b0;
-          end
+  // Write each set under one enable so that synthesis can gate its clock.
+  logic s3_clear_any;
+
+  always_comb begin
+    s3_clear_any = 1'b0;
+    for (int unsigned way = 0; way < Ways; way++) s3_clear_any = s3_clear_any || s3_clear_i[way];
+  end
+
+  for (genvar set = 0; set < Sets; set++) begin : gen_set
+    logic s3_here;
+    logic write;
+    logic [Ways-1:0] valid_next;
+
+    assign s3_here = s3_row == row_t'(set);
+    assign write   = flash_i || leaf_clear_i || (s3_here && (s3_clear_any || s3_fill_i));
+
+    always_comb begin
+      valid_next = valid_q[set];
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (flash_i && inv_flash_way(
+                inv_i, filter_q[set][way], region_match[set][way], vmid_hash_match[set][way]
+            )) begin
+          valid_next[way] = 1'b0;
+        end
+        if (leaf_clear_i && leaf_piece_of(
+                filter_q[set][way], leaf_filter_i, region_match[set][way], vmid_hash_match[set][way]
+            )) begin
+          valid_next[way] = 1'b0;
         end
       end
-      for (int unsigned way = 0; way < Ways; way++) begin
-        if (s3_clear_i[way]) valid_q[s3_row][way] <= 1'b0;
+      if (s3_here) begin
+        for (int unsigned way = 0; way < Ways; way++) begin
+          if (s3_clear_i[way]) valid_next[way] = 1'b0;
+        end
+        if (s3_fill_i) valid_next[s3_fill_way_i] = 1'b1;
       end
-      if (s3_fill_i) valid_q[s3_row][s3_fill_way_i] <= 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[set] <= '0;
+      end else if (write) begin
+        valid_q[set] <= valid_next;
+      end
     end
   end
 

@@ -99,11 +99,19 @@ module alp_tag_out
   end
 
   // Refresh held slots, a push takes its own epoch
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < BypassDepth; slot++) begin
-      slots_q[slot].fill.epoch <= held_epoch(slots_q[slot]);
+  // Write each slot in its own block so that synthesis sees the enable of the
+  // whole slot apart from the epoch refresh, and can gate its clock.
+  for (genvar slot = 0; slot < BypassDepth; slot++) begin : gen_slot
+    logic write;
+    assign write = bypass_push_i && tail_q == slot_t'(slot);
+
+    always_ff @(posedge clk_i) begin
+      if (write) begin
+        slots_q[slot] <= bypass_i;
+      end else begin
+        slots_q[slot].fill.epoch <= held_epoch(slots_q[slot]);
+      end
     end
-    if (bypass_push_i) slots_q[tail_q] <= bypass_i;
   end
 
   // Alternate between bypass and contexts when both wait

@@ -28,6 +28,20 @@ module alp_walk_age
   end
 
   // A new allocation is younger than every other entry
+  // Every bit is written under the one allocation enable so that synthesis can
+  // gate the clock of the whole matrix.
+  logic [Entries-1:0] older_next[Entries];
+
+  always_comb begin
+    for (int unsigned row = 0; row < Entries; row++) begin
+      older_next[row] = older_q[row];
+      for (int unsigned column = 0; column < Entries; column++) begin
+        if (row != column && row == int'(alloc_index_i)) older_next[row][column] = 1'b0;
+        if (row != column && column == int'(alloc_index_i)) older_next[row][column] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned row = 0; row < Entries; row++) begin
@@ -36,12 +50,7 @@ module alp_walk_age
         end
       end
     end else if (alloc_valid_i) begin
-      for (int unsigned other = 0; other < Entries; other++) begin
-        if (other != int'(alloc_index_i)) begin
-          older_q[alloc_index_i][other] <= 1'b0;
-          older_q[other][alloc_index_i] <= 1'b1;
-        end
-      end
+      older_q <= older_next;
     end
   end
 
