@@ -23,8 +23,8 @@ set_reset_inputs rst_ni
 # Put at most 16 bits behind a gate so that each gate drives its flops with no
 # tree of its own. The gated flops then see the clock only one gate later than
 # the rest, which keeps small the skew for the clock tree to balance and the
-# hold buffers on paths into the gated flops. A gate has the area of two to three hold multiplexers, so
-# sets under 4 bits keep their multiplexers.
+# hold buffers on paths into the gated flops. A gate has the area of two to
+# three hold multiplexers, so sets under 4 bits keep their multiplexers.
 set_clock_gating -min_bits 4 -max_bits 16 -not_by_async_resets
 
 # Read the sources named by the file list
