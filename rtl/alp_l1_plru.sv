@@ -68,7 +68,7 @@ module alp_l1_plru #(
     end
   end
 
-  // Write the tree only when a touch is valid so that synthesis can gate its clock
+  // Hold the tree while no touch is valid
   logic touch_any;
 
   always_comb begin
