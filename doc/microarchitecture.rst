@@ -269,10 +269,12 @@ every port that needs one.
 Area
 ~~~~
 
-The eight core front ends, 152,001 cells each when synthesized alone, make up
-57% of the 2,146,385 cells of the whole top (``make synth``). The table gives
-each part synthesized alone at full size (``make synth-unit``), with its ports
-budgeted as for a unit.
+Before clock gating, the eight core front ends, 152,001 cells each when
+synthesized alone, made up 57% of the 2,146,385 cells of the whole top
+(``make synth``). The table gives each part synthesized alone at full size
+(``make synth-unit``) without clock gating, with its ports budgeted as for a
+unit. With clock gating the whole core front end synthesizes to the figures
+of the README's synthesis table, and the parts have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +313,9 @@ budgeted as for a unit.
      - 6,598.5
 
 The CAMs dominate. The DTLB CAM alone is a third of the front end, because
-each of its 48 entries of 143 bits is a register with a hold multiplexer (the
-cell library has no enable flop) and is compared for two lookups every cycle.
+each of its 48 entries of 143 bits is compared for two lookups every cycle,
+and without clock gating each of its bits had a hold multiplexer (the cell
+library has no enable flop).
 The next largest part is the response unit, whose 16 waiting requests of 219
 bits are read by index for the replays.
 
@@ -1005,6 +1008,22 @@ only behind a valid flop. The lookup ports accept in the first cycle after
 reset. The fence ports, the APB port, the controller's command register, the
 walk scheduler's intake and the memory port's R and B ready open one cycle
 later.
+
+Clock gating
+------------
+
+The RTL has no clock gate of its own. Synthesis gates the clock of every
+register that an enable holds: each set of up to 16 flops that share an
+enable gets an integrated clock gate from the cell library in place of its
+hold multiplexers. The enable is seen only where the whole word is written
+under it (``if (write) q <= next;``). A word whose bits are written under
+enables of their own (``q[index] <= 1'b1``), or that a default assignment
+rewrites every cycle, keeps its multiplexers. For this reason the waiter
+masks and valid bits of the slice, the tag engine's bypass slots and the walk
+age matrix are written a whole entry, set, slot or matrix at a time. The PLRU
+trees keep their multiplexers, because every node has an enable of its own,
+and so do the pipeline registers, which are written every cycle. The
+settings are described in ``tools/README.rst``.
 
 Budgets
 -------
