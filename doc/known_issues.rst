@@ -15,8 +15,8 @@ Features and checks not yet built
    * - Item
      - Reason
    * - Layout (``make pnr``)
-     - Not run. The whole top is about 2.15 million cells, so layout will have
-       to run unit by unit or at reduced sizes. Timing so far is the
+     - Not run. The whole top is about 1.59 million cells, so layout will
+       have to run unit by unit or at reduced sizes. Timing so far is the
        synthesis estimate only.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
@@ -132,12 +132,14 @@ Targets
      - Met: finished within 323 cycles while slice lookups kept 0.64 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis only, by the synthesis tool's layout estimate: +138
+     - Met in synthesis only, by the synthesis tool's layout estimate: +10
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -239 ps, the core front end -112 ps (the fill path, which is the
-       L2-hit loop) and the slice -9 ps. Layout must buffer these wide nets,
-       and no layout timing exists.
+       shows -355 ps, the core front end -89 ps and the slice -130 ps. Layout
+       must buffer these wide nets. The estimate takes the clock behind each
+       clock gate as ideal like the rest, so the delay of the gate is left to
+       the clock tree of the layout. Hold is not timed before layout, and no
+       layout timing exists.
 
 Deviations from the ISA
 -----------------------
@@ -167,22 +169,29 @@ Weaknesses
    * - Item
      - Reason
    * - Area
-     - The whole top is about 2.15 million cells and 387,000 flops
-       (``make synth``). Much of it is one hold multiplexer per stored bit,
-       because the cell library has no enable flop and the design has no
-       clock-gate wrapper. The eight core front ends are 57% of the cells,
-       and a third of each is the 48-entry DTLB CAM compared for two lookups
-       a cycle. Since the first run the core front end was cut by 14% and
-       the walk scheduler by 12% in cells, and the slice by 19% before its
-       RAM macros.
+     - The whole top is about 1.59 million cells, 269,916 um2 of cells and
+       383,000 flops (``make synth``). Synthesis gates the clock of 86% of
+       the flops, which cut the cells by 26% and the cell area by 14%. The
+       flops left with a hold multiplexer are pipeline registers written
+       every cycle, single flags with enables of their own, PLRU trees, sets
+       of fewer than four bits and, in the whole top only, 19,160 bits whose
+       enables synthesis found late. The eight core front
+       ends are 59% of the cells, most of it the DTLB CAM compared for two
+       lookups a cycle. Since the first run the core front end was cut by 14%
+       and the walk scheduler by 12% in cells, and the slice by 19% before
+       its RAM macros, all before clock gating.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
        against an aim of half an hour. The 38 proofs take about 28 minutes
        of it with four in parallel, the four bounded single-walk proofs
        being the longest.
    * - ``make synth`` memory and time
-     - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
-       nothing else holding the machine's memory.
+     - With clock gating the whole top needs about 12 GB (a peak of 11,955
+       MB by the tool's report), against 9.3 GB before. One run was stopped
+       by the kernel's out-of-memory killer at 12.2 GB resident while other
+       jobs held the rest of the machine's 23 GB. The run that finished took
+       24 minutes on a shared machine. Run it with nothing else holding the
+       machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
        have hit their limits. The four bounded single-walk proofs take 3 to

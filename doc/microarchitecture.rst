@@ -1044,10 +1044,10 @@ clock figure is the synthesis tool's own estimate of the layout.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - met by the synthesis estimate at the whole top (+138 ps, 2,146,385
-       cells, 387,138 flops, 315,175 um2, 33 ``fakeram7_128x64`` macros)
-       and in every unit synthesized alone at full size (``make synth``).
-       Layout not run
+     - met by the synthesis estimate at the whole top (+10 ps, 1,589,529
+       cells, 383,328 flops of which 327,978 clock-gated, 269,916 um2,
+       33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
+       full size (``make synth``). Layout not run
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
