@@ -343,4 +343,160 @@ module alp_mem_port_fv
   assume_b_latency :
   assume property (@(posedge clk_i) !b_late || axi_b_valid_i);
 
+  // Helper invariants for induction
+  localparam int unsigned PtrWidth = $clog2(CheckDepth) + 1;
+  localparam int unsigned HolderWidth = $clog2(CheckDepth + AxiIds + 3);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [HolderWidth-1:0] holders_t;
+
+  // Count the places that hold a request of each requester and source
+  holders_t holders       [2] [Sources];
+  holders_t holders_all   [2];
+  holders_t pending_count [2];
+  logic     requests_held;
+
+  always_comb begin
+    requests_held = 1'b1;
+    for (int unsigned requester = 0; requester < 2; requester++) begin
+      logic [Sources-1:0] pending;
+      pending = (requester == 0) ? u_props.gen_requester[0].pending_q :
+          u_props.gen_requester[1].pending_q;
+      holders_all[requester] = '0;
+      pending_count[requester] = '0;
+      for (int unsigned source = 0; source < Sources; source++) holders[requester][source] = '0;
+
+      for (int unsigned offset = 0; offset < CheckDepth; offset++) begin
+        ptr_t position;
+        position = dut.head_q + ptr_t'(offset);
+        if (ptr_t'(offset) < ptr_t'(dut.tail_q - dut.head_q) &&
+            dut.queue_tag_q[position[PtrWidth-2:0]] == (requester == 1)) begin
+          holders_all[requester] = holders_all[requester] + 1'b1;
+          for (int unsigned source = 0; source < Sources; source++) begin
+            if (dut.queue_req_q[position[PtrWidth-2:0]].src == mem_src_id_t'(source)) begin
+              holders[requester][source] = holders[requester][source] + 1'b1;
+            end
+          end
+        end
+      end
+
+      for (int unsigned id = 0; id < AxiIds; id++) begin
+        if (dut.id_busy[id] && dut.id_tag_q[id] == (requester == 1)) begin
+          holders_all[requester] = holders_all[requester] + 1'b1;
+          for (int unsigned source = 0; source < Sources; source++) begin
+            if (dut.id_src_q[id] == mem_src_id_t'(source)) begin
+              holders[requester][source] = holders[requester][source] + 1'b1;
+            end
+          end
+        end
+      end
+
+      if (dut.hold_valid_q[requester]) begin
+        holders_all[requester] = holders_all[requester] + 1'b1;
+        for (int unsigned source = 0; source < Sources; source++) begin
+          if (dut.hold_q[requester].src == mem_src_id_t'(source)) begin
+            holders[requester][source] = holders[requester][source] + 1'b1;
+          end
+        end
+      end
+
+      if (dut.out_valid_q[requester]) begin
+        holders_all[requester] = holders_all[requester] + 1'b1;
+        for (int unsigned source = 0; source < Sources; source++) begin
+          if (dut.out_q[requester].src == mem_src_id_t'(source)) begin
+            holders[requester][source] = holders[requester][source] + 1'b1;
+          end
+        end
+      end
+
+      for (int unsigned source = 0; source < Sources; source++) begin
+        pending_count[requester] = pending_count[requester] + holders_t'(pending[source]);
+        if (holders[requester][source] != holders_t'(pending[source])) requests_held = 1'b0;
+      end
+      if (holders_all[requester] != pending_count[requester]) requests_held = 1'b0;
+    end
+
+    if (int'(u_props.gen_requester[0].outstanding_q) != int'(pending_count[0]) ||
+        int'(u_props.gen_requester[1].outstanding_q) != int'(pending_count[1]) ||
+        walk_busy_q != u_props.gen_requester[0].pending_q ||
+        tag_busy_q != u_props.gen_requester[1].pending_q) begin
+      requests_held = 1'b0;
+    end
+  end
+
+  // Tie the ID table, the AXI registers and the subordinate's debts together
+  logic ids_consistent;
+
+  always_comb begin
+    ids_consistent = (!dut.ar_valid_q || (int'(dut.ar_q.id) < AxiIds &&
+        dut.id_busy[dut.ar_q.id] && !dut.id_amo_q[dut.ar_q.id])) &&
+        (!dut.aw_valid_q || (int'(dut.aw_q.id) < AxiIds &&
+        dut.id_busy[dut.aw_q.id] && dut.id_amo_q[dut.aw_q.id])) &&
+        !(dut.ar_valid_q && dut.aw_valid_q && dut.ar_q.id == dut.aw_q.id) &&
+        (!dut.w_valid_q || (int'(dut.aw_q.id) < AxiIds && dut.id_busy[dut.aw_q.id] &&
+        dut.id_amo_q[dut.aw_q.id] && !dut.id_b_done_q[dut.aw_q.id])) &&
+        !(dut.hold_valid_q[0] && !dut.out_valid_q[0]) &&
+        !(dut.hold_valid_q[1] && !dut.out_valid_q[1]);
+    for (int unsigned id = 0; id < AxiIds; id++) begin
+      logic address_sent;
+      logic busy_read;
+      logic busy_amo;
+      seq_t writes_since;
+      address_sent = !(dut.ar_valid_q && int'(dut.ar_q.id) == id) &&
+          !(dut.aw_valid_q && int'(dut.aw_q.id) == id);
+      busy_read = dut.id_busy[id] && !dut.id_amo_q[id];
+      busy_amo = dut.id_busy[id] && dut.id_amo_q[id];
+      writes_since = seq_t'(w_count_q - aw_seq_q[id]);
+      if (r_owed_q[id] != (dut.id_busy[id] && !dut.id_r_done_q[id] && address_sent) ||
+          b_owed_q[id] != (busy_amo && !dut.id_b_done_q[id] && address_sent)) begin
+        ids_consistent = 1'b0;
+      end
+      if (!address_sent && (dut.id_r_done_q[id] || dut.id_b_done_q[id])) ids_consistent = 1'b0;
+      if (b_owed_q[id] && (writes_since > seq_t'(AmoSlots) ||
+          (writes_since == '0) != (dut.w_valid_q && int'(dut.aw_q.id) == id))) begin
+        ids_consistent = 1'b0;
+      end
+      if (busy_read && (dut.id_r_done_q[id] || dut.id_b_done_q[id])) ids_consistent = 1'b0;
+      if (busy_amo && dut.id_r_done_q[id] && dut.id_b_done_q[id]) ids_consistent = 1'b0;
+      if (busy_amo &&
+          (int'(dut.id_slot_q[id]) >= AmoSlots || !dut.amo_busy[dut.id_slot_q[id]])) begin
+        ids_consistent = 1'b0;
+      end
+    end
+    for (int unsigned slot = 0; slot < AmoSlots; slot++) begin
+      int unsigned owners;
+      owners = 0;
+      for (int unsigned id = 0; id < AxiIds; id++) begin
+        if (dut.id_busy[id] && dut.id_amo_q[id] && int'(dut.id_slot_q[id]) == slot) begin
+          owners++;
+        end
+      end
+      if (owners != 32'(dut.amo_busy[slot])) ids_consistent = 1'b0;
+    end
+  end
+
+  // Tie the check port and the write channels to the queue and registers
+  seq_t w_lead;
+  logic ports_consistent;
+
+  always_comb begin
+    w_lead = '0;
+    if (dut.aw_valid_q && !dut.w_valid_q) w_lead = seq_t'(1);
+    if (dut.w_valid_q && !dut.aw_valid_q) w_lead = '1;
+    ports_consistent = ptr_t'(dut.tail_q - dut.head_q) <= ptr_t'(CheckDepth) &&
+        ptr_t'(dut.check_q - dut.head_q) <= ptr_t'(dut.tail_q - dut.head_q) &&
+        ptr_t'(dut.send_q - dut.check_q) <= ptr_t'(dut.tail_q - dut.check_q) &&
+        int'(chk_owed_q) == int'(ptr_t'(dut.send_q - dut.check_q)) &&
+        seq_t'(w_count_q - aw_count_q) == w_lead &&
+        (!walk_held_q || !walk_busy_q[walk_held_req_q.src[SourceWidth-1:0]]) &&
+        (!tag_held_q || !tag_busy_q[tag_held_req_q.src[SourceWidth-1:0]]);
+  end
+
+  helper_requests_held :
+  assert property (@(posedge clk_i) !rst_ni || requests_held);
+  helper_ids :
+  assert property (@(posedge clk_i) !rst_ni || ids_consistent);
+  helper_ports :
+  assert property (@(posedge clk_i) !rst_ni || ports_consistent);
+
 endmodule

@@ -5,15 +5,15 @@ bound
 
 [options]
 ids: mode prove
-responses: mode bmc
-responses: depth 15
+responses: mode prove
+responses: depth 4
 bound: mode bmc
 bound: depth 25
 timeout 300
 
 [engines]
 ids: abc pdr
-responses: abc bmc3
+responses: smtbmc bitwuzla
 bound: abc bmc3
 
 [script]
@@ -24,9 +24,9 @@ prep -top alp_mem_port_fv
 flatten
 memory_map
 opt -fast
-ids: chformal -remove alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*counted alp_mem_port_fv/*expected
+ids: chformal -remove alp_mem_port_fv/*helper_* alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*counted alp_mem_port_fv/*expected
 responses: chformal -remove alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*unused alp_mem_port_fv/*apart
-bound: chformal -remove alp_mem_port_fv/*counted alp_mem_port_fv/*expected alp_mem_port_fv/*unused alp_mem_port_fv/*apart
+bound: chformal -remove alp_mem_port_fv/*helper_* alp_mem_port_fv/*counted alp_mem_port_fv/*expected alp_mem_port_fv/*unused alp_mem_port_fv/*apart
 
 [files]
 ../rtl/alp_pkg.sv
