@@ -195,16 +195,86 @@ module alp_l1_front_fv
         waiters_consistent = 1'b0;
       end
     end
-    for (int unsigned port = 0; port < L1Ports; port++) begin
-      if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port] &&
-          3'(dut.u_resp.state_q[dut.u_resp.s2_waiter_q[port]]) != WaitPipe) begin
+    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+      if (dut.u_resp.cand_valid_q[tlb] && (int'(dut.u_resp.waiter_q[dut.u_resp.cand_index_q[tlb]].port) >=
+          ItlbPortIndex) != (tlb == ItlbIndex)) begin
         waiters_consistent = 1'b0;
       end
     end
+    for (int unsigned port = 0; port < L1Ports; port++) begin
+      if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port] &&
+          (3'(dut.u_resp.state_q[dut.u_resp.s2_waiter_q[port]]) != WaitPipe ||
+           dut.u_resp.waiter_q[dut.u_resp.s2_waiter_q[port]].port != port_id_t'(port) ||
+           dut.u_resp.waiter_q[dut.u_resp.s2_waiter_q[port]].req != dut.u_resp.s2_req_q[port])) begin
+        waiters_consistent = 1'b0;
+      end
+    end
+
+    // Every waiter in the pipe has exactly one replay in stage 2
+    for (int unsigned index = 0; index < WaitEntries; index++) begin
+      int unsigned replays;
+      replays = 0;
+      for (int unsigned port = 0; port < L1Ports; port++) begin
+        if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port] &&
+            int'(dut.u_resp.s2_waiter_q[port]) == index) begin
+          replays++;
+        end
+      end
+      if (replays != ((3'(dut.u_resp.state_q[index]) == WaitPipe) ? 1 : 0)) waiters_consistent = 1'b0;
+      if (3'(dut.u_resp.state_q[index]) == 3'd7) waiters_consistent = 1'b0;
+      if (3'(dut.u_resp.state_q[index]) != '0 && int'(dut.u_resp.waiter_q[index].port) >= L1Ports) begin
+        waiters_consistent = 1'b0;
+      end
+    end
+
+    // A waiter of last cycle's fill saw the check that the fill passed or failed
+    if (dut.u_resp.accept_q != dut.u_l1_front_props.accepted_q) waiters_consistent = 1'b0;
   end
 
   helper_waiters :
   assert property (@(posedge clk_i) !rst_ni || waiters_consistent);
+
+  // Helper invariants for induction: every request and miss key held in the front end is
+  // one that the core could send
+  localparam logic [2:0] WaitFree = 3'd0;
+
+  function automatic logic small_req(l1_req_t req);
+    return small_ctx(alp_l1_unpack_ctx(req.ctx)) &&
+        small_vpn(req.vaddr[XlenWidth-1:PageOffsetWidth]);
+  endfunction
+
+  function automatic logic small_key(l1_miss_key_t key);
+    return small_ctx(alp_l1_unpack_ctx(key.ctx)) && small_vpn(key.vpn);
+  endfunction
+
+  logic keys_small;
+
+  always_comb begin
+    keys_small = 1'b1;
+    for (int unsigned port = 0; port < L1Ports; port++) begin
+      if (dut.u_resp.s2_valid_q[port] && !small_req(dut.u_resp.s2_req_q[port])) keys_small = 1'b0;
+    end
+    for (int unsigned index = 0; index < WaitEntries; index++) begin
+      if (3'(dut.u_resp.state_q[index]) != WaitFree &&
+          !small_req(dut.u_resp.waiter_q[index].req)) begin
+        keys_small = 1'b0;
+      end
+    end
+    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+      if (dut.u_resp.cand_valid_q[tlb] && !small_key(dut.u_resp.cand_key_q[tlb])) keys_small = 1'b0;
+    end
+    for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
+      if (2'(dut.u_dtlb.u_miss.state_q[index]) != '0 && !small_key(dut.u_dtlb.u_miss.key_q[index])) begin
+        keys_small = 1'b0;
+      end
+      if (2'(dut.u_itlb.u_miss.state_q[index]) != '0 && !small_key(dut.u_itlb.u_miss.key_q[index])) begin
+        keys_small = 1'b0;
+      end
+    end
+  end
+
+  helper_keys_small :
+  assert property (@(posedge clk_i) !rst_ni || keys_small);
 
   // The slice answers only misses that went out, merges them only on one page and walk,
   // and returns the translation of that page. The miss entries' own keys stand for what
@@ -346,6 +416,7 @@ module alp_l1_front_fv
       dut.u_l1_front_props.valid_q == valid_q &&
       dut.u_l1_front_props.first_q == (phase_q == 4'd1) &&
       dut.u_l1_front_props.acked_q == acked_q &&
+      (!valid_q || int'(phase_q) <= AckPhase || acked_q) &&
       (!running || dut.u_l1_front_props.swept_q ==
        ((applies && int'(phase_q) > SweptPhase - 1) ? 2'b11 : 2'b00));
 
