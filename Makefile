@@ -19,12 +19,12 @@ include $(TOP_DIR)/formal/formal.mk
 
 all: lint elab test
 
-FORMAL_JOBS ?= 4
-
-# Run the proofs a few at a time, each proof being single-threaded
-ci: lint elab
-	$(MAKE) -j$(FORMAL_JOBS) formal
-	$(MAKE) mutants test coverage
+# Run every check in one make over a budget of JOBS slots. Each proof takes one slot, and the
+# test, mutant and coverage runners take one slot per job from make's job server, so the
+# proofs fill the cores that the simulations leave idle and nothing is oversubscribed. The
+# runners are named first so that they start at once, and the longest proofs start with them.
+ci:
+	$(MAKE) -k -j$(JOBS) lint elab mutants test coverage formal
 
 lint: lint-verilator lint-slang
 

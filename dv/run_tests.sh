@@ -10,13 +10,19 @@ sim=${SIM:?SIM must name the simulator wrapper}
 time_limit=${TEST_TIME_LIMIT:-600}
 mkdir -p "$build/logs"
 
+# Share the job count of a parallel make
+source "$top_dir/dv/job_slots.sh"
+slot_reset "$build"
+
 run_one() {
   local name=$1 filelist=$2 top=$3 seed=$4
   shift 4
   local log="$build/logs/$name.log"
+  slot_take "$build"
   local start=$SECONDS
   timeout "$time_limit" "$sim" "$log" "$top_dir/$filelist" "$top" "$seed" "$@"
   local status=$?
+  slot_give "$build"
   # Require the test's own PASS line, so a crash or silent stop never passes
   if [ $status -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     echo "PASS $name ($((SECONDS - start)) s)"

@@ -27,9 +27,17 @@ FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency
 
+# Start the longest proofs first, so that the last ones to finish are short. A name that is
+# not in the list above is skipped.
+FORMAL_LONGEST := walk_sched-sv48 walk_sched-sv48x4 core_front-bound core_front-matched \
+  walk_sched-sv39 l2_way-clear slice-link walk_bound-latency walk_sched-safety \
+  walk_sched-sv39x4 slice-bound slice-merge l2_super-clear slice-safety walk_bound-progress
+FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
+  $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+formal: $(addprefix formal-,$(FORMAL_ORDER))
 	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed"
 
 # A short TMPDIR keeps the proof engine from stalling on its temporary files

@@ -11,6 +11,10 @@ import sys
 import time
 
 TOP_DIR = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(TOP_DIR, "dv"))
+from job_slots import JobSlots  # noqa: E402
+
+SLOTS = JobSlots()
 SECTIONS = ["Builds", "Runs", "Lines and branches", "Total", "Cover points", "Exclusions"]
 
 
@@ -40,17 +44,24 @@ def build_name(test):
     return "-".join(parts)
 
 
-def run_logged(command, log, timeout, cwd):
-    """Run a command into a log, return its status (124 on a time-out)."""
-    with open(log, "w") as handle:
-        handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
-        handle.flush()
-        try:
-            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"time-out after {timeout} s\n")
-            return 124
+def run_logged(command, log, timeout, cwd, slots=1):
+    """Run a command into a log in that many job slots, return its status (124 on a time-out)."""
+    # Keep the compiler's own make out of the job server, because the slots are taken here
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+    tokens = [SLOTS.take() for _ in range(slots)]
+    try:
+        with open(log, "w") as handle:
+            handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+            handle.flush()
+            try:
+                return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                      env=env, timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                handle.write(f"time-out after {timeout} s\n")
+                return 124
+    finally:
+        for token in tokens:
+            SLOTS.give(token)
 
 
 def build(name, test, args):
@@ -67,7 +78,7 @@ def build(name, test, args):
     command += test["defines"]
     start = time.time()
     status = run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
-                        args.build_timeout, TOP_DIR)
+                        args.build_timeout, TOP_DIR, args.build_jobs)
     return name, status, time.time() - start
 
 

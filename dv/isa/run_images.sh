@@ -16,15 +16,21 @@ for tool in riscv64-unknown-elf-gcc qemu-system-riscv64 python3; do
   fi
 done
 
+# Share the job count of a parallel make
+source "$top_dir/dv/job_slots.sh"
+slot_reset "$build"
+
 run_one() {
   local name=$1 seed=$2
   shift 2
   local log="$build/logs/$name.log"
   local report="$build/results/$name.txt"
+  slot_take "$build"
   local start=$SECONDS
   exec >"$report"
   "$top_dir/dv/isa/run_image.sh" "$name" "$seed" "$build" "$@" >"$log" 2>&1
   local status=$?
+  slot_give "$build"
   if [ $status -eq 0 ] && grep -q "^PASS $name" "$log"; then
     echo "PASS $name ($(grep -h 'accesses,' "$log" | sed 's/^ *//') $((SECONDS - start)) s)"
   else

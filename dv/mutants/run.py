@@ -9,6 +9,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from job_slots import JobSlots  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
 
@@ -22,7 +24,15 @@ def load_tests(lists):
     return tests
 
 
-def run_mutant(row, tests, files, build, sim):
+def run_mutant(row, tests, files, build, sim, slots):
+    token = slots.take()
+    try:
+        return apply_and_run(row, tests, files, build, sim)
+    finally:
+        slots.give(token)
+
+
+def apply_and_run(row, tests, files, build, sim):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     for name in files:
@@ -78,8 +88,10 @@ def main():
 
     print(f"mutants: {len(rows)} rows, each a deliberate test bug applied to a copy")
     results = []
+    slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, tests, files, build, sim) for row in rows]
+        futures = [pool.submit(run_mutant, row, tests, files, build, sim, slots)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             results.append((row, outcome))
