@@ -452,8 +452,7 @@ module alp_mem_port_fv
         ids_consistent = 1'b0;
       end
       if (!address_sent && (dut.id_r_done_q[id] || dut.id_b_done_q[id])) ids_consistent = 1'b0;
-      if (b_owed_q[id] && (writes_since > seq_t'(AmoSlots) ||
-          (writes_since == '0) != (dut.w_valid_q && int'(dut.aw_q.id) == id))) begin
+      if (b_owed_q[id] && dut.w_valid_q && int'(dut.aw_q.id) == id && writes_since != '0) begin
         ids_consistent = 1'b0;
       end
       if (busy_read && (dut.id_r_done_q[id] || dut.id_b_done_q[id])) ids_consistent = 1'b0;

@@ -18,7 +18,7 @@ bound: abc bmc3
 
 [script]
 ids: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv
-responses: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv -G SourceWidth=1 -G AxiIds=2 -G CheckDepth=2 -G AmoSlots=1
+responses: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv -G SourceWidth=1 -G AxiIds=2 -G CheckDepth=2 -G AmoSlots=1 -G ReadyStall=1 -G CheckLatency=1 -G MemLatency=1 -G ResponseBound=15
 prep -top alp_mem_port_fv
 flatten
