@@ -23,8 +23,9 @@ all: lint elab test
 # test, mutant and coverage runners take one slot per job from make's job server, so the
 # proofs fill the cores that the simulations leave idle and nothing is oversubscribed. The
 # runners are named first so that they start at once, and the longest proofs start with them.
+# The runners read the job server through its named pipe, which needs GNU make 4.4.
 ci:
-	$(MAKE) -k -j$(JOBS) lint elab mutants test coverage formal
+	$(MAKE) -k -j$(JOBS) --jobserver-style=fifo lint elab mutants test coverage formal
 
 lint: lint-verilator lint-slang
 
