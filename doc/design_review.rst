@@ -53,7 +53,7 @@ test or run that covers the case, or says that none exists yet.
        read until the fill reaches the core). Proofs ``l1_epoch-receipt`` (an
        older overlapping fill is refused, however many operations later),
        ``l1_front-glue`` (only a fill that passed the check installs) and
-       ``l1_front-merge`` (a refused fill answers no waiter, 8 cycles deep).
+       ``l1_front-merge`` (a refused fill answers no waiter, without bound).
        In the slice, ``l2_way-receipt`` and ``l2_way-after`` (no walk result
        older than an operation that covers it installs once the operation has
        started, followed through eight later operations).

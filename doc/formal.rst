@@ -100,8 +100,35 @@ range with the host pages of an entry or item (its page masked at its size),
 so they hold for any block compare that contains it.
 
 The item compare of ``l1_front-merge`` is what lets the receipt check stand
-for the CAM clear. It is bounded, because its induction needs invariants of the
-miss entries that have not been written.
+for the CAM clear. ``l1_front-merge`` is a k-induction of depth 3 that proves
+the properties of ``l1_front-glue`` again together with its own, and rests on
+these invariants of the harness (``formal/alp_l1_front_fv.sv``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``timing_operation``
+     - the L1's record of the operation on the channel (first cycle,
+       second cycle, sweep group and acknowledgment) follows the cycles
+       since it started, the newest history entry holds it with its block
+       mask, the property module's view of the channel matches, and an
+       operation presented for longer than the L1 takes to acknowledge it
+       has been acknowledged
+   * - ``helper_waiters``
+     - new lookups in stage 2 never outnumber the free waiting entries, a
+       park candidate points at a waiting entry of its own TLB in the
+       candidate state, a replay in stage 2 carries the request and port of
+       its waiting entry, every waiting entry in the pipe state has exactly
+       one replay, no waiting entry holds the unused state encoding or an
+       unknown port, and the receipt result that the response unit
+       registered for the last fill is the one the property module saw
+   * - ``helper_keys_small``
+     - every request in stage 2, every waiting request, every park
+       candidate and every busy miss entry holds an address and context
+       from the reduced space that the harness offers the core ports
 
 Walk caches
 ~~~~~~~~~~~
@@ -428,8 +455,8 @@ other as follows.
        ``shootdown-slice_ack``. Walk scheduler: ``shootdown-walk_ack``
    * - The memory port answers a tag read only once, and only after taking it
      - ``tag_engine-stale``
-     - ``mem_port-responses`` (its answer check for the tag requester, to its
-       stated depth)
+     - ``mem_port-responses`` (its answer check for the tag requester,
+       without bound)
    * - A fence address of a translated regime is sign-extended above bit 49
      - ``l1_front-glue``, ``l1_front-merge``
      - Not proved. The controller passes the address through unchanged
@@ -487,7 +514,7 @@ Merged misses
 
 In the L1, requests that miss on a page with a miss in flight wait on that
 miss entry. When its fill arrives, every waiter is moved on together and later
-answered from one copy of the fill. ``l1_front-merge`` shows:
+answered from one copy of the fill. ``l1_front-merge`` shows without bound:
 
 * every waiter of an entry whose fill is popped moves to the filled state
   (state 6) in that cycle,
@@ -499,6 +526,31 @@ answered from one copy of the fill. ``l1_front-merge`` shows:
   bound in ``l1_front-glue``).
 
 So all waiters answered by one fill read the same unchanged copy.
+
+The proof was checked against these faults, each put into a scratch copy of
+the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Result
+   * - a waiter of a fill leaves the filled state for the copy state even
+       when the fill failed the receipt check
+     - the induction fails at ``l1_stale_fill_answers_none``. BMC (ABC
+       ``bmc3``) finds the same assertion failing at step 6
+   * - an operation never marks a fill copy stale
+     - the induction fails at ``l1_copy_marked``. BMC to 8 cycles finds no
+       counterexample, because a copy that is still held when an operation
+       reaches its sweep needs a longer trace
+   * - a copy write clears the stale mark of every copy
+     - the induction fails at ``l1_copy_marked``. BMC to 8 cycles finds no
+       counterexample
+
+The earlier proof was BMC to 8 cycles. As the last two faults show, that
+depth did not reach a copy that an operation marks, so the marking was
+first checked from every state by the induction.
 
 In the L2 slice, a miss that finds an open miss entry for its page and
 context in S4 joins that entry as a waiter, from any core when IDs are
@@ -549,9 +601,9 @@ proofs goes into reading and flattening the front end.
      - unbounded
      - 57 s
    * - ``l1_front-merge``
-     - BMC (ABC ``bmc3``)
-     - 8 cycles
-     - 72 s
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 73 s of CPU, 184 s at a load average near 33
    * - ``walk_cache-vs_nonleaf``, ``-g_nonleaf``, ``-g_leaf``
      - k-induction (Bitwuzla)
      - unbounded
@@ -613,11 +665,7 @@ proofs goes into reading and flattening the front end.
      - unbounded
      - 46 s
 
-The bound of ``l1_front-merge`` covers a lookup, its miss entry and link, a
-second lookup merging into it, the fill and its pop, and an operation that
-refuses the fill or marks its copy. Each step past eight roughly triples the
-solver time. A fill that fails the check and still answers its waiters is
-found at step 5. The proof has a limit of 600 seconds, the others 300, and
+``l1_front-merge`` has a limit of 600 seconds, the other L1 proofs 300, and
 the ``shootdown``, ``tag_engine`` and ``l2_way`` proofs 600. The ``l2_way``
 times were measured one proof at a time at a load average of 20 to 50, and
 ``l2_way-clear`` has taken from 160 to 290 seconds.
@@ -857,6 +905,82 @@ fill that answers two misses, a watched replay that misses again and a fill
 that names a miss after the buffer was free without it. With four waiting
 entries and four copies per TLB a fill is not held back in practice,
 because a waiter alone on its port is replayed at once.
+
+Memory port responses
+~~~~~~~~~~~~~~~~~~~~~
+
+The memory port answers every request it takes exactly once, to the
+requester that sent it and with the request's source. ``mem_port-responses``
+proves that a response on either requester port names a source of that
+requester with an accepted request still unanswered, and that a requester
+never gets more responses than it has requests outstanding. The proof is a
+k-induction of depth 4 (smtbmc with Bitwuzla), so it holds in every
+reachable state. It runs at the proof configuration of ``mem_port-ids``
+(four sources per requester, four AXI IDs, a check queue of four and two
+atomic slots) with the harness rules of the test plan: stalls on every
+ready, check answers in order, R and B in any order, B only after the W of
+its AW, and error responses. The stale tag attribute proof
+``tag_engine-stale`` rests on its tag requester half.
+
+The induction needs these invariants of the harness
+(``formal/alp_mem_port_fv.sv``), proved with the property:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_requests_held``
+     - a request that is outstanding for a requester and source is held in
+       exactly one place (a check queue slot between head and tail, a busy
+       AXI ID, the held response or the response register of that
+       requester), and a source with nothing outstanding is held nowhere.
+       The outstanding counts and the harness's record of busy sources
+       agree with the property module
+   * - ``helper_ids``
+     - an address waiting in the AR or AW register names a busy ID of its
+       kind, the two never share an ID, and a W waiting to go belongs to the
+       busy atomic of the last AW. The subordinate owes R for exactly the
+       busy IDs whose address has gone out and whose R has not come, and B
+       for the same atomics whose B has not come, and no B is allowed for
+       the atomic whose W is still waiting. A busy read has seen neither R nor B, a busy
+       atomic not both, each busy atomic owns one atomic slot and a busy
+       slot has exactly one owner. A held response sits behind a valid
+       response register
+   * - ``helper_ports``
+     - the check queue pointers stay in order (head, checked, sent, tail)
+       within its depth, the checks owed by the check port are the sent
+       and unanswered ones, the W count leads or trails the AW count only
+       by the write in flight, and a stalled request's source is free
+
+Note that the proof tools read the RTL with ``SYNTHESIS`` defined, so the
+port's own assertions on its queue and ID table are not available to the
+induction, and the helpers restate what they need.
+
+The proof was checked against two faults, each put into a scratch copy of
+the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Result
+   * - a B completes an atomic without waiting for its R, so the atomic
+       is answered twice
+     - the induction fails at ``helper_ids``. Without the helpers, BMC
+       (ABC ``bmc3``) finds ``walk_rsp_expected`` and ``walk_rsp_counted``
+       failing at step 9. ``formal_sva_mem_port`` fails on
+       ``alp_mem_port_rsp_expected`` and ``alp_mem_port_rsp_counted``
+   * - a denied request is answered on both requester ports
+     - the induction fails at ``helper_requests_held``. Without the
+       helpers, BMC finds ``tag_rsp_expected`` and ``tag_rsp_counted``
+       failing at step 6
+
+The concurrent forms run in ``formal_sva_mem_port`` (``make test``), where
+the file list ``formal/sim/mem_port_sva.f`` binds the property module into
+the memory port testbench at its full size.
 
 Walk bound
 ----------

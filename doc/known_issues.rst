@@ -46,10 +46,8 @@ Features and checks not yet built
        depth of 20 cycles only (``walk_sched-safety``). The wait of a walk
        request for a free context is not bounded by a proof.
    * - Bounded proofs
-     - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
-       refused fill answers nobody) is bounded at 8 cycles. The slice receipt
-       check is proved through eight later operations, beyond which the drop
-       of a too-old item is read from the RTL.
+     - The slice receipt check is proved through eight later operations,
+       beyond which the drop of a too-old item is read from the RTL.
    * - Proof assumptions not proved on the neighbour
      - The top level wiring one broadcast to every target is structural and
        not proved. Fence addresses of translated regimes are assumed to be
@@ -57,7 +55,8 @@ Features and checks not yet built
        most 126 epochs. The slice invalidation proofs assume that miss entry
        keys hold only what the links send. The stale tag attribute proof
        rests on the memory port answering only reads it took, which
-       ``mem_port-responses`` proves to 15 cycles.
+       ``mem_port-responses`` proves without bound at four AXI IDs and a
+       check queue of four.
    * - Cover points reached only in unit tests
      - ``make coverage`` measured 97.9% of lines and 97.4% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
@@ -177,16 +176,34 @@ Weaknesses
        RAM macros.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs take about 28 minutes
-       of it with four in parallel, the four bounded single-walk proofs
-       being the longest.
+       against an aim of half an hour, when it ran the proofs four at a time
+       and then the mutants, tests and coverage one after the other. ``make
+       ci`` now runs all of them in one make over ``JOBS`` slots (the core
+       count by default). Each proof takes a slot, the longest first, and the
+       test, ISA image, mutant and coverage runners take one slot for every
+       job they run from make's job server, so proofs and simulations share
+       the cores without oversubscribing them. The new order is estimated
+       at 28 to 31 minutes on the same machine: the 211 CPU minutes of that
+       run, about one minute less for the memory port proof, spread over
+       eight cores give 26 minutes, and the last jobs to finish leave cores
+       idle for another 2 to 5. If the four bounded single-walk proofs are
+       replaced by shorter ones, their CPU time (about 24 minutes at the
+       figures in ``doc/formal.rst``) takes about 3 minutes off. This is an
+       estimate from the parts, not a measured run.
    * - ``make synth`` memory and time
      - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
        nothing else holding the machine's memory.
    * - Proof run times
-     - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The four bounded single-walk proofs take 3 to
-       11 minutes each, so ``make formal`` exceeds 10 minutes.
+     - Under heavy load, ``walk_sched-safety`` has hit its limit. The four
+       bounded single-walk proofs take 3 to 11 minutes each, so ``make
+       formal`` exceeds 10 minutes.
+   * - The memory port harness withholds some B beats
+     - The harness counts W beats in three bits and allows the B of an
+       atomic only while at most two later atomics have sent their W. With
+       two atomic slots, the B of an atomic that waits while the other slot
+       completes atomics is therefore withheld until the count wraps, and the
+       memory port proofs do not cover that order. The latency rule forces
+       most B beats before it arises. Found by reading the harness.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then

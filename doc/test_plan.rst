@@ -1452,7 +1452,9 @@ each port follow these rules.
 Results
 ~~~~~~~
 
-The run times were measured with four proofs in parallel.
+The run times were measured with four proofs in parallel, except that of
+``mem_port-responses``, which was measured with one other proof running on
+a machine shared at a load average near 30.
 
 .. list-table::
    :header-rows: 1
@@ -1472,9 +1474,9 @@ The run times were measured with four proofs in parallel.
    * - each memory-port response answers an accepted request of its own
        requester and source, and responses never outnumber requests
      - ``mem_port-responses``
-     - BMC
-     - 15 cycles
-     - 62 s
+     - k-induction
+     - unbounded
+     - 19 s
    * - every accepted memory-port request is answered within 15 cycles
      - ``mem_port-bound``
      - BMC
@@ -1489,10 +1491,12 @@ The run times were measured with four proofs in parallel.
      - 20 cycles
      - 107 s
 
-The response and bound proofs use a reduced memory port (two sources per
-requester, two AXI IDs, a check queue of two and one atomic slot), because
-the counting properties do not converge at the full small configuration
-within the time limit. The bound proof also uses the fastest environment
+The bound proof uses a reduced memory port (two sources per requester, two
+AXI IDs, a check queue of two and one atomic slot), because its counting
+does not converge at the full small configuration within the time limit.
+The response proof is an induction at the full small configuration, and
+its helper invariants are given in ``doc/formal.rst``. The bound proof also
+uses the fastest environment
 (every ready asserted, check and memory answers after one cycle). The
 bound of 15 cycles is tight there, because a 14-cycle bound fails. With
 slower answers the bound grows by the added check and memory latency of the
@@ -1524,8 +1528,6 @@ The following properties have no proof yet:
   fill per miss, the merged-miss fills and the bound on a miss that is not
   parked are proved),
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
-* the response properties of the memory port at four IDs and a check queue
-  of four, and beyond 15 cycles,
 * the walk scheduler's grant bound beyond 20 cycles with stalled ports and
   invalidations, and the walk bounds at memory latencies other than 2 and
   15 cycles,
