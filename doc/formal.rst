@@ -548,9 +548,9 @@ the RTL:
      - the induction fails at ``l1_copy_marked``. BMC to 8 cycles finds no
        counterexample
 
-The earlier proof was BMC to 8 cycles. As the last two faults show, that
-depth did not reach a copy that an operation marks, so the marking was
-first checked from every state by the induction.
+The earlier proof was BMC to 8 cycles. Neither marking fault is found within
+that depth, so the marking was not checked by it and is checked by the
+induction.
 
 In the L2 slice, a miss that finds an open miss entry for its page and
 context in S4 joins that entry as a waiter, from any core when IDs are
@@ -577,8 +577,8 @@ Results
 The times below were measured with three proofs in parallel on a shared
 machine under heavy load (a load average near 100 on eight cores), so they
 are upper figures. The four L1 proofs were timed with up to three jobs in
-parallel at a load average near 10. Most of the time of the two ``l1_front``
-proofs goes into reading and flattening the front end.
+parallel at a load average near 10. Most of the time of ``l1_front-glue``
+goes into reading and flattening the front end.
 
 .. list-table::
    :header-rows: 1
