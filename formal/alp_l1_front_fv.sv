@@ -179,40 +179,47 @@ module alp_l1_front_fv
       fill_i.fill.fault.gpa == '0 && fill_i.fill.store_fault.gpa == '0 &&
       fill_i.fill.gpa_vpn == '0);
 
-  // Helper invariants for induction, the response unit's own bookkeeping: a parked
-  // candidate and a replay in stage 2 point at waiters in the matching state, and stage 2
-  // never holds more new lookups than there are free waiters
+  // Helper invariants for induction, the response unit's own bookkeeping
+  localparam logic [2:0] WaitFree = 3'd0;
   localparam logic [2:0] WaitCand = 3'd2;
   localparam logic [2:0] WaitPipe = 3'd5;
+  localparam logic [2:0] WaitUnused = 3'd7;
 
   logic waiters_consistent;
 
   always_comb begin
     waiters_consistent = dut.u_resp.pending_count <= dut.u_resp.free_count;
+
+    // Check that a park candidate points at a candidate waiter of its own TLB
     for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+      logic [2:0] state;
+      logic itlb_port;
+      state = 3'(dut.u_resp.state_q[dut.u_resp.cand_index_q[tlb]]);
+      itlb_port = int'(dut.u_resp.waiter_q[dut.u_resp.cand_index_q[tlb]].port) >= ItlbPortIndex;
       if (dut.u_resp.cand_valid_q[tlb] &&
-          3'(dut.u_resp.state_q[dut.u_resp.cand_index_q[tlb]]) != WaitCand) begin
-        waiters_consistent = 1'b0;
-      end
-    end
-    for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
-      if (dut.u_resp.cand_valid_q[tlb] && (int'(dut.u_resp.waiter_q[dut.u_resp.cand_index_q[tlb]].port) >=
-          ItlbPortIndex) != (tlb == ItlbIndex)) begin
-        waiters_consistent = 1'b0;
-      end
-    end
-    for (int unsigned port = 0; port < L1Ports; port++) begin
-      if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port] &&
-          (3'(dut.u_resp.state_q[dut.u_resp.s2_waiter_q[port]]) != WaitPipe ||
-           dut.u_resp.waiter_q[dut.u_resp.s2_waiter_q[port]].port != port_id_t'(port) ||
-           dut.u_resp.waiter_q[dut.u_resp.s2_waiter_q[port]].req != dut.u_resp.s2_req_q[port])) begin
+          (state != WaitCand || itlb_port != (tlb == ItlbIndex))) begin
         waiters_consistent = 1'b0;
       end
     end
 
-    // Every waiter in the pipe has exactly one replay in stage 2
+    // Check that a replay in stage 2 carries its waiter's request and port
+    for (int unsigned port = 0; port < L1Ports; port++) begin
+      logic [2:0] state;
+      logic same;
+      state = 3'(dut.u_resp.state_q[dut.u_resp.s2_waiter_q[port]]);
+      same = dut.u_resp.waiter_q[dut.u_resp.s2_waiter_q[port]].port == port_id_t'(port) &&
+          dut.u_resp.waiter_q[dut.u_resp.s2_waiter_q[port]].req == dut.u_resp.s2_req_q[port];
+      if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port] &&
+          (state != WaitPipe || !same)) begin
+        waiters_consistent = 1'b0;
+      end
+    end
+
+    // Check that every waiter in the pipe has exactly one replay in stage 2
     for (int unsigned index = 0; index < WaitEntries; index++) begin
+      logic [2:0] state;
       int unsigned replays;
+      state = 3'(dut.u_resp.state_q[index]);
       replays = 0;
       for (int unsigned port = 0; port < L1Ports; port++) begin
         if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_replay_q[port] &&
@@ -220,14 +227,15 @@ module alp_l1_front_fv
           replays++;
         end
       end
-      if (replays != ((3'(dut.u_resp.state_q[index]) == WaitPipe) ? 1 : 0)) waiters_consistent = 1'b0;
-      if (3'(dut.u_resp.state_q[index]) == 3'd7) waiters_consistent = 1'b0;
-      if (3'(dut.u_resp.state_q[index]) != '0 && int'(dut.u_resp.waiter_q[index].port) >= L1Ports) begin
+      if (replays != ((state == WaitPipe) ? 1 : 0) || state == WaitUnused) begin
+        waiters_consistent = 1'b0;
+      end
+      if (state != WaitFree && int'(dut.u_resp.waiter_q[index].port) >= L1Ports) begin
         waiters_consistent = 1'b0;
       end
     end
 
-    // A waiter of last cycle's fill saw the check that the fill passed or failed
+    // Check that the waiters of last cycle's fill see the receipt check it met
     if (dut.u_resp.accept_q != dut.u_l1_front_props.accepted_q) waiters_consistent = 1'b0;
   end
 
@@ -236,8 +244,6 @@ module alp_l1_front_fv
 
   // Helper invariants for induction: every request and miss key held in the front end is
   // one that the core could send
-  localparam logic [2:0] WaitFree = 3'd0;
-
   function automatic logic small_req(l1_req_t req);
     return small_ctx(alp_l1_unpack_ctx(req.ctx)) &&
         small_vpn(req.vaddr[XlenWidth-1:PageOffsetWidth]);
@@ -252,7 +258,9 @@ module alp_l1_front_fv
   always_comb begin
     keys_small = 1'b1;
     for (int unsigned port = 0; port < L1Ports; port++) begin
-      if (dut.u_resp.s2_valid_q[port] && !small_req(dut.u_resp.s2_req_q[port])) keys_small = 1'b0;
+      if (dut.u_resp.s2_valid_q[port] && !small_req(dut.u_resp.s2_req_q[port])) begin
+        keys_small = 1'b0;
+      end
     end
     for (int unsigned index = 0; index < WaitEntries; index++) begin
       if (3'(dut.u_resp.state_q[index]) != WaitFree &&
@@ -261,13 +269,17 @@ module alp_l1_front_fv
       end
     end
     for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
-      if (dut.u_resp.cand_valid_q[tlb] && !small_key(dut.u_resp.cand_key_q[tlb])) keys_small = 1'b0;
-    end
-    for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
-      if (2'(dut.u_dtlb.u_miss.state_q[index]) != '0 && !small_key(dut.u_dtlb.u_miss.key_q[index])) begin
+      if (dut.u_resp.cand_valid_q[tlb] && !small_key(dut.u_resp.cand_key_q[tlb])) begin
         keys_small = 1'b0;
       end
-      if (2'(dut.u_itlb.u_miss.state_q[index]) != '0 && !small_key(dut.u_itlb.u_miss.key_q[index])) begin
+    end
+    for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
+      if (2'(dut.u_dtlb.u_miss.state_q[index]) != '0 &&
+          !small_key(dut.u_dtlb.u_miss.key_q[index])) begin
+        keys_small = 1'b0;
+      end
+      if (2'(dut.u_itlb.u_miss.state_q[index]) != '0 &&
+          !small_key(dut.u_itlb.u_miss.key_q[index])) begin
         keys_small = 1'b0;
       end
     end
