@@ -541,16 +541,19 @@ the RTL:
      - the induction fails at ``l1_stale_fill_answers_none``. BMC (ABC
        ``bmc3``) finds the same assertion failing at step 6
    * - an operation never marks a fill copy stale
-     - the induction fails at ``l1_copy_marked``. BMC to 8 cycles finds no
-       counterexample, because a copy that is still held when an operation
-       reaches its sweep needs a longer trace
+     - the induction fails at ``l1_copy_marked``. BMC finds no
+       counterexample within 13 cycles (smtbmc). In simulation the L1 unit
+       test ``l1_copy_stale_refill`` fails with it (waiters answered from
+       the stale copy), while ``formal_sva_inv_fence``, ``formal_sva_inv_r2``
+       and ``formal_sva_inv_merges`` pass
    * - a copy write clears the stale mark of every copy
-     - the induction fails at ``l1_copy_marked``. BMC to 8 cycles finds no
-       counterexample
+     - the induction fails at ``l1_copy_marked``. BMC to 8 cycles (ABC)
+       finds no counterexample
 
-The earlier proof was BMC to 8 cycles. Neither marking fault is found within
-that depth, so the marking was not checked by it and is checked by the
-induction.
+The earlier proof was BMC to 8 cycles, which neither marking fault reaches.
+No trace from reset to a marking failure has been found in this harness,
+so whether the harness can hold a copy through an operation's sweep at all
+is not shown (``doc/known_issues.rst``).
 
 In the L2 slice, a miss that finds an open miss entry for its page and
 context in S4 joins that entry as a waiter, from any core when IDs are

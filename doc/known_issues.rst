@@ -197,6 +197,16 @@ Weaknesses
      - Under heavy load, ``walk_sched-safety`` has hit its limit. The four
        bounded single-walk proofs take 3 to 11 minutes each, so ``make
        formal`` exceeds 10 minutes.
+   * - Stale copy marking may lie outside the L1 proof harness
+     - ``l1_front-merge`` proves ``l1_copy_marked`` without bound, and its
+       induction fails when the marking is removed from a scratch copy of
+       the RTL. No trace from reset to that failure was found, though: BMC
+       to 13 cycles finds none, and a PDR run on the faulty copy did not
+       finish. With two entries per TLB and four waiting requests the
+       harness may never hold a copy through an operation's sweep, and then
+       the marking is checked only in simulation (``l1_copy_stale_refill``
+       fails with the same fault). Found while checking the proof against
+       faults.
    * - The memory port harness withholds some B beats
      - The harness counts W beats in three bits and allows the B of an
        atomic only while at most two later atomics have sent their W. With
