@@ -606,7 +606,7 @@ goes into reading and flattening the front end.
    * - ``l1_front-merge``
      - k-induction (Bitwuzla)
      - unbounded
-     - 73 s of CPU, 184 s at a load average near 33
+     - 73 to 103 s of CPU, 175 to 185 s at a load average near 30
    * - ``walk_cache-vs_nonleaf``, ``-g_nonleaf``, ``-g_leaf``
      - k-induction (Bitwuzla)
      - unbounded
