@@ -68,10 +68,8 @@ Features and checks not yet built
        refused walk request for a free context is proved for one slice and
        two contexts only.
    * - Bounded proofs
-     - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
-       refused fill answers nobody) is bounded at 8 cycles. The slice receipt
-       check is proved through eight later operations, beyond which the drop
-       of a too-old item is read from the RTL.
+     - The slice receipt check is proved through eight later operations,
+       beyond which the drop of a too-old item is read from the RTL.
    * - Proof assumptions not proved on the neighbour
      - The top level wiring one broadcast to every target is structural and
        not proved. Fence addresses of translated regimes are assumed to be
@@ -79,7 +77,8 @@ Features and checks not yet built
        most 126 epochs. The slice invalidation proofs assume that miss entry
        keys hold only what the links send. The stale tag attribute proof
        rests on the memory port answering only reads it took, which
-       ``mem_port-responses`` proves to 15 cycles.
+       ``mem_port-responses`` proves without bound at four AXI IDs and a
+       check queue of four.
    * - Cover points reached only in unit tests
      - ``make coverage`` measured 97.9% of lines and 97.4% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
@@ -216,10 +215,19 @@ Weaknesses
        its RAM macros, all before clock gating.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs of that run took about
-       28 minutes of it with four in parallel, the four bounded single-walk
-       proofs being the longest. Those four are now proved by induction in
-       about a minute of CPU time each.
+       against an aim of half an hour, when it ran the proofs four at a time
+       and then the mutants, tests and coverage one after the other. ``make
+       ci`` now runs all of them in one make over ``JOBS`` slots (the core
+       count by default). Each proof takes a slot, the longest first, and the
+       test, ISA image, mutant and coverage runners take one slot for every
+       job they run from make's job server, so proofs and simulations share
+       the cores without oversubscribing them. The new order is estimated
+       at 28 to 31 minutes on the same machine: the 211 CPU minutes of that
+       run, about one minute less for the memory port proof, spread over
+       eight cores give 26 minutes, and the last jobs to finish leave cores
+       idle for another 2 to 5. The
+       four bounded single-walk proofs have since been replaced by proofs by
+       induction of about a minute of CPU time each.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
@@ -228,10 +236,27 @@ Weaknesses
        24 minutes on a shared machine. Run it with nothing else holding the
        machine's memory.
    * - Proof run times
-     - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The walk proofs take about one to four
-       minutes each at a load average near 30 (``doc/formal.rst``).
-       ``slice-link`` took 607 s at a load average of about 30.
+     - Under heavy load, ``walk_sched-safety`` has hit its limit. The walk
+       proofs take about one to four minutes each at a load average near 30
+       (``doc/formal.rst``), and ``slice-link`` took 607 s at a load average
+       of about 30.
+   * - Stale copy marking may lie outside the L1 proof harness
+     - ``l1_front-merge`` proves ``l1_copy_marked`` without bound, and its
+       induction fails when the marking is removed from a scratch copy of
+       the RTL. No trace from reset to that failure was found, though: BMC
+       to 13 cycles finds none, and a PDR run on the faulty copy did not
+       finish. With two entries per TLB and four waiting requests the
+       harness may never hold a copy through an operation's sweep, and then
+       the marking is checked only in simulation (``l1_copy_stale_refill``
+       fails with the same fault). Found while checking the proof against
+       faults.
+   * - The memory port harness withholds some B beats
+     - The harness counts W beats in three bits and allows the B of an
+       atomic only while at most two later atomics have sent their W. With
+       two atomic slots, the B of an atomic that waits while the other slot
+       completes atomics is therefore withheld until the count wraps, and the
+       memory port proofs do not cover that order. The latency rule forces
+       most B beats before it arises. Found by reading the harness.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
