@@ -1699,11 +1699,11 @@ not drawn.
        or being retried and no operation is on the channel.
      - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
        step passes in 532 s, but the base case does not get past step 14
-       within the limit of 900 s. ``slice-link_inv_base``, which is not
-       part of ``make formal``, checks the base case to 17 cycles by BMC
-       (ABC ``bmc3``) in 286 to 373 s, so the two runs
-       together complete the induction. ABC ``pdr`` did not finish within
-       900 s
+       within the limit of 900 s. ``slice-link_inv_base`` checks the base
+       case to 17 cycles by BMC (ABC ``bmc3``) in 286 to 373 s, so the two
+       runs together complete the induction. ABC ``pdr`` did not finish
+       within 900 s. ``make formal`` runs ``slice-link_inv`` as an open
+       proof, which reports its result without failing the target.
 
 All slice tasks were run again on the current design with two of them in
 parallel, at a load average of about 30 on eight cores. The new tasks took

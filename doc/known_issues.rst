@@ -40,10 +40,11 @@ Features and checks not yet built
      - The link pop bound with invalidations on does not finish in
        ``make formal``. Its inductive step passes at k = 17 in 532 s, but the
        base case does not get past step 14 within the limit of 900 s. The
-       base case was checked apart by ``slice-link_inv_base`` (BMC to 17
-       cycles, 286 s), which is not part of ``make formal``, so the bound
-       holds by two runs only. ``make formal`` runs the task as an open
-       proof that reports its result without failing the target.
+       base case is checked apart by ``slice-link_inv_base`` (BMC to 17
+       cycles, 286 s, in ``make formal``), so the bound holds by two runs
+       only. ``make formal`` runs ``slice-link_inv`` as an open proof
+       (``FORMAL_OPEN`` in ``formal/formal.mk``) that reports its result
+       without failing the target.
    * - Proofs with invalidations off
      - The front-end bound and the store walk proof run with invalidations
        off, because a refused fill or a marked walk repeats its work. No
