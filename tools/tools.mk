@@ -12,3 +12,6 @@ TOOLS_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --
 # Synthesis of the top and of each unit, and the summary of their reports
 SYNTH := $(TOP_DIR)/tools/synth_run.sh
 SYNTH_SUMMARY := python3 $(TOP_DIR)/tools/synth_summary.py
+
+# Layout of each unit
+include $(TOP_DIR)/tools/pnr.mk
