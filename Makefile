@@ -15,7 +15,7 @@ include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
 include $(TOP_DIR)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit pnr clean
 
 all: lint elab test
 
@@ -107,6 +107,46 @@ synth-unit:
 	  $(SYNTH_ENV) $(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/alp_unit.sdc $(RTL_LIST) synth $(SYNTH_DEFINES) && \
 	  $(SYNTH_SUMMARY) --out $(SYNTH_DIR)/$(UNIT)/summary.txt --paths 10 $(SYNTH_DIR)/$(UNIT) && \
 	  cat $(SYNTH_DIR)/$(UNIT)/summary.txt
+
+# Layout of each unit from its synthesis netlist
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_UNITS ?= alp_ctrl alp_inv_net alp_mem_port alp_shootdown alp_tag_engine alp_xbar alp_l2_slice \
+  alp_walk_sched alp_core_front
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 5400
+LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(TOP_DIR)/syn/layout/config.mk NUM_CORES=$(PNR_CORES) $(PNR_TOOL_VARS)
+
+# Synthesize a unit again only when its netlist is missing or older than its sources. The
+# second flow call names the copied netlist with -o so that the flow does not copy it again
+# and redo every stage.
+pnr:
+	@echo "pnr: $(words $(PNR_UNITS)) units, one at a time"
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_DIR) $(PNR_DIR)
+	@cd $(TOP_DIR) && status=0; \
+	  for unit in $(PNR_UNITS); do \
+	    netlist=$(SYNTH_DIR)/$$unit/$$unit.v; \
+	    if [ ! -f $$netlist ] || [ -n "$$(find rtl syn/alp_unit.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then \
+	      $(MAKE) --no-print-directory synth-unit UNIT=$$unit > $(SYNTH_DIR)/$$unit.log 2>&1 || \
+	        { echo "pnr: $$unit synthesis failed, see $(SYNTH_DIR)/$$unit.log"; status=1; continue; }; \
+	    fi; \
+	    work=$(PNR_DIR)/$$unit; \
+	    results=$$work/results/asap7/$$unit/base; \
+	    rm -rf $$work; \
+	    mkdir -p $$work; \
+	    echo "pnr: $$unit from $$netlist, log in $$work/flow.log"; \
+	    start=$$(date +%s); \
+	    flow="$(LAYOUT_FLOW) LAYOUT_UNIT=$$unit LAYOUT_NETLIST=$$netlist"; \
+	    ( cd $$work && timeout $(PNR_TIMEOUT) $$flow synth && \
+	      timeout $(PNR_TIMEOUT) $$flow -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish ) \
+	      > $$work/flow.log 2>&1 || \
+	      { echo "pnr: $$unit flow failed"; tail -5 $$work/flow.log; status=1; }; \
+	    echo "pnr: $$unit ended after $$(($$(date +%s) - start)) s"; \
+	  done; \
+	  python3 syn/layout/layout_report.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || \
+	    status=1; \
+	  exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

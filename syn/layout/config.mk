@@ -1,0 +1,53 @@
+# Alappuzha-TLB unit layout settings
+
+# Unit and netlist
+# The caller names the unit (LAYOUT_UNIT) and its synthesis netlist
+# (LAYOUT_NETLIST). The flow's own synthesis only copies that netlist.
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_UNIT)
+export DESIGN_NICKNAME = $(LAYOUT_UNIT)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export VERILOG_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/alp_layout.sdc
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
+
+# Corners
+# The RAM macro has one timing view, so both corners read the same one.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Clock gates
+# Synthesis places ICGx clock gates, which the platform lists as cells not to
+# use. Take them off that list so that the netlist loads and the resizer may
+# size them. The ICG*DC* gates stay unused, as they do in synthesis.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*DC*
+
+# RAM macros
+RAM_UNITS = alp_l2_slice alp_walk_sched
+ifneq ($(filter $(LAYOUT_UNIT),$(RAM_UNITS)),)
+  export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+  export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60
+
+# Crossbar pins
+# The crossbar has about 40,000 port bits, so its pins rather than its cells
+# set its size. Put pins on every track of two layers in each direction and
+# size the core at 15% cell utilization so that its edges hold them all.
+ifeq ($(LAYOUT_UNIT),alp_xbar)
+  export CORE_UTILIZATION = 15
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif

@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+# Unit layout results
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "base"
+
+CHECK_LINE = re.compile(r"^(setup_wns_ps|hold_wns_ps) (WC|BC) (-?[\d.]+|none)$")
+COUNT_LINE = re.compile(r"^(signal_nets|unrouted_nets) (\d+)$")
+AREA_LINE = re.compile(r"^core_area_um2 ([\d.]+)$")
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+ROUTE_DONE = "[INFO DRT-0198] Complete detail routing."
+DESIGN_AREA = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
+WORST_SLACK = re.compile(r"^worst slack max (-?[\d.]+)$")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
+PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;")
+PORT_DELAY = re.compile(
+    r"^set_(input|output)_delay\s+-?[\d.]+\s+-clock \[get_clocks \{clk\}\]\s+-(min|max)\s+-add_delay\s+"
+    r"\[get_ports \{([^}]*)\}\]$"
+)
+CLOCK_PORT = "clk_i"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text(errors="replace")
+
+
+def read_checks(reports):
+    # Read the figures that the final hook writes
+    text = read(reports / "6_layout_checks.rpt")
+    slack = {}
+    counts = {}
+    core_area = None
+    for line in text.splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        match = CHECK_LINE.match(line)
+        if match:
+            if match.group(3) == "none":
+                raise ReportError(f"no constrained path for {match.group(1)} at {match.group(2)}")
+            slack[(match.group(1), match.group(2))] = float(match.group(3))
+            continue
+        match = COUNT_LINE.match(line)
+        if match:
+            counts[match.group(1)] = int(match.group(2))
+            continue
+        match = AREA_LINE.match(line)
+        if match:
+            core_area = float(match.group(1))
+            continue
+        raise ReportError(f"6_layout_checks.rpt line not understood: {line}")
+    for key in [("setup_wns_ps", "WC"), ("hold_wns_ps", "BC"), ("setup_wns_ps", "BC"), ("hold_wns_ps", "WC")]:
+        if key not in slack:
+            raise ReportError(f"6_layout_checks.rpt has no {key[0]} at {key[1]}")
+    for key in ["signal_nets", "unrouted_nets"]:
+        if key not in counts:
+            raise ReportError(f"6_layout_checks.rpt has no {key}")
+    if counts["signal_nets"] == 0:
+        raise ReportError("6_layout_checks.rpt counts no signal nets")
+    if core_area is None:
+        raise ReportError("6_layout_checks.rpt has no core area")
+    return slack, counts, core_area
+
+
+def read_route(logs, reports):
+    # Take the router's count after its last iteration
+    log = read(logs / "5_2_route.log")
+    if ROUTE_DONE not in log:
+        raise ReportError("5_2_route.log does not say that detailed routing completed")
+    tail = log[log.index(ROUTE_DONE):]
+    before = ROUTE_VIOLATIONS.findall(log[: log.index(ROUTE_DONE)])
+    if not before:
+        raise ReportError("5_2_route.log has no violation count")
+    violations = int(before[-1])
+
+    # Require the violation report to agree with the count
+    drc = read(reports / "5_route_drc.rpt")
+    listed = sum(1 for line in drc.splitlines() if line.startswith("violation type:"))
+    if violations == 0 and drc.strip():
+        raise ReportError("5_route_drc.rpt lists violations but the router counted none")
+    if violations > 0 and listed == 0:
+        raise ReportError("router counted violations but 5_route_drc.rpt lists none")
+    if "Design has unrouted nets" in tail:
+        raise ReportError("5_2_route.log reports unrouted nets")
+    return violations
+
+
+def read_area(logs):
+    # Take the last utilization figure of the final report
+    log = read(logs / "6_report.log")
+    figures = [DESIGN_AREA.match(line.strip()) for line in log.splitlines()]
+    figures = [match for match in figures if match]
+    if not figures:
+        raise ReportError("6_report.log has no design area line")
+    return float(figures[-1].group(1)), float(figures[-1].group(2))
+
+
+def read_worst_setup(reports):
+    # Read the flow's own worst setup slack over both corners
+    text = read(reports / "6_finish.rpt")
+    values = [WORST_SLACK.match(line.strip()) for line in text.splitlines()]
+    values = [match for match in values if match]
+    if len(values) != 1:
+        raise ReportError(f"6_finish.rpt has {len(values)} worst slack lines, expected 1")
+    return float(values[0].group(1))
+
+
+def read_run_time(logs):
+    # Add up the elapsed time of every stage
+    total = 0.0
+    stages = 0
+    for log in sorted(logs.glob("*.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = ELAPSED.match(line)
+            if not match:
+                raise ReportError(f"{log.name}: elapsed time not understood: {line.strip()}")
+            hours = int(match.group(1) or 0)
+            total += hours * 3600 + int(match.group(2)) * 60 + float(match.group(3))
+            stages += 1
+    if stages == 0:
+        raise ReportError("no stage log gives an elapsed time")
+    if not (logs / "6_report.log").is_file():
+        raise ReportError("the final report stage has no log")
+    return total
+
+
+def port_bits(netlist, unit):
+    # List every port bit of the unit from the routed netlist
+    text = read(netlist)
+    start = re.search(rf"^module {re.escape(unit)}\b", text, re.MULTILINE)
+    if not start:
+        raise ReportError(f"{netlist.name} has no module {unit}")
+    body = text[start.end():]
+    body = body[: body.index("endmodule")]
+    bits = {}
+    for line in body.splitlines():
+        match = PORT_DECL.match(line)
+        if not match:
+            continue
+        direction, high, low, name = match.groups()
+        if high is None:
+            bits[name] = direction
+            continue
+        step = 1 if int(high) >= int(low) else -1
+        for index in range(int(low), int(high) + step, step):
+            bits[f"{name}[{index}]"] = direction
+    if not bits:
+        raise ReportError(f"{netlist.name} declares no ports for {unit}")
+    return bits
+
+
+def check_port_delays(results, unit):
+    # Require a minimum and a maximum delay on every port but the clock
+    bits = port_bits(results / "6_final.v", unit)
+    sdc = read(results / "6_final.sdc")
+    seen = {}
+    for line in sdc.splitlines():
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        match = PORT_DELAY.match(line.strip())
+        if not match:
+            raise ReportError(f"6_final.sdc line not understood: {line.strip()}")
+        kind, bound, ports = match.groups()
+        for port in ports.split():
+            seen.setdefault(port, set()).add((kind, bound))
+    missing = []
+    for port, direction in sorted(bits.items()):
+        if port == CLOCK_PORT:
+            continue
+        kind = "input" if direction == "input" else "output"
+        needed = {(kind, "min"), (kind, "max")}
+        if not needed <= seen.get(port, set()):
+            missing.append(port)
+    if CLOCK_PORT not in bits:
+        raise ReportError(f"{unit} has no {CLOCK_PORT} port")
+    return len(bits) - 1, missing
+
+
+def report_unit(unit_dir):
+    unit = unit_dir.name
+    logs = unit_dir / "logs" / PLATFORM / unit / VARIANT
+    reports = unit_dir / "reports" / PLATFORM / unit / VARIANT
+    results = unit_dir / "results" / PLATFORM / unit / VARIANT
+
+    slack, counts, core_area = read_checks(reports)
+    violations = read_route(logs, reports)
+    cell_area, utilization = read_area(logs)
+    worst_setup = read_worst_setup(reports)
+    run_time = read_run_time(logs)
+    ports, missing = check_port_delays(results, unit)
+
+    # Check the hook's figures against the flow's own
+    lowest_setup = min(slack[("setup_wns_ps", "WC")], slack[("setup_wns_ps", "BC")])
+    if abs(lowest_setup - worst_setup) > 0.1:
+        raise ReportError(f"worst setup slack {worst_setup} of 6_finish.rpt differs from the corners' {lowest_setup}")
+
+    failures = []
+    if counts["unrouted_nets"]:
+        failures.append(f"{counts['unrouted_nets']} unrouted nets")
+    if violations:
+        failures.append(f"{violations} router DRC violations")
+    if slack[("setup_wns_ps", "WC")] < 0:
+        failures.append("negative setup slack at WC")
+    if slack[("hold_wns_ps", "BC")] < 0:
+        failures.append("negative hold slack at BC")
+    if missing:
+        failures.append(f"{len(missing)} of {ports} ports lack a min or max delay ({', '.join(missing[:4])})")
+
+    return {
+        "unit": unit,
+        "setup": slack[("setup_wns_ps", "WC")],
+        "hold": slack[("hold_wns_ps", "BC")],
+        "unrouted": counts["unrouted_nets"],
+        "violations": violations,
+        "core_area": core_area,
+        "cell_area": cell_area,
+        "utilization": utilization,
+        "run_time": run_time,
+        "failures": failures,
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description="one line of layout results per unit")
+    parser.add_argument("--out", type=Path, help="also write the table here")
+    parser.add_argument("unit_dirs", nargs="+", type=Path)
+    args = parser.parse_args()
+
+    header = (
+        f"{'unit':16} {'setup WC ps':>11} {'hold BC ps':>10} {'unrouted':>8} {'DRC':>5} "
+        f"{'core um2':>9} {'cells um2':>9} {'util %':>6} {'run s':>7}  verdict"
+    )
+    lines = [header]
+    failed = 0
+    for unit_dir in args.unit_dirs:
+        print(f"layout report: read {unit_dir.name}", file=sys.stderr)
+        try:
+            row = report_unit(unit_dir)
+        except (ReportError, OSError, ValueError) as error:
+            failed += 1
+            lines.append(f"{unit_dir.name:16} FAILED: {error}")
+            continue
+        verdict = "pass" if not row["failures"] else "FAILED: " + "; ".join(row["failures"])
+        if row["failures"]:
+            failed += 1
+        lines.append(
+            f"{row['unit']:16} {row['setup']:11.1f} {row['hold']:10.1f} {row['unrouted']:8d} "
+            f"{row['violations']:5d} {row['core_area']:9.0f} {row['cell_area']:9.0f} "
+            f"{row['utilization']:6.0f} {row['run_time']:7.0f}  {verdict}"
+        )
+
+    table = "\n".join(lines)
+    print(table)
+    if args.out:
+        args.out.write_text(table + "\n")
+    print(f"layout report: {len(args.unit_dirs) - failed} of {len(args.unit_dirs)} units pass", file=sys.stderr)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
