@@ -11,6 +11,7 @@ export DESIGN_NICKNAME = $(LAYOUT_UNIT)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
 export VERILOG_FILES = $(LAYOUT_NETLIST)
 export SDC_FILE = $(LAYOUT_DIR)/alp_layout.sdc
+export POST_CTS_TCL = $(LAYOUT_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
 
 # Corners
@@ -41,13 +42,17 @@ export CORE_MARGIN = 2
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 
-# Crossbar pins
+# Pins
+# Several units have thousands of port bits, more than every second track of
+# one layer per side holds at their cell area. Put pins on every track of two
+# layers in each direction.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Crossbar size
 # The crossbar has about 40,000 port bits, so its pins rather than its cells
-# set its size. Put pins on every track of two layers in each direction and
-# size the core at 15% cell utilization so that its edges hold them all.
+# set its size. A core at 15% cell utilization has edges that hold them all.
 ifeq ($(LAYOUT_UNIT),alp_xbar)
   export CORE_UTILIZATION = 15
-  export IO_PLACER_H = M4 M6
-  export IO_PLACER_V = M5 M7
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif

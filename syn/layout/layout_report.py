@@ -17,6 +17,7 @@ ROUTE_DONE = "[INFO DRT-0198] Complete detail routing."
 DESIGN_AREA = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 WORST_SLACK = re.compile(r"^worst slack max (-?[\d.]+)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
+WALL_TIME = re.compile(r"^pnr: (\S+) ended after (\d+) s$")
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;")
 PORT_DELAY = re.compile(
     r"^set_(input|output)_delay\s+-?[\d.]+\s+-clock \[get_clocks \{clk\}\]\s+-(min|max)\s+-add_delay\s+"
@@ -137,6 +138,16 @@ def read_run_time(logs):
     return total
 
 
+def read_wall_time(unit_dir, unit):
+    # Take the wall time that make pnr appends to the flow log
+    log = read(unit_dir / "flow.log")
+    times = [WALL_TIME.match(line.strip()) for line in log.splitlines()]
+    times = [match for match in times if match and match.group(1) == unit]
+    if len(times) != 1:
+        raise ReportError(f"flow.log has {len(times)} wall time lines for {unit}, expected 1")
+    return int(times[0].group(2))
+
+
 def port_bits(netlist, unit):
     # List every port bit of the unit from the routed netlist
     text = read(netlist)
@@ -199,7 +210,8 @@ def report_unit(unit_dir):
     violations = read_route(logs, reports)
     cell_area, utilization = read_area(logs)
     worst_setup = read_worst_setup(reports)
-    run_time = read_run_time(logs)
+    stage_time = read_run_time(logs)
+    wall_time = read_wall_time(unit_dir, unit)
     ports, missing = check_port_delays(results, unit)
 
     # Check the hook's figures against the flow's own
@@ -228,7 +240,8 @@ def report_unit(unit_dir):
         "core_area": core_area,
         "cell_area": cell_area,
         "utilization": utilization,
-        "run_time": run_time,
+        "stage_time": stage_time,
+        "wall_time": wall_time,
         "failures": failures,
     }
 
@@ -241,7 +254,7 @@ def main():
 
     header = (
         f"{'unit':16} {'setup WC ps':>11} {'hold BC ps':>10} {'unrouted':>8} {'DRC':>5} "
-        f"{'core um2':>9} {'cells um2':>9} {'util %':>6} {'run s':>7}  verdict"
+        f"{'core um2':>9} {'cells um2':>9} {'util %':>6} {'stages s':>8} {'wall s':>7}  verdict"
     )
     lines = [header]
     failed = 0
@@ -259,7 +272,7 @@ def main():
         lines.append(
             f"{row['unit']:16} {row['setup']:11.1f} {row['hold']:10.1f} {row['unrouted']:8d} "
             f"{row['violations']:5d} {row['core_area']:9.0f} {row['cell_area']:9.0f} "
-            f"{row['utilization']:6.0f} {row['run_time']:7.0f}  {verdict}"
+            f"{row['utilization']:6.0f} {row['stage_time']:8.0f} {row['wall_time']:7d}  {verdict}"
         )
 
     table = "\n".join(lines)
