@@ -1208,6 +1208,29 @@ The figures of the last run, and any target missed, are listed in
        rate
      - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
 
+Sign-off outside CI
+-------------------
+
+Two targets run before a release rather than on every landing, because they
+take from tens of minutes to hours and much of the machine's memory.
+``make synth`` synthesizes the whole top and every unit at full size.
+``make pnr`` lays out the units one at a time from their synthesis netlists,
+with the port budgets of ``syn/alp_unit.sdc`` standing in for each unit's
+neighbours. A unit passes when all of the following hold after routing:
+
+- every signal net is routed,
+- the router reports no DRC violation after its last iteration,
+- setup slack at the slow corner (WC) and hold slack at the fast corner (BC)
+  are zero or more, with the clock at 2,604 ps,
+- every port but the clock has both a minimum and a maximum delay in the
+  routed constraints.
+
+``syn/layout/layout_report.py`` reads these figures from the flow's reports
+and logs. A missing report, a missing figure or a line that it cannot read
+fails the unit. ``make pnr`` lays out every unit it was given before it fails,
+and the results of the last run are kept in the README and
+``doc/known_issues.rst``.
+
 Limits of the comparison
 ------------------------
 
