@@ -9,14 +9,15 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # Boundary budgets
 # A unit laid out alone sees its neighbours through the budgets of the
 # synthesis constraints. The maximum delays give 30% of the period to the
-# neighbour's clock-to-output, logic and wire. The minimum input delay is a
-# neighbour flop that drives the port directly at the fast corner, and the
-# minimum output delay is a capture flop with a 20 ps hold time and no logic
-# in front of it.
-# Port delays count from the clock source. After the tree is built an input
-# path gains the insertion delay of its capture flop and an output path loses
-# that of its launch flop. Neighbours hang from the same balanced tree, so a
-# path across a boundary loses at one end what it gains at the other.
+# neighbour's clock-to-output, logic and wire. The minimum delays are small,
+# as for a neighbour with no logic at the boundary: data that may change 40 ps
+# after the edge at an input, and a hold requirement of 20 ps at an output.
+# Port delays count from the ideal clock edge. After the tree is built an
+# input path gains the insertion delay of its capture flop and an output path
+# loses that of its launch flop. Neighbours hang from the same balanced tree,
+# so a path across a boundary loses at one end what it gains at the other.
+# For hold the same edge makes every input that ends at a flop need buffers,
+# which the flow adds.
 set port_budget_max [expr {0.3 * $clock_period}]
 set input_budget_min 40
 set output_budget_min -20
