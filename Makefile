@@ -117,9 +117,10 @@ PNR_TIMEOUT ?= 5400
 LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(TOP_DIR)/syn/layout/config.mk NUM_CORES=$(PNR_CORES) $(PNR_TOOL_VARS)
 
-# Synthesize a unit again only when its netlist is missing or older than its sources. The
-# second flow call names the copied netlist with -o so that the flow does not copy it again
-# and redo every stage.
+# Clear the old layout of a unit first, so that a unit whose synthesis fails has no results
+# to report. Synthesize a unit again only when its netlist is missing or older than its
+# sources. The second flow call names the copied netlist with -o so that the flow does not
+# copy it again and redo every stage.
 pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) units, one at a time"
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -127,13 +128,13 @@ pnr:
 	@cd $(TOP_DIR) && status=0; \
 	  for unit in $(PNR_UNITS); do \
 	    netlist=$(SYNTH_DIR)/$$unit/$$unit.v; \
+	    work=$(PNR_DIR)/$$unit; \
+	    results=$$work/results/asap7/$$unit/base; \
+	    rm -rf $$work; \
 	    if [ ! -f $$netlist ] || [ -n "$$(find rtl syn/alp_unit.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then \
 	      $(MAKE) --no-print-directory synth-unit UNIT=$$unit > $(SYNTH_DIR)/$$unit.log 2>&1 || \
 	        { echo "pnr: $$unit synthesis failed, see $(SYNTH_DIR)/$$unit.log"; status=1; continue; }; \
 	    fi; \
-	    work=$(PNR_DIR)/$$unit; \
-	    results=$$work/results/asap7/$$unit/base; \
-	    rm -rf $$work; \
 	    mkdir -p $$work; \
 	    echo "pnr: $$unit from $$netlist, log in $$work/flow.log"; \
 	    start=$$(date +%s); \
@@ -142,7 +143,7 @@ pnr:
 	      timeout $(PNR_TIMEOUT) $$flow -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish ) \
 	      > $$work/flow.log 2>&1 || \
 	      { echo "pnr: $$unit flow failed"; tail -5 $$work/flow.log; status=1; }; \
-	    echo "pnr: $$unit ended after $$(($$(date +%s) - start)) s"; \
+	    echo "pnr: $$unit ended after $$(($$(date +%s) - start)) s" | tee -a $$work/flow.log; \
 	  done; \
 	  python3 syn/layout/layout_report.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || \
 	    status=1; \

@@ -23,8 +23,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Clock gates
 # Synthesis places ICGx clock gates, which the platform lists as cells not to
-# use. Take them off that list so that the netlist loads and the resizer may
-# size them. The ICG*DC* gates stay unused, as they do in synthesis.
+# use. Take them off that list so that the resizer may size them like any
+# other cell. The ICG*DC* gates stay unused, as they do in synthesis.
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*DC*
 
 # RAM macros
