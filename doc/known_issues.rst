@@ -14,10 +14,13 @@ Features and checks not yet built
 
    * - Item
      - Reason
-   * - Layout (``make pnr``)
-     - Not run. The whole top is about 2.15 million cells, so layout will have
-       to run unit by unit or at reduced sizes. Timing so far is the
-       synthesis estimate only.
+   * - Layout of the top as a whole
+     - ``make pnr`` lays out each unit alone at the default configuration,
+       with the port budgets of ``syn/alp_unit.sdc`` in place of its
+       neighbours. The whole top (about 2.15 million cells), the wires
+       between units and one clock tree across them have not been laid out.
+       ``make pnr`` does not compare the routed netlists with the RTL and
+       runs no gate-level test.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop. A miss that is parked has no
@@ -132,12 +135,28 @@ Targets
      - Met: finished within 323 cycles while slice lookups kept 0.64 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis only, by the synthesis tool's layout estimate: +138
+     - Met in synthesis, by the synthesis tool's layout estimate: +138
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
        shows -239 ps, the core front end -112 ps (the fill path, which is the
-       L2-hit loop) and the slice -9 ps. Layout must buffer these wide nets,
-       and no layout timing exists.
+       L2-hit loop) and the slice -9 ps. In layout unit by unit
+       (``make pnr``, figures in the README), eight of the nine units meet
+       setup at the slow corner and hold at the fast corner after routing.
+       Their least setup slack is +91 ps (tag engine) and their least hold
+       slack +13 ps (walk scheduler). The crossbar meets setup (+528 ps) but
+       misses hold at the fast corner by 229 ps, and the flow's final report
+       counts 35,671 endpoints that miss hold. The
+       failing paths run from an input port through its port buffer straight
+       into a link buffer flop, so there is no logic to pipeline. Its core is
+       sized by its 39,938 port bits (110,578 um2 at 15% cell utilization),
+       and its clock tree reaches the link flops about 276 ps after the edge
+       at the fast corner, against a minimum input delay of 40 ps. The first
+       of two layouts stopped in clock-tree synthesis at the cap on hold
+       buffers with -480 ps. The second, with the cap only warning, added
+       about 207,000 hold buffers and routed with no unrouted net and no
+       router DRC violation. A fix needs a boundary model in which the
+       neighbour launches from the same tree, or a shorter tree, rather than
+       a change to the RTL. The whole top has not been laid out.
 
 Deviations from the ISA
 -----------------------
@@ -240,6 +259,30 @@ Weaknesses
        ``l1_starving`` checks the flag at the L1. The mark is above the
        longest miss wait seen under the walk benchmark, not derived from a
        worst case.
+
+   * - Hold buffers on unit ports
+     - The minimum port delays of the layout constraints count from the ideal
+       clock edge, so the flow pads every input that ends at a flop by the
+       whole insertion delay of the clock tree. The core front end took
+       14,151 hold buffers, ``alp_inv_net`` ends at 98% utilization, and the
+       crossbar cannot be padded enough (see Targets). A neighbour on the same tree would launch later by that
+       delay, so the top needs fewer of these buffers than the units show.
+   * - Port budgets and clock insertion delay
+     - After the clock tree is built, a unit's input paths are credited with
+       the insertion delay of their capture flops and its output paths
+       charged with that of their launch flops. The two balance across a
+       boundary only when neighbouring units have equal insertion delays,
+       which layout unit by unit does not check.
+   * - RAM macro corners
+     - ``fakeram7_128x64`` has one timing view, at 0.7 V and 25 C, which both
+       layout corners use. Paths into and out of the slice and walk
+       scheduler macros are therefore not timed at the slow or the fast
+       corner.
+   * - Fast-corner arcs of XOR2x2 and XNOR2x2
+     - The fast-corner library gives these cells a non-unate arc from each
+       input that the slow-corner library, to which the netlist is linked,
+       lacks. Layout timing passes that arc by at the fast corner and keeps
+       the positive and negative unate arcs of both libraries.
 
 Mutants
 -------
