@@ -622,7 +622,10 @@ before relying on the new attributes.
 
 ``SHARED_IDS`` = 1 declares that ASIDs and VMIDs name the same address space
 on every core. While it is 0 (the ISA's rule, and the reset value), the shared
-structures keep each core's translations apart. Software changes it only
+structures keep each core's translations apart. While it is 1, every core must
+also run with the same ``ADUE`` and ``PBMTE`` bits in ``menvcfg`` and in
+``henvcfg``, because a walk, a slice entry and a walk-cache entry made for one
+core then serve the others, and the block does not check this. Software changes it only
 while the cores are not translating, and then removes every cached
 translation with a global SFENCE.VMA and a global HFENCE.GVMA, both without
 operands.
@@ -680,6 +683,16 @@ Requests that meet
    * - A load and a store to one page, both missing
      - The load may wait on the store's walk. The store never waits on a
        load's walk, because only a store walk sets D.
+   * - Two stores or AMOs to one page with different privilege or SUM,
+       both missing in the L2
+     - Each response follows its own permission check. In the slice the
+       second store shares the first one's walk only when that walk sets D
+       wherever the leaf allows the second store: the same privilege and
+       SUM, or a first store from S-mode with SUM set. SUM is ignored in
+       U-mode and in translations without a VS or single stage. Otherwise
+       each store walks. Stores of one core that meet in its L1 miss
+       entries share one walk whatever their privilege and SUM, so there
+       the second store can be answered with D clear and walk again.
    * - A store or AMO that hits an entry with D = 0
      - Treated as a miss. With Svadu the walk sets D and the new entry
        replaces the old one, so two entries never match one page.

@@ -269,10 +269,12 @@ every port that needs one.
 Area
 ~~~~
 
-The eight core front ends, 152,001 cells each when synthesized alone, make up
-57% of the 2,146,385 cells of the whole top (``make synth``). The table gives
-each part synthesized alone at full size (``make synth-unit``), with its ports
-budgeted as for a unit.
+Before clock gating, the eight core front ends, 152,001 cells each when
+synthesized alone, made up 57% of the 2,146,385 cells of the whole top
+(``make synth``). The table gives each part synthesized alone at full size
+(``make synth-unit``) without clock gating, with its ports budgeted as for a
+unit. With clock gating the whole core front end synthesizes to the figures
+of the README's synthesis table, and the parts have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +313,9 @@ budgeted as for a unit.
      - 6,598.5
 
 The CAMs dominate. The DTLB CAM alone is a third of the front end, because
-each of its 48 entries of 143 bits is a register with a hold multiplexer (the
-cell library has no enable flop) and is compared for two lookups every cycle.
+each of its 48 entries of 143 bits is compared for two lookups every cycle,
+and without clock gating each of its bits had a hold multiplexer (the cell
+library has no enable flop).
 The next largest part is the response unit, whose 16 waiting requests of 219
 bits are read by index for the replays.
 
@@ -455,8 +458,22 @@ Miss entries and the park buffer
 Eight miss entries merge misses for the same key and page from all cores,
 D and I alike. The key is the regime, the ASID (single-stage and two-stage),
 the VMID (V = 1) and the core (while IDs are private, except for Bare). A
-store or AMO merges only into an entry opened by a store. A miss right
-behind an allocating miss for the same page merges into the new entry in S4.
+store or AMO merges only into an entry opened by a store whose walk sets D
+wherever the leaf allows the merging store. The walk's store check reads the
+privilege and the SUM bit of the stage (``vsstatus.SUM`` when V is 1), so
+the entry must have been opened by a store of the same privilege and SUM, or
+by an S-mode store with SUM set, which the leaf refuses only where it
+refuses every store. SUM is ignored for U-mode stores, and in Bare and
+G-stage-only translation no privilege is checked, so there any store walk
+serves. MXR does not take part, because it widens reads only. A miss right
+behind an allocating miss for the same page merges into the new entry in S4
+under the same rule.
+
+The rule can cost a walk. A U-mode store walk followed by an S-mode store
+with SUM set gives two walks, although on a U page the first fill would
+have served the second store, because the leaf is not known when the
+second store arrives. In exchange, the slice never answers a store that its
+own check allows with D clear, which would send it back for a second walk.
 
 A new miss allocates only while more entries are free than parked misses and
 retries in flight claim, which lets parked misses go first. Otherwise it is
@@ -1006,6 +1023,22 @@ reset. The fence ports, the APB port, the controller's command register, the
 walk scheduler's intake and the memory port's R and B ready open one cycle
 later.
 
+Clock gating
+------------
+
+The RTL has no clock gate of its own. Synthesis gates the clock of every
+register that an enable holds: each set of up to 16 flops that share an
+enable gets an integrated clock gate from the cell library in place of its
+hold multiplexers. The enable is seen only where the whole word is written
+under it (``if (write) q <= next;``). A word whose bits are written under
+enables of their own (``q[index] <= 1'b1``), or that a default assignment
+rewrites every cycle, keeps its multiplexers. For this reason the waiter
+masks and valid bits of the slice, the tag engine's bypass slots and the walk
+age matrix are written a whole entry, set, slot or matrix at a time. The PLRU
+trees keep their multiplexers, because every node has an enable of its own,
+and so do the pipeline registers, which are written every cycle. The
+settings are described in ``tools/README.rst``.
+
 Budgets
 -------
 
@@ -1025,10 +1058,10 @@ clock figure is the synthesis tool's own estimate of the layout.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - met by the synthesis estimate at the whole top (+138 ps, 2,146,385
-       cells, 387,138 flops, 315,175 um2, 33 ``fakeram7_128x64`` macros)
-       and in every unit synthesized alone at full size (``make synth``).
-       Layout not run
+     - met by the synthesis estimate at the whole top (+10 ps, 1,589,529
+       cells, 383,328 flops of which 327,978 clock-gated, 269,916 um2,
+       33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
+       full size (``make synth``). Layout not run
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance

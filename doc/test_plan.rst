@@ -295,6 +295,18 @@ L2 slice
    * - ``slice_park_order``
      - a freed miss entry goes to the oldest parked miss, not to a new miss
        arriving 0 to several cycles after the free
+   * - ``slice_park_starve``, ``slice_park_starve_seed2``,
+       ``slice_park_starve_seed3``
+     - one parked target miss per round, while walks hold every miss entry,
+       new misses from every core and from the target's own core park
+       around it, and walks are released one at a time at fixed, random or
+       park-following gaps (76 rounds). The target must be filled before
+       the stream ends plus a drain allowance, and at most seven misses
+       popped after it, one fewer than the park slots, may take a miss entry
+       before it. The
+       interface specification bounds a miss only under a stream of fences,
+       so that bound is not used here. It fails on the current design (see
+       ``doc/known_issues.rst``)
    * - ``slice_credit``
      - link credits exhausted, fill links and the walk port stalled
    * - ``slice_link_space``
@@ -326,6 +338,20 @@ L2 slice
        512 GiB G-stage leaves in four 1 GiB regions, HFENCE.GVMA at the base
        of one leaf and 300 GiB into another, the pieces of a neighbouring
        leaf and of another VMID kept
+   * - ``slice_answered_resend``
+     - two cores merged on one walk while core 1's fill link is stalled
+       behind three hits, core 0 answered and its miss entry sent again at
+       once, to another page and to the same faulting page. A second slice
+       entry then names the same L1 miss for 35 cycles per round. Each
+       round checks 2 walks, exactly one fill per miss of either core and
+       every miss answered
+   * - ``slice_store_priv``
+     - two stores or AMOs to one page in 13 rounds of privilege, SUM
+       (``sstatus.SUM`` or ``vsstatus.SUM``), U or S page, regime and arrival
+       (one after the other, or in one cycle through the merge in S4). The
+       walk count of each round follows the store merge rule of the slice,
+       no store that its own check allows is answered with D clear, and the
+       walker model sets D only for a store that the leaf allows
 
 Walk subsystem
 ~~~~~~~~~~~~~~
@@ -1002,12 +1028,18 @@ Merges, resources and errors
        store walks
      - ``merge``, ``fill_meet`` (core front end), ``slice_merge``,
        ``top_merges``, ``top_merged_outcomes``
+   * - stores of different privilege or SUM on one page in the slice
+     - ``slice_store_priv``
+   * - an answered miss sent again while its slice entry still answers
+       another core
+     - ``slice_answered_resend``
    * - private IDs keep cores apart in the slice, merges and walk caches
      - ``slice_merge``, ``slice_random``, ``sys_s4_private_ids``
    * - L1 miss entries and waiting buffer full
      - ``miss_exhaust``, ``miss_loop``, ``top_exhaustion``
    * - slice miss entries full, parked misses and their order
-     - ``slice_park``, ``slice_park_order``, ``top_exhaustion``
+     - ``slice_park``, ``slice_park_order``, ``slice_park_starve``,
+       ``top_exhaustion``
    * - link credits exhausted, fill links and walk port stalled
      - ``slice_credit``, ``slice_link_space``, ``top_exhaustion``
    * - L1, slice and walk-cache replacement
@@ -1236,8 +1268,9 @@ Limits of the comparison
 
 Two cases lie outside ``ref_consistency``, and in both a merged waiter's
 answer can differ from ``predict``. A merged store that has the privilege
-the starting store lacked, on a two-stage page with VS-stage D = 0 under
-Svadu, is answered with a tag-table fault of the fill, while its own walk
+the starting store lacked (only one core's L1 miss entries still merge
+such stores), on a two-stage page with VS-stage D = 0 under Svadu, is
+answered with a tag-table fault of the fill, while its own walk
 would first fault on the implicit write of the D update when the G stage
 refuses writes to the table page. A waiter whose ``mstatus.MXR`` differs
 from the walk's can meet a different G-stage result for the walk's
@@ -1524,7 +1557,9 @@ cycles.
 
 Whole walks of every regime, two-stage walks included, have proved bounds
 with both contexts walking, which the formal proofs document gives under
-"Walk bound" with their memory latency.
+"Walk bound" with their memory latency. With invalidations the same bounds
+are proved counted from the acknowledgment of the last operation, and the
+wait of a refused walk request is bounded too.
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1549,10 +1584,11 @@ The following properties have no proof yet:
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
 * the response properties of the memory port at four IDs and a check queue
   of four, and beyond 15 cycles,
-* the walk scheduler's grant bound beyond 20 cycles with stalled ports and
-  invalidations, and the walk bounds at memory latencies other than 2 and
-  15 cycles,
+* the walk scheduler's grant bound in every cycle beyond 20 cycles with
+  invalidations (it fails at 21, and is proved only counted from the last
+  acknowledgment), the whole-walk bounds with stalled ports, and the walk
+  bounds at memory latencies other than 2 and 15 cycles,
 * every core lookup answered within a bound while invalidations run, and
-  the slice obligations that the proved bound at the core front end rests
-  on (the formal proofs document lists them under "Composition of the
-  response and walk proofs").
+  the steps of the chain from a lookup to its answer that no proof
+  discharges (the formal proofs document lists them under "Chain from a
+  lookup to its answer").
