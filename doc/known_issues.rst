@@ -178,8 +178,8 @@ Targets
        the clock tree of the layout. Hold is not timed before layout. In
        layout unit by unit (``make pnr``, figures in the README), eight of
        the nine units meet setup at the slow corner and hold at the fast
-       corner after routing. Their least setup slack is +91 ps (tag engine) and their
-       least hold slack +13 ps (walk scheduler). The crossbar meets setup (+528 ps) but
+       corner after routing. Their least setup slack is +90 ps and their least hold
+       slack +6 ps, both in the slice. The crossbar meets setup (+528 ps) but
        misses hold at the fast corner by 229 ps, and the flow's final report
        counts 35,671 endpoints that miss hold. The failing paths run from an
        input port through its port buffer straight into a link buffer flop,
@@ -345,7 +345,7 @@ Weaknesses
      - The minimum port delays of the layout constraints count from the ideal
        clock edge, so the flow pads every input that ends at a flop by the
        whole insertion delay of the clock tree. The core front end took
-       14,151 hold buffers, ``alp_inv_net`` ends at 98% utilization, and the
+       14,948 hold buffers, ``alp_inv_net`` ends at 98% utilization, and the
        crossbar cannot be padded enough (see Targets). A neighbour on the
        same tree would launch later by that delay, so the top needs fewer of
        these buffers than the units show.
