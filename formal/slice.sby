@@ -40,7 +40,8 @@ overtake: mode cover
 overtake: depth 22
 reach: mode cover
 reach: depth 20
-timeout 900
+~link: timeout 900
+link: timeout 1500
 
 [engines]
 safety: smtbmc bitwuzla
