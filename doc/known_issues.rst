@@ -17,7 +17,7 @@ Features and checks not yet built
    * - Layout of the top as a whole
      - ``make pnr`` lays out each unit alone at the default configuration,
        with the port budgets of ``syn/alp_unit.sdc`` in place of its
-       neighbours. The whole top (about 1.59 million cells), the wires
+       neighbours. The whole top (about 1.57 million cells), the wires
        between units and one clock tree across them have not been laid out.
        ``make pnr`` does not compare the routed netlists with the RTL and
        runs no gate-level test.
@@ -169,10 +169,10 @@ Targets
      - Met: finished within 323 cycles while slice lookups kept 0.64 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis, by the synthesis tool's layout estimate: +10
+     - Met in synthesis, by the synthesis tool's layout estimate: +25
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -355 ps, the core front end -89 ps and the slice -130 ps. Layout
+       shows -220 ps, the core front end -89 ps and the slice -68 ps. Layout
        must buffer these wide nets. The estimate takes the clock behind each
        clock gate as ideal like the rest, so the delay of the gate is left to
        the clock tree of the layout. Hold is not timed before layout. In
@@ -222,9 +222,9 @@ Weaknesses
    * - Item
      - Reason
    * - Area
-     - The whole top is about 1.59 million cells, 269,916 um2 of cells and
+     - The whole top is about 1.57 million cells, 268,926 um2 of cells and
        383,000 flops (``make synth``). Synthesis gates the clock of 86% of
-       the flops, which cut the cells by 26% and the cell area by 14%. The
+       the flops, which cut the cells by 27% and the cell area by 15%. The
        flops left with a hold multiplexer are pipeline registers written
        every cycle, single flags with enables of their own, PLRU trees, sets
        of fewer than four bits and, in the whole top only, 19,160 bits whose

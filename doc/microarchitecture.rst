@@ -1058,10 +1058,12 @@ clock figure is the synthesis tool's own estimate of the layout.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - met by the synthesis estimate at the whole top (+10 ps, 1,589,529
-       cells, 383,328 flops of which 327,978 clock-gated, 269,916 um2,
+     - met by the synthesis estimate at the whole top (+25 ps, 1,572,999
+       cells, 383,328 flops of which 327,978 clock-gated, 268,926 um2,
        33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
-       full size (``make synth``). Layout not run
+       full size (``make synth``). In layout unit by unit (``make pnr``)
+       eight of the nine units meet setup and hold, and the crossbar
+       misses hold at the fast corner
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
