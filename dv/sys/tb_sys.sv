@@ -783,6 +783,7 @@ module tb_sys;
   `include "sys_tests_bench.svh"
   `include "sys_tests_reset.svh"
   `include "sys_tests_closure.svh"
+  `include "sys_tests_short.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -812,6 +813,7 @@ module tb_sys;
       "terapage_vs": fork test_terapage_vs(); join_none
       "terapage_g": fork test_terapage_g(); join_none
       "global_asid_fence": fork test_global_asid_fence(); join_none
+      "short_paths": fork test_short_paths(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);

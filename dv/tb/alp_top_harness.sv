@@ -1,4 +1,8 @@
 // Top-level harness
+`ifndef ALP_DUT
+`define ALP_DUT alp_top
+`endif
+
 module alp_top_harness
   import alp_pkg::*;
 #(
@@ -52,7 +56,8 @@ module alp_top_harness
   apb_rsp_t apb_rsp;
   events_t events;
 
-  alp_top #(
+  // Select the gate-level wrapper with +define+ALP_DUT=alp_gls_dut
+  `ALP_DUT #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i            (clk_i),
