@@ -12,3 +12,9 @@ TOOLS_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --
 # Synthesis of the top and of each unit, and the summary of their reports
 SYNTH := $(TOP_DIR)/tools/synth_run.sh
 SYNTH_SUMMARY := python3 $(TOP_DIR)/tools/synth_summary.py
+
+# Equivalence of a netlist against the RTL
+EQUIV := $(TOP_DIR)/tools/equiv_run.sh
+
+# Gate-level simulation of one test on the platform's cell models
+GLS := $(TOP_DIR)/tools/gls_run.sh
