@@ -15,7 +15,8 @@ include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
 include $(TOP_DIR)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit \
+  equiv gls clean
 
 all: lint elab test
 
@@ -107,6 +108,62 @@ synth-unit:
 	  $(SYNTH_ENV) $(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/alp_unit.sdc $(RTL_LIST) synth $(SYNTH_DEFINES) && \
 	  $(SYNTH_SUMMARY) --out $(SYNTH_DIR)/$(UNIT)/summary.txt --paths 10 $(SYNTH_DIR)/$(UNIT) && \
 	  cat $(SYNTH_DIR)/$(UNIT)/summary.txt
+
+# Equivalence of each routed netlist with its RTL, outside CI
+# EQUIV_NETLIST and EQUIV_HINTS name one file or folder per unit, with % for
+# the unit. Set EQUIV_NETLIST=$(SYNTH_DIR)/%/%.v to prove synthesized netlists.
+PNR_DIR ?= $(BUILD_DIR)/pnr
+EQUIV_DIR = $(BUILD_DIR)/equiv
+EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS))
+EQUIV_NETLIST ?= $(PNR_DIR)/%/6_final.v
+EQUIV_HINTS ?=
+
+equiv:
+	@echo "equiv: $(words $(EQUIV_UNITS)) netlists against the RTL"
+	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+	@cd $(TOP_DIR) && status=0; : >$(EQUIV_DIR)/summary.txt; \
+	  for unit in $(EQUIV_UNITS); do \
+	    netlist=$$(echo '$(EQUIV_NETLIST)' | sed "s/%/$$unit/g"); \
+	    hints=$$(echo '$(EQUIV_HINTS)' | sed "s/%/$$unit/g"); \
+	    EQUIV_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" $(EQUIV) $$unit $$netlist $(EQUIV_DIR)/$$unit \
+	      $(RTL_LIST) $$hints >$(EQUIV_DIR)/$$unit.txt 2>&1 || status=1; \
+	    cat $(EQUIV_DIR)/$$unit.txt; \
+	    grep -E '^equiv: (PASS|FAIL)' $(EQUIV_DIR)/$$unit.txt >>$(EQUIV_DIR)/summary.txt || \
+	      { echo "equiv: FAIL $$unit: no verdict" >>$(EQUIV_DIR)/summary.txt; status=1; }; \
+	  done; \
+	  echo "equiv: summary"; cat $(EQUIV_DIR)/summary.txt; \
+	  exit $$status
+
+# Gate-level test of the top at the smallest tested configuration, outside CI
+# The same test first runs on the RTL through the same harness wrapper. The
+# synthesis list holds absolute paths, because relative ones are taken from the
+# folder above the list.
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_DEFINES ?= ALP_CORES=1 ALP_SLICES=1 ALP_WALKERS=4 ALP_DTLB=16
+GLS_TEST ?= short_paths
+GLS_SEED ?= 1
+GLS_NETLIST = $(GLS_DIR)/synth/alp_gls_top.v
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_SIM_ARGS = +define+ALP_DUT=alp_gls_dut $(addprefix +define+,$(GLS_DEFINES)) +test=$(GLS_TEST)
+
+gls:
+	@echo "gls: $(GLS_TEST) on the RTL and on the netlist ($(GLS_DEFINES))"
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	sed 's|^|$(TOP_DIR)/|' $(RTL_LIST) >$(GLS_DIR)/synth.f
+	echo $(TOP_DIR)/dv/gls/alp_gls_pkg.sv >>$(GLS_DIR)/synth.f
+	echo $(TOP_DIR)/dv/gls/alp_gls_top.sv >>$(GLS_DIR)/synth.f
+	@cd $(TOP_DIR) && echo "gls: RTL through the wrapper" && \
+	  $(SIM) $(GLS_DIR)/rtl.log dv/gls/rtl.f tb_sys $(GLS_SEED) $(GLS_SIM_ARGS) && \
+	  grep -q '^PASS $(GLS_TEST)$$' $(GLS_DIR)/rtl.log && echo "gls: PASS $(GLS_TEST) on the RTL" || \
+	  { echo "gls: FAIL $(GLS_TEST) on the RTL, see $(GLS_DIR)/rtl.log"; exit 1; }
+	cd $(TOP_DIR) && $(SYNTH_ENV) $(SYNTH) alp_gls_top $(GLS_DIR)/synth syn/alp_top.sdc $(GLS_DIR)/synth.f \
+	  synth $(GLS_DEFINES)
+	@cd $(TOP_DIR) && $(GLS) $(GLS_DIR)/gate.log dv/gls/gate.f $(GLS_NETLIST) $(GLS_CELL_DIR) tb_sys \
+	  $(GLS_SEED) $(GLS_SIM_ARGS) && \
+	  grep -q '^PASS $(GLS_TEST)$$' $(GLS_DIR)/gate.log && echo "gls: PASS $(GLS_TEST) on the netlist" || \
+	  { echo "gls: FAIL $(GLS_TEST) on the netlist, see $(GLS_DIR)/gate.log"; exit 1; }
 
 clean:
 	rm -rf $(BUILD_DIR)
