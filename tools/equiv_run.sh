@@ -90,7 +90,9 @@ join() {
 clock_list=()
 for clock in $clocks; do clock_list+=("'$clock'"); done
 ignored_list=()
-for cell in $ignored; do ignored_list+=("'$cell'"); done
+for cell in $ignored; do
+  grep -q "^ *$cell " "$work/in/net.v" && ignored_list+=("'$cell'")
+done
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -102,7 +104,7 @@ for cell in $ignored; do ignored_list+=("'$cell'"); done
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: [$(join "${clock_list[@]}")]"
-  echo "ignored_cells: [$(join "${ignored_list[@]}")]"
+  [ ${#ignored_list[@]} -gt 0 ] && echo "ignored_cells: [$(join "${ignored_list[@]}")]"
   echo "clock_gates: as_enables"
   for key in "${needs[@]}"; do echo "$key"; done
   [ ${#hint_paths[@]} -gt 0 ] && echo "hints: [$(join "${hint_paths[@]}")]"
