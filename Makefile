@@ -135,35 +135,41 @@ equiv:
 	  echo "equiv: summary"; cat $(EQUIV_DIR)/summary.txt; \
 	  exit $$status
 
-# Gate-level test of the top at the smallest tested configuration, outside CI
-# The same test first runs on the RTL through the same harness wrapper. The
-# synthesis list holds absolute paths, because relative ones are taken from the
-# folder above the list.
+# Gate-level tests of the top at the smallest tested configuration, outside CI
+# Each test of GLS_TESTS (name:seed[:plusarg...]) first runs on the RTL through
+# the same harness wrapper. The synthesis list holds absolute paths, because
+# relative ones are taken from the folder above the list.
 GLS_DIR = $(BUILD_DIR)/gls
 GLS_DEFINES ?= ALP_CORES=1 ALP_SLICES=1 ALP_WALKERS=4 ALP_DTLB=16
-GLS_TEST ?= short_paths
-GLS_SEED ?= 1
+GLS_TESTS ?= short_paths:1 fence_random:4:+rounds=120
 GLS_NETLIST = $(GLS_DIR)/synth/alp_gls_top.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_SIM_ARGS = +define+ALP_DUT=alp_gls_dut $(addprefix +define+,$(GLS_DEFINES)) +test=$(GLS_TEST)
+GLS_SIM_ARGS = +define+ALP_DUT=alp_gls_dut $(addprefix +define+,$(GLS_DEFINES))
 
 gls:
-	@echo "gls: $(GLS_TEST) on the RTL and on the netlist ($(GLS_DEFINES))"
+	@echo "gls: $(words $(GLS_TESTS)) tests on the RTL and on the netlist ($(GLS_DEFINES))"
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(GLS_DIR)
 	sed 's|^|$(TOP_DIR)/|' $(RTL_LIST) >$(GLS_DIR)/synth.f
 	echo $(TOP_DIR)/dv/gls/alp_gls_pkg.sv >>$(GLS_DIR)/synth.f
 	echo $(TOP_DIR)/dv/gls/alp_gls_top.sv >>$(GLS_DIR)/synth.f
-	@cd $(TOP_DIR) && echo "gls: RTL through the wrapper" && \
-	  $(SIM) $(GLS_DIR)/rtl.log dv/gls/rtl.f tb_sys $(GLS_SEED) $(GLS_SIM_ARGS) && \
-	  grep -q '^PASS $(GLS_TEST)$$' $(GLS_DIR)/rtl.log && echo "gls: PASS $(GLS_TEST) on the RTL" || \
-	  { echo "gls: FAIL $(GLS_TEST) on the RTL, see $(GLS_DIR)/rtl.log"; exit 1; }
+	@cd $(TOP_DIR) && for entry in $(GLS_TESTS); do \
+	  set -- $$(echo $$entry | tr ':' ' '); name=$$1; seed=$$2; shift 2; \
+	  echo "gls: $$name on the RTL through the wrapper"; \
+	  $(SIM) $(GLS_DIR)/rtl_$$name.log dv/gls/rtl.f tb_sys $$seed $(GLS_SIM_ARGS) +test=$$name "$$@" && \
+	    grep -q "^PASS $$name\$$" $(GLS_DIR)/rtl_$$name.log && \
+	    echo "gls: PASS $$name on the RTL" || \
+	    { echo "gls: FAIL $$name on the RTL, see $(GLS_DIR)/rtl_$$name.log"; exit 1; }; \
+	done
 	cd $(TOP_DIR) && $(SYNTH_ENV) $(SYNTH) alp_gls_top $(GLS_DIR)/synth syn/alp_top.sdc $(GLS_DIR)/synth.f \
 	  synth $(GLS_DEFINES)
-	@cd $(TOP_DIR) && $(GLS) $(GLS_DIR)/gate.log dv/gls/gate.f $(GLS_NETLIST) $(GLS_CELL_DIR) tb_sys \
-	  $(GLS_SEED) $(GLS_SIM_ARGS) && \
-	  grep -q '^PASS $(GLS_TEST)$$' $(GLS_DIR)/gate.log && echo "gls: PASS $(GLS_TEST) on the netlist" || \
-	  { echo "gls: FAIL $(GLS_TEST) on the netlist, see $(GLS_DIR)/gate.log"; exit 1; }
+	@cd $(TOP_DIR) && status=0; for entry in $(GLS_TESTS); do \
+	  set -- $$(echo $$entry | tr ':' ' '); name=$$1; seed=$$2; shift 2; \
+	  $(GLS) $(GLS_DIR)/gate_$$name.log dv/gls/gate.f $(GLS_NETLIST) $(GLS_CELL_DIR) tb_sys $$seed \
+	    $(GLS_SIM_ARGS) +test=$$name "$$@" && grep -q "^PASS $$name\$$" $(GLS_DIR)/gate_$$name.log && \
+	    echo "gls: PASS $$name on the netlist" || \
+	    { echo "gls: FAIL $$name on the netlist, see $(GLS_DIR)/gate_$$name.log"; status=1; }; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
