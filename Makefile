@@ -111,12 +111,13 @@ synth-unit:
 
 # Equivalence of each routed netlist with its RTL, outside CI
 # EQUIV_NETLIST and EQUIV_HINTS name one file or folder per unit, with % for
-# the unit. Set EQUIV_NETLIST=$(SYNTH_DIR)/%/%.v to prove synthesized netlists.
+# the unit. The hints are those of the synthesis run that the layout started
+# from. Set EQUIV_NETLIST=$(SYNTH_DIR)/%/%.v to prove synthesized netlists.
 PNR_DIR ?= $(BUILD_DIR)/pnr
 EQUIV_DIR = $(BUILD_DIR)/equiv
 EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS))
-EQUIV_NETLIST ?= $(PNR_DIR)/%/6_final.v
-EQUIV_HINTS ?=
+EQUIV_NETLIST ?= $(PNR_DIR)/%/results/asap7/%/base/6_final.v
+EQUIV_HINTS ?= $(dir $(PNR_DIR))synth/%/hints
 
 equiv:
 	@echo "equiv: $(words $(EQUIV_UNITS)) netlists against the RTL"
