@@ -33,6 +33,8 @@ rm -rf "$work"
 mkdir -p "$work/in"
 work=$(cd -P "$work" && pwd)
 cp "$netlist" "$work/in/net.v"
+instances=$(grep -E '^ *[A-Za-z_][A-Za-z0-9_]* +[^ ]+ *\(' "$work/in/net.v" | grep -c -v -E '^ *(module|assign) ')
+echo "equiv: $unit netlist sha256 $(sha256sum "$work/in/net.v" | cut -c1-16), $instances instances"
 hint_paths=()
 index=0
 for hint in "${hints[@]}"; do
