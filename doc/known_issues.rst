@@ -72,6 +72,12 @@ Features and checks not yet built
        compares all sixteen in its first cycle, so a single-port RAM macro
        cannot hold them. Every other array over 4,096 bits that is not a
        CAM is behind the RAM wrapper.
+   * - Gate-level test at one size, without timing
+     - ``make gls`` simulates the synthesized top at one core, one slice,
+       four walkers and 16 DTLB entries, with cell models that have no
+       delays. The default configuration (about 2.15 million cells) and the
+       routed netlists are not simulated, and the timing of the netlist is
+       left to the static timing of ``make pnr``.
 
 Failing tests
 -------------
@@ -240,6 +246,15 @@ Weaknesses
        ``l1_starving`` checks the flag at the L1. The mark is above the
        longest miss wait seen under the walk benchmark, not derived from a
        worst case.
+   * - Reads past a one-entry array at one core or one slice
+     - Synthesis at one core and one slice warns that the read of ``fill_i``
+       in ``alp_core_front`` and the reads of ``fill_space`` and
+       ``send_want`` in ``alp_l2_slice`` can index past the end of a
+       one-entry array. The RTL simulation gives an unknown there and the
+       netlist any value. Both gate-level tests pass, and the index was not
+       analysed further, so nothing proves that such a read never reaches an
+       output. The full-size unit builds, whose netlists are proved equivalent,
+       give no such warning.
 
 Mutants
 -------

@@ -661,6 +661,11 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        writable from read-only. After an SFENCE.VMA that names the ASID (with
        and without an address) either translation is accepted by the tracker,
        and after an SFENCE.VMA without an ASID only the new one
+   * - ``sys_short_paths``, ``sys_short_paths_c1s1w4d16``
+     - cold single-stage walks, a cold two-stage walk that must read more
+       than three PTEs, ITLB fetches of the walked pages that must hit the
+       slice once each, and an SFENCE.VMA and an HFENCE.GVMA after a remap,
+       then strict lookups of every page. ``make gls`` runs it on the netlist
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -841,7 +846,8 @@ Entries without defines use the default configuration (8 cores, 4 slices,
        AXI ID test with ``ALP_AXI_IDS`` at 8
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
-       review, tag-policy, register and reset tests
+       review, tag-policy, register and reset tests, and 1/1/4/16 for the
+       short directed test
 
 Cover points
 ------------
@@ -1533,3 +1539,151 @@ The following properties have no proof yet:
   the slice obligations that the proved bound at the core front end rests
   on (the formal proofs document lists them under "Composition of the
   response and walk proofs").
+
+Netlist sign-off
+----------------
+
+Two checks tie the netlists to the RTL. Both run outside CI, because they
+need the flow under ``FLOW_HOME`` and take minutes per unit.
+
+Equivalence of the routed netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make equiv`` proves each routed netlist of ``make pnr`` equivalent to the
+RTL of its unit. The units are those that ``make synth`` builds alone, and
+``UNIT=`` picks one or more of them. The netlist of unit ``U`` is read from
+``$(PNR_DIR)/U/results/asap7/U/base/6_final.v``, and the hints are those of
+the synthesis run that the layout started from
+(``$(PNR_DIR)/../synth/U/hints``). ``EQUIV_NETLIST`` and ``EQUIV_HINTS``
+take other patterns, with ``%`` standing for the unit, for example::
+
+   make equiv UNIT=alp_l2_slice PNR_DIR=/path/to/build/pnr
+   make equiv EQUIV_NETLIST='$(SYNTH_DIR)/%/%.v' EQUIV_HINTS='$(SYNTH_DIR)/%/hints'
+
+The second form proves the netlists of ``make synth`` instead.
+
+The proof is sequential. Every power-up state of the netlist must give the
+same outputs as some state of the RTL, cycle by cycle and for every input
+sequence, and an unknown value of the RTL does not excuse a difference.
+Registers need not pair up by name, so the layout's buffering, resizing and
+clock tree, and the register merging of synthesis, are all allowed. The RAM
+macros are compared at their pins, and each clock gate stands for the enable
+of the flops behind it. A unit passes only when the checker proves the
+equivalence within its time budget (1,800 s). A difference, an input that
+the checker refuses, no answer in time or a missing netlist or hints folder
+fails the unit and the target. The proof does not cover timing, clock skew
+or glitches on the clock and reset nets. Each unit keeps its job, log and
+report in ``build/equiv/U/``, and ``build/equiv/summary.txt`` lists the
+verdicts.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gls`` synthesizes the top at the smallest tested configuration (one
+core, one slice, four walkers, 16 DTLB entries, all else default) and runs
+system tests on the netlist. The synthesis top is ``alp_gls_top`` in
+``dv/gls/``, which builds the configuration struct from the defines
+``ALP_CORES``, ``ALP_SLICES``, ``ALP_WALKERS`` and ``ALP_DTLB`` and gives
+every core port as one packed vector. The synthesis reads the same defines,
+so no RTL file changes. In simulation the harness instantiates
+``alp_gls_dut`` (``+define+ALP_DUT=alp_gls_dut``), which has the ports of
+``alp_top`` and maps them onto those vectors, and refuses to elaborate if
+the harness configuration differs from the build.
+
+Each test first runs on the RTL through the same two wrappers and must pass
+there, so a fault in the port mapping shows up before the netlist runs. The
+netlist then runs with the ASAP7 cell models and the RAM macro model, with
+no delays and no timing checks. No random start is given, so every flop
+and RAM word starts unknown and only the reset makes it known. The harness
+checks that every ready and valid output is low while reset is asserted and
+that every control output is known, and every payload whose valid is set,
+from the first cycle after reset. Responses are checked against the
+reference model as in every system test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - ``short_paths`` (seed 1)
+     - cold single-stage walks, a cold two-stage walk, an L2 hit for every
+       walked page, an SFENCE.VMA and an HFENCE.GVMA after remaps, and
+       strict lookups after them
+   * - ``fence_random`` (seed 4, 120 rounds)
+     - every fence kind and Svinval groups racing random lookups and PTE
+       changes, as ``sys_fence_random_c1s1w4d16``
+
+Results
+~~~~~~~
+
+The table gives the last runs of ``make equiv`` on the routed netlists and,
+for comparison, on the netlists of ``make synth`` (``EQUIV_NETLIST`` set as
+above). Times are wall-clock seconds of the whole check on two threads of a
+shared eight-core machine. A dash means that the routed netlist did not exist
+yet, so the unit was not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Routed netlist (instances)
+     - Routed, result and time
+     - Synthesized, result and time
+   * - ``alp_ctrl``
+     - 2,399
+     - equivalent, 8 s
+     - equivalent, 7 s
+   * - ``alp_inv_net``
+     - 14,052
+     - equivalent, 12 s
+     - equivalent, 7 s
+   * - ``alp_mem_port``
+     - 9,971
+     - equivalent, 24 s
+     - equivalent, 21 s
+   * - ``alp_shootdown``
+     - 13,320
+     - equivalent, 14 s
+     - equivalent, 25 s
+   * - ``alp_tag_engine``
+     - 51,754
+     - equivalent, 98 s
+     - equivalent, 115 s
+   * - ``alp_xbar``
+     - \-
+     - not run
+     - equivalent, 135 s
+   * - ``alp_walk_sched``
+     - \-
+     - not run
+     - equivalent, 260 s
+   * - ``alp_l2_slice``
+     - \-
+     - not run
+     - equivalent, 764 s
+   * - ``alp_core_front``
+     - \-
+     - not run
+     - equivalent, 288 s
+
+The last ``make gls`` took 11.5 minutes, 9.3 of them in synthesis of the
+302,462-cell netlist (82,475 flops) under load. Both tests passed on the RTL
+and on the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - RTL
+     - Netlist
+     - Netlist run time
+   * - ``short_paths``
+     - pass
+     - pass: 20 lookups, 11 PTE reads for the cold two-stage walk, 5 L2
+       hits, 2 fences
+     - 27 s
+   * - ``fence_random``
+     - pass
+     - pass: 1,873 lookups, 190 fences, 150 shootdowns
+     - 84 s
