@@ -122,7 +122,7 @@ done
 status=$?
 verdict=$(grep -o 'Verdict: .*' "$work/run.log" | tail -1)
 elapsed=$(($(date +%s) - start))
-if [ $status -eq 0 ] && [ -n "$verdict" ]; then
+if [ $status -eq 0 ] && [[ $verdict == "Verdict: EQUIVALENT (exit 0)"* ]]; then
   echo "equiv: PASS $unit in $elapsed s"
   echo "equiv: $verdict"
   exit 0
