@@ -1631,8 +1631,8 @@ yet, so the unit was not checked.
      - Routed, result and time
      - Synthesized, result and time
    * - ``alp_ctrl``
-     - 2,399
-     - equivalent, 8 s
+     - 2,440
+     - equivalent, 3 s
      - equivalent, 7 s
    * - ``alp_inv_net``
      - 14,052
@@ -1655,16 +1655,16 @@ yet, so the unit was not checked.
      - not run
      - equivalent, 135 s
    * - ``alp_walk_sched``
-     - \-
-     - not run
+     - 128,471
+     - equivalent, 231 s
      - equivalent, 260 s
    * - ``alp_l2_slice``
-     - \-
-     - not run
+     - 134,841
+     - equivalent, 522 s
      - equivalent, 764 s
    * - ``alp_core_front``
-     - \-
-     - not run
+     - 149,406
+     - equivalent, 252 s
      - equivalent, 288 s
 
 The last ``make gls`` took 11.5 minutes, 9.3 of them in synthesis of the
