@@ -72,6 +72,10 @@ Features and checks not yet built
        compares all sixteen in its first cycle, so a single-port RAM macro
        cannot hold them. Every other array over 4,096 bits that is not a
        CAM is behind the RAM wrapper.
+   * - Equivalence of the routed crossbar
+     - ``make equiv`` proved the routed netlists of eight units. The layout
+       of ``alp_xbar`` had not finished, so its routed netlist was not
+       checked. Its synthesized netlist is proved equivalent.
    * - Gate-level test at one size, without timing
      - ``make gls`` simulates the synthesized top at one core, one slice,
        four walkers and 16 DTLB entries, with cell models that have no
