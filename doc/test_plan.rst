@@ -1621,7 +1621,9 @@ The table gives the last runs of ``make equiv`` on the routed netlists and,
 for comparison, on the netlists of ``make synth`` (``EQUIV_NETLIST`` set as
 above). Times are wall-clock seconds of the whole check on two threads of a
 shared eight-core machine. A dash means that the routed netlist did not exist
-yet, so the unit was not checked.
+yet, so the unit was not checked. A result holds only for the RTL that it was
+run on, so a change to a unit's RTL needs a new layout and a new proof, and a
+change anywhere in the top needs a new ``make gls``.
 
 .. list-table::
    :header-rows: 1
