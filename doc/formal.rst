@@ -651,10 +651,11 @@ last eight operations that started in the slice.
 Not covered
 -----------
 
-* The slice merge proof runs without invalidations, so a walk result
-  dropped by the receipt check and walked again is not covered by it. The
-  slice invalidation proofs assume that miss entry keys hold only what the
-  links send.
+* The slice merge proof with invalidations (``slice-merge_inv``) covers
+  walk results dropped by the receipt check and walked again, with a walker
+  that returns the epoch of the walk, the counter or the operation in
+  progress. The slice invalidation proofs assume that miss entry keys hold
+  only what the links send.
 * The L1 receipt check and CAM clear are proved for the L1 of one core. That
   the same broadcast reaches every core is a matter of the top level's
   wiring, which no proof reads. The system tests of
@@ -721,142 +722,231 @@ the unit are proved with it:
 Bound on the response
 ~~~~~~~~~~~~~~~~~~~~~
 
-``core_front-bound`` proves that the watched lookup is answered within
-``ResponseBound`` cycles of its acceptance. It is a k-induction (smtbmc
-with Bitwuzla) of depth 2, and of depth 3 for ``core_front-wide``, so the
-bound holds in every reachable state and not only to a depth. It takes
-three to seven minutes under load. Both TLBs have two entries, and the unit
-has four waiting entries (``core_front-bound``) or eight
-(``core_front-wide``, which is not part of ``make formal`` because it comes
-close to the limit of ten minutes). A lookup
-meets full miss entries and other waiters ahead of it in the park and
-replay arbiters. With eight waiting entries, more than the four fill copies
-of a TLB, the proof also covers a fill held back because every copy of its
-TLB is in use, but no cover shows that case yet.
+``core_front-bound`` and ``core_front-matched`` prove that the watched
+lookup is answered within ``ResponseBound`` cycles of its acceptance. Both
+are k-inductions (smtbmc with Bitwuzla) of depth 2, so the bound holds in
+every reachable state and not only to a depth. Both TLBs have two entries,
+and the unit has four waiting entries. A lookup meets full miss entries and
+other waiters ahead of it in the park and replay arbiters.
 
-The harness plays the slice. The request link is always ready, and every
-miss taken on it is owed exactly one fill. A fill names only owed misses,
-all of one page, and every owed miss must be named by the ``FillLatency``-th
-cycle in which the fill buffer can take a fill. ``FillLatency`` is eight,
-one per L1 miss entry of the core, so that a slice that serves the nearest
-deadline first can always meet it. Cycles in which the front end holds a
-fill back do not count against the slice. A fill that names a store miss
-has D set in both stages, as a walk started for a store sets it, because a
-clean fill would send the store back as a miss without end. Other fills may
-have D clear. Invalidations are off, because a refused fill repeats the
-miss.
+The harness plays the slice. Two of its figures are parameters, so that
+they can be set to whatever the slice proofs give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Parameter
+     - Rule of the harness
+   * - ``LinkBound`` (``P``)
+     - The request link ends in a receive buffer of two misses, as the
+       crossbar builds it, and the miss at its head is popped within ``P``
+       cycles of reaching the head. The link is ready while the buffer has
+       room.
+   * - ``FillLatency`` (``F``)
+     - Every popped miss is owed exactly one fill, which names it by the
+       ``F``-th cycle after the pop in which the fill buffer can take a
+       fill. Cycles in which the front end holds a fill back do not count
+       against the slice.
+
+A fill names only owed misses, all of one page. A fill that names a store
+miss is ready for the store in the form that ``slice-dirty`` proves: it
+faults, carries a store fault, has a leaf that refuses the store, or has D
+set in every stage that the miss's regime uses. A store that the leaf
+refuses therefore gets a clean fill and is answered with a page fault, and
+its answer is inside the bound. Other fills may have D clear. Invalidations
+are off, because a refused fill repeats the miss.
+
+Every store and AMO keeps one privilege, SUM and VS-stage SUM for the whole
+run (free values that do not change). The L1 merges stores that differ only in these,
+and a store that the leaf allows could otherwise wait on a walk started for
+a store that it refuses, take a clean fill and miss again, any number of
+times. Loads and fetches keep free privileges.
+
+These two tasks replace the earlier ones of the same names, which assumed
+a request link that is ready in every cycle and D set in both stages of
+every store fill. Neither holds in the design. ``core_front-bound`` sets
+``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives.
+``core_front-matched`` sets ``P`` = 16 and ``F`` = 44, the figures of
+``slice-link`` and ``slice-bound``. Note that the slice proves these only
+for misses that are never parked (see "Chain from a lookup to its answer"
+below).
 
 The proof follows every lookup, not only the watched one, through the
 phases below. A ghost counter measures the time spent in each phase, and an
 assertion bounds it. The bound of a phase that waits for other requests is
 proved from the bounds of the phases it waits for, so the assertions hold
 together by induction. In the formulas, ``W`` is the number of waiting
-entries, ``M`` = 8 the number of L1 miss entries of the core, ``F`` =
-``FillLatency``, ``B`` = ``W`` + 1 the bound on a held fill and ``E`` the
-bound on a miss entry.
+entries, ``M`` = 8 the number of L1 miss entries of the core, ``B`` = ``W``
++ 1 the bound on a held fill and ``E`` the bound on a miss entry.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 18 10 10 38
+   :widths: 26 24 9 9 32
 
    * - Phase
      - Bound
-     - ``W`` = 4
-     - ``W`` = 8
+     - ``P`` = 1, ``F`` = 8
+     - ``P`` = 16, ``F`` = 44
      - Why it ends
    * - miss entry waiting for the link (``SEND``)
-     - ``M`` - 1
-     - 7
-     - 7
+     - (``M`` - 1) x (``P`` + 1) + ``P``
+     - 15
+     - 135
      - the link arbiter is round robin over the miss entries, and the link
-       takes a miss every cycle
+       register waits at most ``P`` cycles for room
    * - miss on the link register
-     - 1
-     - 1
-     - 1
-     - the link is always ready
-   * - owed miss, until a fill naming it is loaded
+     - ``P`` + 1
+     - 2
+     - 17
+     - the buffer is full only until its head is popped
+   * - miss in the receive buffer
+     - 2 x ``P``
+     - 2
+     - 32
+     - at most one miss is ahead of it
+   * - popped miss, until a fill naming it is loaded
      - ``F`` x (``B`` + 1)
      - 48
-     - 80
+     - 264
      - the slice names it by the ``F``-th cycle in which the buffer is
        free, and the buffer holds a fill for at most ``B`` cycles
    * - fill held in the buffer, copies of a TLB all in use
      - ``B``
      - 5
-     - 9
+     - 5
      - no waiter takes a copy while the fill is held, and every holder is
        replayed within the replay bound and leaves stage 2 two cycles later
    * - miss entry, allocation to fill (``E``)
-     - ``M`` + 1 + ``F`` x (``B`` + 1) + ``B``
-     - 62
-     - 98
-     - the phases above
+     - the phases above, plus one cycle at each hand-over
+     - 73
+     - 454
+     -
    * - park candidate
      - ``E``
-     - 62
-     - 98
+     - 73
+     - 454
      - a candidate waits only while every miss entry of its TLB is busy
        and none is filled, so each of them is older than the candidate
    * - waiting entry in ``WAIT_PARK``
      - (``E`` + 1) x (``W`` - 1) + ``E``
-     - 251
-     - 791
+     - 295
+     - 1,819
      - the park arbiter is round robin over the waiting entries and takes
        a new candidate as soon as the last one is placed
    * - waiting entry in ``WAIT_MISS``
      - ``E``
-     - 62
-     - 98
+     - 73
+     - 454
      - its miss entry stays busy until the fill that moves it on
    * - waiting entry in ``WAIT_FILL`` or ``WAIT_COPY``
      - ``W`` - 1
      - 3
-     - 7
+     - 3
      - the replay arbiter of each port is round robin over the waiting
        entries, and a replay goes ahead of a new lookup
    * - one round, from a miss in stage 2 to its replay in stage 2
      - the park, candidate, ``WAIT_MISS`` and replay bounds, plus one
        cycle after each
-     - 382
-     - 998
+     - 448
+     - 2,734
      -
    * - ``ResponseBound``
      - two rounds plus six cycles
-     - 770
-     - 2002
+     - 902
+     - 5,474
      -
 
-``core_front-matched`` repeats ``core_front-bound`` with ``FillLatency``
-set to 44, the bound that ``slice-bound`` proves for a miss that is not
-parked. The same formulas then give ``E`` = 278 and ``ResponseBound`` =
-3362 cycles.
+In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
+``F`` x (``W`` + 2) + ``W`` + 1, one round is (``E`` + 2) x (``W`` - 1) + 3 x
+``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
+computes these from its parameters (``formal/alp_core_front_fv.sv``).
+
+The run times below were measured with one other proof beside each, on a
+shared machine at a load average near 28 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 12 18 18
+
+   * - Task
+     - Engine
+     - Depth
+     - CPU time
+     - Wall time
+   * - ``core_front-bound``
+     - k-induction (Bitwuzla)
+     - 2
+     - 118 s
+     - 202 s
+   * - ``core_front-matched``
+     - k-induction (Bitwuzla)
+     - 2
+     - 108 s
+     - 146 s
+   * - ``core_front-reach``
+     - cover (Yices), ``P`` = 4
+     - 14
+     - 52 s
+     - 70 s
+
+Each proof was seen to fail on a fault put into a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Fault
+     - Task
+     - Result
+   * - the response check tests a store for D before it tests the leaf's
+       permission, so a store that the leaf refuses and that has D clear
+       misses again
+     - ``core_front-bound``
+     - the induction fails at ``helper_watch_left``
+   * - the link register takes a new miss only in a cycle after it was
+       empty, never in the cycle in which the slice takes the last one
+     - ``core_front-matched``
+     - the induction fails at ``helper_entry_send``
 
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
 walk-required, so the copy that answers it carries that address and the
 next replay is answered. The helper assertions state this: a waiting entry
 that needs a walk waits on a miss entry that needs one, and its copy holds
-the guest-physical address, and a waiting store has a store miss entry and
-a copy with D set. The watched lookup carries the time it has left as a sum
-over the phases still ahead of it, and the induction checks that its age
-plus that remainder never exceeds ``ResponseBound`` - 1.
+the guest-physical address, and a waiting store has a store miss entry of
+its own regime and a copy that is ready for it. The watched lookup carries
+the time it has left as a sum over the phases still ahead of it, and the
+induction checks that its age plus that remainder never exceeds
+``ResponseBound`` - 1.
 
 The remaining helper assertions tie the phases together. Each miss entry
-is in exactly one place (waiting to be sent, on the link, owed by the slice
-or named by the fill in the buffer), a candidate is the only waiting entry
-in ``WAIT_CAND`` and carries its waiter's miss, a waiting entry in
+is in exactly one place (waiting to be sent, on the link register, in the
+receive buffer, owed by the slice or named by the fill in the buffer), the
+buffer head has waited less than ``P`` cycles and a stalled link register
+no longer than the head, a candidate is the only waiting entry in
+``WAIT_CAND`` and carries its waiter's miss and regime, a waiting entry in
 ``WAIT_COPY`` has a replay of its port in stage 2, a waiting entry in
-``WAIT_FILL`` follows a fill popped in the cycle before, and the
-invalidation logic stays idle. The invariants of ``resp-safety`` are proved
-again here on the whole front end.
+``WAIT_FILL`` follows a fill popped in the cycle before, stores in stage 2
+and in the waiting entries keep the fixed rights, and the invalidation
+logic stays idle. The invariants of ``resp-safety`` are proved again here
+on the whole front end.
+
+``core_front-wide`` runs the same harness with eight waiting entries, more
+than the four fill copies of a TLB, so it also covers a fill held back
+because every copy of its TLB is in use. At ``P`` = 1 and ``F`` = 8 it gives
+``E`` = 109 and a ``ResponseBound`` of 2,222 cycles, by k-induction of depth 3
+in 279 s of CPU time and 444 s of wall time at the same load. It is not part
+of ``make formal`` because of that time.
 
 The cover task ``core_front-reach`` shows that the cases the bound is about
 occur: a watched lookup answered eight or more cycles after acceptance, a
-fill that answers two misses, a watched replay that misses again and a fill
-that names a miss after the buffer was free without it. With four waiting
-entries and four copies per TLB a fill is not held back in practice,
-because a waiter alone on its port is replayed at once.
+fill that answers two misses, a watched replay that misses again, a fill
+that names a miss after the buffer was free without it, a link register
+held while the receive buffer is full, and a store fill with D clear and no
+fault (steps 7 to 11). With four waiting entries and four
+copies per TLB a fill is not held back in practice, because a waiter alone
+on its port is replayed at once.
 
 Walk bound
 ----------
@@ -976,7 +1066,7 @@ These helper invariants are proved with it:
    * - ``helper_contexts``
      - phases and purposes are legal encodings, single-stage walks never
        enter the G stage, G-stage-only walks stay in it, and no context is
-       marked
+       marked while invalidations are off
    * - ``helper_cache_levels``
      - the non-leaf walk caches hold, compare and answer no level-0 entry
    * - ``helper_access_budget``
@@ -989,6 +1079,14 @@ These helper invariants are proved with it:
      - cycles since allocation are at most ``N`` + ``C`` for every answered
        access plus the current segment or memory wait, and at most
        ``A`` x (``N`` + ``C``) + ``C``
+   * - ``helper_calm``
+     - a marked walk has not restarted since the last invalidation, and it
+       restarts within ``C`` + ``N`` cycles of it. The walk count of any
+       other busy context lags the count since the last invalidation by at
+       most ``C`` + ``N``, and by nothing while invalidations are off
+   * - ``helper_refusal``
+     - a request is refused only while every busy context took its walk
+       before the refusal began, and never in the cycle after reset
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1006,6 +1104,114 @@ properties give exactly one result per walk request. Every request key
 on the slice rule that a miss entry sends no second walk before its
 result. The older ``result_for_walk`` of ``walk_sched-safety`` states the
 same at most one result, to a depth of 20 cycles.
+
+A request that the scheduler refuses (``walk_ready_o`` low) is held by the
+slice. ``refusal_in_bound`` shows that it is taken within the longest walk
+plus one cycle (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15). A
+request is refused only while the intake register is full and every
+context is busy, so it waits for the first context to free, and age
+priority among the contexts does not enter the figure. With ``W`` contexts
+and ``S`` slices the same argument gives at most ``S`` x (``B`` + 1)
+cycles, where ``B`` is the longest context hold, because the intake round
+robin serves at most ``S`` - 1 other slices first. That general figure is
+reasoning only. The proof has one slice and two contexts, and ``B`` is
+proved only for two contexts.
+
+Walks under invalidations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An invalidation marks every busy walk that it may touch. A marked walk
+restarts from the root when its step leaves P3 or its outstanding access
+returns, and the data of that access is dropped. While the operation is
+applied, from its first cycle to its acknowledgment, the scheduler grants
+no step and takes no walk into a context. A walk can therefore be delayed
+without limit by a stream of operations, and each one that marks it costs
+a whole walk.
+
+The tasks ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` run
+the same property module with the invalidation channel free under the
+channel rules (one operation at a time, its payload stable, held at least
+through the acknowledgment). Every count of the module starts again in each
+cycle in which an operation is applied, and the walk count also at a
+restart. So every bound above holds unchanged, counted from the later of
+the walk's allocation, its last restart and the acknowledgment of the last
+operation. The proofs choose this reading, and not a bound as a function
+of the operations in the window. ``calm_in_bound`` then bounds the whole
+walk from the later of its allocation and the last acknowledgment, which
+covers the restart as well. A marked walk restarts within ``R`` = ``C`` +
+``N`` cycles of the acknowledgment, so the result is pushed within the
+walk bound plus ``R``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 21 21
+
+   * - Regime
+     - ``R`` at ``N`` = 2
+     - ``R`` at ``N`` = 15
+     - From the last acknowledgment at ``N`` = 2
+     - From the last acknowledgment at ``N`` = 15
+   * - Bare
+     - 9
+     - 22
+     - 14
+     - 27
+   * - Sv39, or Sv39x4 alone
+     - 9
+     - 22
+     - 68
+     - 159
+   * - Sv48, or Sv48x4 alone
+     - 9
+     - 22
+     - 77
+     - 181
+   * - Sv39 over Sv39x4
+     - 19
+     - 32
+     - 870
+     - 1,455
+   * - Sv48 over Sv48x4
+     - 19
+     - 32
+     - 1,155
+     - 1,935
+
+The refused request is bounded in the same way. It is taken within the
+longest walk plus ``R`` plus one cycle of the last acknowledgment or of its
+first refusal, whichever is later (1,158 cycles at ``N`` = 2 and 1,938 at
+``N`` = 15). The bound from a request to its result (``result_in_bound``)
+is left out of these two tasks, because an operation also holds a walk in
+the intake register.
+
+If the bound is wanted as a function of the operations instead, note that
+an operation that does not mark a walk costs it only the cycles in which
+the operation is applied, while one that marks it costs up to the whole
+walk done so far plus ``R``. Neither form is proved in that shape.
+
+Grant wait with stalled ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``walk_bound-stall_inv`` lets the result and memory-request ports stall for
+up to two cycles at a time, with invalidations on. It proves that a context
+that is ready to step waits at most one cycle for its grant, counted from
+the later of the cycle it became ready and the last acknowledgment
+(``grant_in_bound``),
+together with ``result_once`` and ``accesses_in_bound``. The time budgets
+of the other walk bounds are written for ports that are always ready, so
+they are left out of this task (``ALP_WALK_PROOF_STALLS``). The induction has depth 12 and needs
+one invariant more, that the result queue and the step pipeline together
+never hold more than the result queue's four entries. The result queue may
+then hold up to four results, and every held one is still counted as a
+holder of its walk.
+
+So with two contexts the stalls never hold a ready context back beyond the
+one cycle in which the other context takes the grant. The memory queue
+cannot, because a context that is ready to step has no access queued. For
+the result queue the proof shows it, but the reason was not worked out by
+hand. With the bound set to 0 the base case fails, so the task can fail.
+Counted in every cycle, the wait is not bounded, because of the operations
+(see "Not covered by the response and walk proofs").
 
 Environment
 ~~~~~~~~~~~
@@ -1033,8 +1239,13 @@ environment:
    * - walk requests
      - a slice sends a miss entry again only after its result
    * - ports
-     - the result and memory-request ports are always ready, and
-       invalidations are off, because a marked walk restarts
+     - the result and memory-request ports are always ready, except in
+       ``walk_bound-stall_inv``, where each may stall for up to two cycles
+       at a time
+   * - invalidations
+     - off, except in the ``_inv`` tasks, where the channel presents one
+       operation at a time with a stable payload and holds it at least
+       through the acknowledgment
 
 The task ``walk_bound-cover`` shows that both contexts can walk at once,
 that a ready context waits for the other, that a segment can take eight
@@ -1060,16 +1271,33 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 105 s
-     - 117 s
+     - 104 s
+     - 198 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 114 s
-     - 258 s
+     - 98 s
+     - 150 s
+   * - ``walk_bound-progress_inv`` (``N`` = 2, invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 82 s
+     - 116 s
+   * - ``walk_bound-latency_inv`` (``N`` = 15, invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 73 s
+     - 109 s
+   * - ``walk_bound-stall_inv`` (``N`` = 2, invalidations, stalls, k = 12)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 221 s
+     - 272 s
 
 The times were measured with one other proof running beside each on a
-shared machine. The module was checked against these faults, each put into
+shared machine at a load average of 20 to 30. Earlier runs of the first two,
+before the invalidation and refusal properties were added, took 105 s and
+114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
 
 .. list-table::
@@ -1090,61 +1318,171 @@ a scratch copy of the RTL:
      - the induction fails on ``accesses_in_bound``
    * - a G-stage pointer that keeps its level
      - the induction fails on ``helper_access_budget``
+   * - a marked walk that restarts in P3 stays marked
+     - ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` fail in
+       the induction on ``helper_calm``, and a BMC run of the same setting with the
+       induction helpers reaches a failure of ``helper_calm`` at step 13
+   * - a first-stage re-read after every compare, matching or not
+     - ``walk_sched-sv39`` fails in the induction on ``accesses_in_bound``
+       and ``helper_access_budget``, and ``walk_sched-sv48`` on
+       ``helper_access_budget``
+   * - a G-stage re-read after every compare that does not fault
+     - ``walk_sched-sv39x4`` and ``walk_sched-sv48x4`` fail in the induction
+       on ``accesses_in_bound`` and ``helper_access_budget``. The former
+       BMC setting of ``walk_sched-sv39x4`` (abc ``bmc3``, narrowed
+       requests, no helpers) fails ``context_in_time`` itself at step 61
+   * - the result-queue credit check counts the queue as two entries deep
+     - ``walk_bound-stall_inv`` fails in the induction on
+       ``grant_in_bound`` and ``helper_segment_budget`` (its base case, 12
+       cycles from reset, passes)
+   * - the intake register refuses a request in the cycle in which it
+       hands its walk to a freed context
+     - ``walk_bound-progress`` fails in the induction on
+       ``helper_refusal``. The fault adds only a cycle to the wait, so the
+       invariant fails and not ``refusal_in_bound``. No single-line fault
+       was found that lengthens the wait without first breaking the walk
+       holders or the walk bounds
 
-Bounded proofs of one walk
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Single walks
+~~~~~~~~~~~~
 
-The earlier proofs ``walk_sched-sv39``, ``-sv48``, ``-sv39x4`` and
-``-sv48x4`` check by BMC that one walk in flight ends within 56 cycles
-(Sv39 and Sv39x4) or 64 cycles (Sv48 and Sv48x4) at ``N`` = 2, with one
-refused compare allowed in the run. They are kept. Their harness passes
-only the bits of a request and of a PTE that steer a walk (the lowest bit of
-each table index, the top address bit, one bit of the ASID and VMID, all
-PTE flags, PBMT, N, one reserved bit and the low four page-number bits),
-and the table roots are zero. The induction proofs take every bit of a
-request and of a PTE, and their cover task uses the narrowing.
+``walk_sched-sv39``, ``-sv48``, ``-sv39x4`` and ``-sv48x4`` show that a
+context that takes a walk is idle again within 56 cycles (Sv39, or Sv39x4
+alone) or 64 cycles (Sv48, or Sv48x4 alone) at ``N`` = 2, while the slice
+sends a walk only when no other walk is in flight. The property is
+``context_in_time`` of the scheduler property module, the same that the
+walk unit and top-level tests run. Each task pins the regime of every walk
+and proves the property by k-induction of depth 3 over the invariants of
+the walk progress module, bound beside it. Two invariants of the harness
+tie the two modules together: the context hold count of the scheduler
+module runs one behind the walk count of the progress module
+(``helper_hold_link``), and every held walk keeps the pinned regime
+(``helper_regime_kept``).
+
+With one walk in flight no context waits for a grant, so the progress
+module takes four cycles a step instead of five (``ALP_WALK_PROOF_SINGLE``).
+Then ``C`` = 5 and ``D`` = 4, and the same run proves that the result is
+pushed within 46 cycles of the allocation (Sv39, Sv39x4) or 53 cycles
+(Sv48, Sv48x4), which is what makes 56 and 64 hold, and that a ready
+context is granted in the cycle in which it becomes ready.
+
+These tasks replace the bounded runs that checked the same property by BMC
+(abc ``bmc3``) to depths of 64 and 72 cycles from reset. Those runs passed
+only the bits of a request and of a PTE that steer a walk and allowed one
+refused compare in the whole run. The induction takes every bit of a
+request and of a PTE, allows one refused compare in every walk, and holds
+in every reachable state.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 24 16 10 14 14
+   :widths: 22 12 20 14 16 16
 
-   * - Regime
-     - Proof
-     - Bound at ``N`` = 2
-     - Depth
+   * - Proof
+     - Bound
      - Engine
-     - CPU time
-   * - Sv39
-     - ``walk_sched-sv39``
+     - Depth
+     - Before (BMC, CPU)
+     - After (CPU, wall)
+   * - ``walk_sched-sv39``
      - 56 cycles
-     - 64
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 333 s
-   * - Sv48
-     - ``walk_sched-sv48``
+     - 42 s, 85 s
+   * - ``walk_sched-sv48``
      - 64 cycles
-     - 72
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 489 s
-   * - Sv39x4, G-stage only
-     - ``walk_sched-sv39x4``
+     - 45 s, 86 s
+   * - ``walk_sched-sv39x4``
      - 56 cycles
-     - 64
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 188 s
-   * - Sv48x4, G-stage only
-     - ``walk_sched-sv48x4``
+     - 52 s, 102 s
+   * - ``walk_sched-sv48x4``
      - 64 cycles
-     - 72
-     - BMC
+     - k-induction (Bitwuzla)
+     - unbounded
      - 448 s
+     - 49 s, 97 s
 
-The BMC engine is abc ``bmc3``. The CPU times were measured with three proofs
-in parallel on a shared machine, where wall times were three to four times
-longer. The first walk can be taken five cycles after reset, and with a
-depth of the bound plus eight cycles every walk taken in the first three
-cycles in which a walk can start is followed to its bound, with empty walk
-caches.
+The earlier CPU times were measured with three proofs in parallel, where
+wall times were three to four times longer. The new times were measured
+with one other proof beside each, on a shared machine at a load average of
+20 to 30.
+
+Store walk results
+~~~~~~~~~~~~~~~~~~
+
+``walk_store-dirty`` proves on the walk scheduler the rule that
+``slice-dirty`` assumes of the walk side: every result of a walk started for
+a store or AMO faults, carries a store fault, has a leaf that refuses the
+store, or has D set in every stage that its regime uses (a Bare regime needs
+none). The refusal is the front end's check with the privilege, SUM and
+VS-stage SUM of the walk request. The property module
+``formal/alp_walk_store_props.sv`` records these rights for every request
+key (slice and miss entry) when the scheduler takes the request, and
+checks every result that leaves on the result port.
+
+The proof runs in the harness of the walk bound proofs, with the same
+environment (memory answers within two cycles, at most one refused compare
+a walk, ports always ready, invalidations off), and binds the walk bound
+property module as well, so that its helper invariants (pipeline copies,
+result holders, legal contexts and the memory queue) are proved again in the
+same run. It is a k-induction of depth 3 (smtbmc with Bitwuzla).
+
+These helper invariants hold for every busy context of a store walk:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Statement
+   * - first-stage Svade
+     - a first-stage leaf that allows the store and has D clear comes with
+       Svadu on or with a store fault
+   * - Svadu only
+     - a first-stage A or D update, and a G-stage translation for one, are
+       made only with Svadu on for the first stage
+   * - final page
+     - once the final page is known, its G-stage leaf has D set, refuses
+       the store, or the walk carries a store fault or a first-stage leaf
+       that refuses the store
+   * - first-stage D update
+     - only a walk with a G stage has a final page, and a first-stage
+       update after it sets D and follows a G-stage leaf with D set or
+       without W
+   * - pending first-stage update
+     - an update in flight sets D, or the leaf has D set or refuses the
+       store, or it is an A update of a two-stage walk whose final page is
+       still to come. A refused compare clears the store fault, so this
+       holds without it.
+   * - G-stage update
+     - an update of the final page's G-stage leaf sets D unless the leaf
+       has it, refuses the store, or Svadu is off for the G stage
+   * - rights
+     - each busy context, the intake register and the step in P3 carry
+       the store flag, privilege, SUM and regime of the request recorded
+       for their key, and a result at the port or being pushed is ready
+       for a store of that key
+
+``walk_store-dirty`` took 102 s of CPU time and 104 s of wall time,
+run alone on a shared machine at a load average near 15. ``walk_store-reach``
+runs the same harness by BMC to 16 cycles. It passes on the design in 414 s
+of CPU time and is not part of ``make formal`` because of that time.
+
+The proof was checked against a scratch copy of the RTL in which a
+single-stage store walk never asks for a D update (``need_d`` tied low
+after the leaf decode). ``walk_store-dirty`` then fails in the induction at
+``helper_store_push``, and ``walk_store-reach`` finds a counterexample from
+reset at step 14 (the same check, made as the result is pushed). The
+simulation form ``alp_walk_store_result_ready`` fails with the same copy in
+``formal_sva_walk_store_ad``, ``formal_sva_walk_store_random`` and
+``formal_sva_top_store_random``. The top-level A/D race test does not reach
+the fault.
 
 Slice fills
 -----------
@@ -1168,6 +1506,20 @@ off for the whole run, and invalidations are off. In ``slice-dirty`` the D
 bits and the store fault of a result are free as well, except that a result
 of a store walk must fault, carry a store fault, refuse the store, or have
 D set in every stage that its regime uses.
+
+The tasks whose names end in ``_inv`` turn invalidations on. The harness
+then drives the channel by the rules that ``shootdown-channel`` proves: one
+operation at a time, numbered one past the epoch counter, held through the
+acknowledgment and for any time after it, and the counter moves when the
+operation leaves. Operations are of every kind, with the page and ASID bits
+that the links use, one free VMID bit, and tag-policy ranges over the two
+low host page bits or the full range. A walk result carries the epoch of its
+walk request, the epoch counter, or the number of the operation in progress,
+so the receipt check can drop it and a held result can be marked stale. The
+channel rules are proved on the shootdown controller
+(``shootdown-channel``). The rule on result epochs is not proved on the walk
+scheduler, and epochs between that of the walk request and the counter are
+not drawn.
 
 .. list-table::
    :header-rows: 1
@@ -1199,18 +1551,52 @@ D set in every stage that its regime uses.
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
      - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
+   * - ``slice-park``
+     - The invariants of the parked queue below. Once the queue offers its
+       head for a retry, the head is popped within 8 cycles.
+     - k-induction (Bitwuzla), k = 9, unbounded, 249 s
+   * - ``slice-merge_inv``
+     - ``slice-merge`` with invalidations on, so with walk results that the
+       receipt check drops, or that an operation marks stale during their
+       install, and that are walked again.
+     - k-induction (Bitwuzla), unbounded, 238 s
+   * - ``slice-bound_inv``
+     - The three bounds of ``slice-bound`` with invalidations on, each
+       counted from the later of its own start and the last cycle in which
+       an operation was on the channel, and for a miss entry and the misses
+       that joined it also from the entry's last re-walk. A walk that was
+       loaded while no operation was on the channel is never walked again.
+     - k-induction (Bitwuzla), unbounded, 275 s
+   * - ``slice-link_inv``
+     - ``slice-link`` with invalidations on, counted while no miss is parked
+       or being retried and no operation is on the channel.
+     - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
+       step passes in 532 s, but the base case does not get past step 14
+       within the limit of 900 s. ``slice-link_inv_base``, which is not
+       part of ``make formal``, checks the base case to 17 cycles by BMC
+       (ABC ``bmc3``) in 286 to 373 s, so the two runs
+       together complete the induction. ABC ``pdr`` did not finish within
+       900 s
 
-The proofs use k-induction with k = 4, except ``slice-link``, which needs
-k = 17 because its wait counter has no helper invariant. The induction rests on helper
-invariants that place each watched miss in exactly one of the stages, the
-parked queue, the waiter masks of the valid entries (less the cores that
-the walk fill has already answered) and the fill queues while it is owed a
-fill, and in none otherwise. For ``slice-dirty`` a watched store miss
-waits only on store entries, and the result, the walk fill and the queued
-fills of a store entry are ready for a store. Each valid miss
-entry is in exactly one step of its walk (pending, walk register, walk
-taken, result register, walk fill), and each step has a time bound in
-cycles since the entry was allocated.
+All slice tasks were run again on the current design with two of them in
+parallel, at a load average of about 30 on eight cores. The new tasks took
+the times in the table. The older ones took 108 s (``slice-safety``), 103 s
+(``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
+607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
+the five minutes that a proof of ``make formal`` should take.
+
+The proofs use k-induction with k = 4, except ``slice-link`` and
+``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
+k = 9, because their wait counters have no helper invariant. The induction rests
+on helper invariants that place each watched miss in exactly one of the
+stages, the parked queue, the waiter masks of the valid entries (less the
+cores that the walk fill has already answered) and the fill queues while it
+is owed a fill, and in none otherwise. For ``slice-dirty`` a watched store
+miss waits only on store entries, and the result, the walk fill and the
+queued fills of a store entry are ready for a store. Each valid miss entry
+is in exactly one step of its walk (pending, walk register, walk taken,
+result register, walk fill), and each step has a time bound in cycles since
+the entry was allocated.
 
 The bound of 44 cycles is the sum of its parts. A miss is in S2, S3 and S4
 in its first three cycles after the pop. A miss that hits in S3 is filled
@@ -1254,87 +1640,207 @@ can fail:
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
        passes the same check to 13 cycles
+   * - a parked miss is retried only when no link offers a lookup
+     - ``slice-park`` fails in the induction at ``retry_pop_in_time``
+   * - the receipt check also drops a result as new as the newest history
+       entry
+     - ``slice-bound_inv`` fails in the induction at
+       ``fresh_not_rewalked``
+   * - the walk fill sends a result that an operation marked stale during
+       its install, and the entry also walks again
+     - ``slice-merge_inv`` fails in the induction at ``helper_entry_step``
+       and ``helper_entry_open``
+   * - lookups of core 1 wait while the slice history holds an operation
+     - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
 
-The bound on a miss that is parked is not proved. Parked misses are retried
-in order once an entry is freed or allocated, and a retried miss that finds
-no free entry in S4 is parked again at the tail, which the misses retried
-after it reach later, so the queue keeps its order. The wait of a parked
-miss is therefore bounded by the lifetimes of the entries that the misses
-ahead of it take, but this argument needs an invariant on the order of the
-parked queue that was not written. The task ``slice-whole`` checks the
-watched miss, parked or not, against a bound of 36 cycles by BMC to 46
-cycles. It does not get past frame 42 within ten minutes, so it is not part
-of ``make formal``.
+Parked misses
+~~~~~~~~~~~~~
 
-Composition of the response and walk proofs
--------------------------------------------
-
-The walk bounds assume that the memory port answers within ``N`` cycles.
-``mem_port-bound`` proves that the port answers every accepted request
-within 15 cycles when the AXI subordinate and the check port answer within
-one or two cycles and every ready is asserted. ``walk_bound-latency``
-proves the walk bounds with that figure as ``N`` (the last column of the
-table above).
-
-The front-end bound rests on these obligations of the slice, each of which
-must be proved on the slice for the composition to hold:
+A miss that can neither merge nor allocate in S4 is parked in a ring of
+eight slots, in the order in which misses reach S4. An allocation or a free
+loads the retry credit with the number of parked misses. While credit is
+left, or while more entries are free than retries in S2 to S4, S1 takes the
+head of the ring ahead of new lookups. A retry can hit in S3, or merge or
+allocate in S4, and otherwise it is parked again at the tail. ``slice-park``
+proves these invariants of the ring, with the helpers of ``slice-bound``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 60 32
+   :widths: 26 74
 
-   * - No.
-     - Obligation on the slice, per core
+   * - Invariant
+     - Statement
+   * - ``helper_park_count``
+     - The parked misses and the lookups in S2 to S4 number at most eight,
+       and the tail is the head plus the count. New lookups wait while eight
+       are held.
+   * - ``helper_retry_credit``
+     - The retry credit never exceeds the number of parked misses, so one
+       round retries each parked miss at most once, in ring order.
+   * - ``park_reserved``
+     - A miss that is not a retry allocates an entry only while more entries
+       are free than misses parked and retries in S2 to S4. An entry that
+       frees therefore goes to a parked or retried miss first.
+   * - ``retry_pop_in_time``
+     - Once the ring offers its head for a retry, the head is popped within
+       8 cycles. Only an install request, its write slot, a full fill queue
+       of the head's core or a walk fill waiting to send to that core holds
+       it back.
+
+It follows that after an entry is freed, each miss parked at that time is
+retried within 8 cycles of the one ahead of it. This is derived from the
+invariants and is not asserted.
+
+The ring does not bound the wait of a parked miss, because a retry loses its
+place. A retried miss that is parked again goes to the tail, behind every
+miss that reached S4 while the retry was in S2 to S4. A miss that was popped
+from a link just before a round started can therefore pass a parked miss
+retried in that round, and it is ahead of that miss when the next entry
+frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla, 43 to 137 s,
+not part of ``make formal``) reaches this at step 21 and writes its trace: a
+watched miss that was parked is parked again after a miss popped from a link
+later than it has taken a miss entry. Whether the passing can repeat without
+end, which would hang the parked miss, was not decided. No proof bounds the
+fill of a parked miss, and none bounds the pop of a request link while
+misses are parked, because a link waits while eight misses are parked or in
+S2 to S4.
+
+The task ``slice-whole`` checks the watched miss, parked or not, against a
+bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
+within ten minutes, so it is not part of ``make formal``.
+
+Bounds under invalidations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With invalidations on, the receipt check can drop a walk result, an
+operation can mark a held result stale during its install, and the entry
+then walks again. Sweep reads also take S1 slots ahead of lookups. No bound
+holds while overlapping operations keep arriving, so ``slice-bound_inv`` and
+``slice-link_inv`` count from the last cycle in which an operation was on
+the channel. An operation leaves the channel when every target has
+acknowledged it, so this is the cycle in which the last operation completed.
+The counts restart while an operation is on the channel, and a miss entry's
+count and the count of every miss that joined it also restart when the entry
+walks again.
+
+A walk that is loaded into the walk register while no operation is on the
+channel carries the epoch counter, and no history entry is newer, so
+``fresh_not_rewalked`` shows that it is never walked again. After the last
+operation each entry therefore walks again at most once. Its first walk
+ends within 40 cycles of that operation, and the second within 40 cycles
+of the re-walk, so a miss that is never parked is filled within
+40 + 44 = 84 cycles of the later of its pop and the completion of the last
+operation. This sum is derived from the proved bounds and is not asserted.
+The helper invariants add that acknowledged operations sit in the history
+newest first, one epoch apart, that a walk loaded since the last operation
+carries the epoch counter in the walk register, at the walk side, in the
+result register and in the walk fill, and that a dropped result recorded
+for an entry still covers the entry's page.
+
+Chain from a lookup to its answer
+---------------------------------
+
+A lookup that a core port accepts is answered exactly once, within a bound,
+only if every unit on its path keeps its part. The chain below follows a
+lookup that misses in the L1 through the link, the slice, the walk
+scheduler and back. Each step names the proof that shows it and the
+assumptions that proof makes, and each assumption names the proof that
+discharges it, or says that none does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 22 32
+
+   * - Step
+     - What holds
      - Proved by
-   * - S1
-     - A fill names only misses that the slice has popped and not yet
-       filled, and each popped miss is named by at most one fill.
-     - ``slice-safety``, without bound
-   * - S2
-     - The misses that one fill names are of one page and one walk context.
-     - ``slice-merge`` for the waiters of a walk fill, whose entry covers
-       the page and context of each of them. A hit fill names one miss.
-   * - S3
-     - Every popped miss is named by a fill by the ``FillLatency``-th cycle
-       in which the core's fill receive buffer can take a fill (8 in
-       ``core_front-bound``, 44 in ``core_front-matched``).
-     - not proved (``slice-bound`` proves 44 cycles for a miss that is not
-       parked, with fill links that are always ready)
-   * - S4
-     - The request link is ready in every cycle.
-     - not met by the design. ``slice-link`` proves a weaker form while no
-       miss is parked (below).
-   * - S5
-     - A fill that names a store miss has D set in both stages.
-     - ``slice-dirty``, without bound, in the form below, assuming the
-       same of every store walk result
+     - Its assumptions, and what discharges them
+   * - 1
+     - A response for the watched tag comes only while it is outstanding,
+       and never on two ports in one cycle.
+     - ``resp-safety``, without bound
+     - none on other units
+   * - 2
+     - Every accepted lookup is answered within ``ResponseBound`` cycles,
+       a formula in ``P`` and ``F`` (902 cycles at ``P`` = 1 and ``F`` = 8,
+       5,474 at ``P`` = 16 and ``F`` = 44).
+     - ``core_front-bound``, ``core_front-matched``, without bound
+     - steps 3 to 6, stores of one privilege and SUM, invalidations off
+   * - 3
+     - The head of the request link is popped within ``P`` cycles.
+     - ``slice-link`` gives ``P`` = 16
+     - only in cycles where no miss is parked or retried, with fill links
+       always ready. ``slice-park`` proves that a parked miss offered for a
+       retry is popped within 8 cycles, but while a miss is parked nothing
+       bounds the pop. With invalidations on, the same form counted only
+       while no operation is on the channel holds by the inductive step of
+       ``slice-link_inv`` and the base case of ``slice-link_inv_base``.
+   * - 4
+     - A popped miss is named by a fill within ``F`` cycles in which the
+       core's fill buffer is free.
+     - ``slice-bound`` gives ``F`` = 44 cycles from the pop
+     - only for a miss that is never parked, with fill links always ready,
+       and with a walk side that answers every walk request within two
+       cycles. Neither the parked case, nor a stalled fill link, nor the
+       time of a real walk (step 7) is discharged. With invalidations on,
+       ``slice-bound_inv`` proves the same figures counted from the latest
+       of the pop, the completion of the last operation and the last
+       re-walk of the miss's entry (84 cycles from the later of the pop and
+       the completion, derived). A parked miss has no proved bound and can
+       be passed by later misses (``slice-overtake``).
+   * - 5
+     - A fill names only popped misses that are still owed one, each at
+       most once, and all misses that one fill names share a page and walk
+       context.
+     - ``slice-safety`` and ``slice-merge``, without bound
+     - the slice harness rules ("Slice fills")
+   * - 6
+     - A fill that names a store miss faults, carries a store fault, has a
+       leaf that refuses the store, or has D set in every stage that its
+       regime uses.
+     - ``slice-dirty``, without bound
+     - every result of a store walk has the same form (step 8), and the
+       tag engine passes the result's permissions, D bits and faults on
+       unchanged or adds an access fault. The tag engine part is read from
+       the RTL and not proved.
+   * - 7
+     - Every walk request gets exactly one result, within 2,279 cycles of
+       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
+     - ``walk_bound-progress``, ``walk_bound-latency``, without bound
+     - the memory port answers within ``N`` = 15 cycles, which
+       ``mem_port-bound`` proves when the AXI subordinate and the check port
+       answer within one or two cycles and every ready is asserted. Memory
+       refuses at most one compare a walk, the result and memory-request
+       ports are always ready, and invalidations are off (not discharged).
+   * - 8
+     - Every result of a store walk faults, carries a store fault, has a
+       leaf that refuses the store, or has D set in every stage that its
+       regime uses, for the privilege and SUM of the request.
+     - ``walk_store-dirty``, without bound
+     - the environment of step 7, whose helper invariants are proved
+       again in the same run
 
-S3 counts only cycles in which the buffer is free, because the front end
-can hold a fill for up to ``B`` cycles while its copies are in use. A slice
-bound proved with an always-ready fill link meets S3 only if the slice also
-keeps its order when the link stalls. S4 is stronger than the credit flow
-of the link, which can stall a miss, so the send bound above holds only for
-a slice that takes a miss in every cycle. A request link holds two misses
-and an L1 can have eight outstanding, so the link does fill up. What the
-slice gives is that the head of the link is popped within 16 cycles while
-no miss is parked or retried (``slice-link``), so the link is never refused
-for more than 17 cycles in a row in that case. The front-end harness could
-assume that form instead of S4. Nothing bounds the wait while a miss is
-parked, because retries of parked misses and the park space both hold back
-new lookups.
+The chain closes for a lookup whose misses are never parked in the slice,
+with fill links that never stall and with invalidations off, except at
+step 4, where the slice's fill bound counts a walk side that answers in two
+cycles. A composed figure for a real walk needs a slice fill bound that
+takes the walk and tag join times as a parameter, and none has been proved.
+Note also that step 4 counts cycles from the pop, while the front end counts
+only cycles in which its fill buffer is free. The two agree only if the
+slice keeps its order when a fill link stalls.
 
-S5 leaves out store fills that carry a store fault with D clear (Svade),
-which the front end answers with the fault. S5 as written does not hold in the design. A walk for a store
-that the leaf refuses (W clear, or a U page under the privilege and SUM
-of the miss) leaves D clear without a fault, because the store fails the
-permission check of the front end and is answered with a page fault.
-``slice-dirty`` proves S5 in the form that the permission check of the
-front end uses: the fill faults, carries a store fault, refuses the store,
-or has D set in every stage that its regime uses (a Bare regime needs
-none). It assumes the same of every result of a store walk, which is an
-obligation on the walk scheduler that is not proved there. The front-end
-harness assumes D set in both stages of every store fill, which is
-stronger than the slice gives.
+With invalidations on, the front-end bound has not been proved. The form it
+would take is a bound counted from the acknowledgment of the last operation
+that overlaps the lookup, because a refused fill and a stale copy both send
+the miss again, and an operation can arrive in every round.
+
+Step 2 needs step 3 in the form stated, which is stronger than the credit
+flow of the link. A request link holds two misses and an L1 can have eight
+outstanding, so the link does fill up, and the front end then waits for the
+slice's pop.
+
+Response and walk properties in simulation
+------------------------------------------
 
 The file list ``formal/sim/top_sva.f`` binds the core front-end, walk
 scheduler and slice property modules into the top-level testbench, and
@@ -1364,6 +1870,30 @@ fails on ``alp_l2_slice_store_dirty``. The walk-fill and step bounds of
 ``slice-bound`` are helper invariants of the proof and have no simulation
 form.
 
+The properties of ``slice-park``, ``slice-link``, ``slice-link_inv`` and
+``slice-bound_inv`` have these simulation forms, with bounds of 65,535
+cycles unless a define sets them (``ALP_SLICE_RETRY_BOUND``,
+``ALP_SLICE_LINK_BOUND``, ``ALP_SLICE_ENTRY_BOUND``):
+``alp_l2_slice_retry_in_time``, ``alp_l2_slice_retry_credit``,
+``alp_l2_slice_park_reserved``, ``alp_l2_slice_link_pop_in_time`` (counted
+while no miss is parked or retried and no operation is on the channel),
+``alp_l2_slice_fresh_not_rewalked`` and ``alp_l2_slice_entry_restart_in_time``
+(counted from the latest of the allocation, the last operation on the
+channel and the entry's last re-walk). The fill of every miss is checked by
+``alp_l2_slice_fill_in_time`` from its pop. ``formal/sim/slice_unit_sva.f``
+binds the property module into the slice testbench, and
+``formal/sim/tests.list`` runs it in the slice park, park order, random and
+invalidation race tests, where misses are parked and retried and walk
+results are dropped by the receipt check. These checks were seen to fail:
+``formal_sva_slice_random`` fails on ``alp_l2_slice_retry_in_time`` with
+``ALP_SLICE_RETRY_BOUND`` set to 2, and on
+``alp_l2_slice_link_pop_in_time`` with ``ALP_SLICE_LINK_BOUND`` set to 2.
+``formal_sva_slice_inv_race`` fails on
+``alp_l2_slice_entry_restart_in_time`` with ``ALP_SLICE_ENTRY_BOUND`` set
+to 3, and on ``alp_l2_slice_fresh_not_rewalked`` with a scratch copy of the
+RTL whose receipt check also drops a result as new as the newest history
+entry.
+
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
 top-level tests run. In simulation it checks that a result comes only for a
@@ -1383,28 +1913,83 @@ that re-reads the PTE after every matching compare (a fault the test itself
 did not notice), and the result check with a copy that pushes a result with
 every A/D update.
 
+The store walk property runs as ``alp_walk_store_result_ready`` in the
+walk unit tests (``formal/sim/walk_store_sva.f``: A/D updates, random,
+two-stage and invalidation tests) and in the top-level A/D race and random
+tests (``formal/sim/top_store_sva.f``). There it checks every result that
+leaves the walk scheduler, with walks restarted by invalidations included.
+The front-end harness parameters have no simulation form, because the
+top-level testbench drives the real slice and crossbar.
+
+Two more checks of the same module follow the invalidation tasks. A walk
+pushes its result within ``ALP_WALK_CALM_BOUND`` cycles (16,383 unless set)
+of the later of its allocation and the last acknowledgment
+(``alp_walk_bound_calm``), and a refused walk request is taken within
+``ALP_WALK_REFUSAL_BOUND`` cycles (16,383 unless set) of its first refusal
+or of the last acknowledgment (``alp_walk_bound_refusal``). Both use the
+counts of the proofs. The first fails in ``walk_inv`` with a bound of 8,
+and the second in ``formal_sva_top_random`` with a bound of 2, so both can
+fail. With the defaults all seven walk and top-level tests of
+``formal/sim/tests.list`` that bind the module pass. The grant bound of
+``walk_bound-stall_inv`` runs as the grant check above, which counts every
+cycle and so also the cycles in which an operation is applied.
+
 Not covered by the response and walk proofs
 -------------------------------------------
 
-* The walk bounds exclude invalidations, which restart a marked walk, and
-  allow one refused compare per walk. The proofs assume that the result and
-  memory-request ports are always ready.
-* The unbounded grant bound holds for two contexts with those ports ready.
-  With ready stalls and invalidations, the grant bound of
-  ``walk_sched-safety`` (14 cycles) is proved to a depth of 20 cycles only.
+* The walk bounds allow one refused compare per walk and assume that the
+  result and memory-request ports are always ready. With invalidations on
+  they count from the acknowledgment of the last operation, so they bound
+  nothing while operations keep arriving.
+* The unbounded grant bound of one cycle holds for two contexts, with the
+  ports ready (``walk_bound-progress``) or stalled for up to two cycles
+  (``walk_bound-stall_inv``), counted from the last acknowledgment. The
+  other walk bounds are not proved with stalled ports. The grant bound of
+  ``walk_sched-safety`` (14 cycles, counted in every cycle) is proved to a
+  depth of 20 cycles only, and it does not hold beyond. The same task run by BMC to 28 cycles fails ``step_in_time`` at
+  step 20. Under the channel rules an operation may follow the last one's
+  acknowledgment with a single free cycle between them, and in the trace
+  three operations come that way. The older walk takes the grant in both
+  free cycles, so the younger one waits 14 cycles. If every operation also
+  marks the older walk, it restarts in P3 and is ready again by each free
+  cycle, and the younger walk is never granted (found by reasoning, not
+  run). At the top level the scheduler's starving flag should stop this
+  after four restarts, because the shootdown controller then holds the
+  next operation until the walk has filled, but no proof covers that.
+* The wait of a refused walk request is proved for one slice and two
+  contexts only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
-* The bound on every lookup at the core front end holds only under the
-  slice obligations S3 and S4 above, which are not proved on the slice, and
-  with invalidations off. In simulation the bound is 65,535 cycles.
+* The front-end bound takes the slice's pop and fill bounds as parameters.
+  The slice proves them only for misses that are never parked, with fill
+  links that are always ready and a walk side that answers within two
+  cycles (steps 3 and 4 of the chain). With invalidations on no front-end
+  bound is proved. In simulation the bound is 65,535 cycles.
+* The front-end bound and ``slice-dirty`` hold the privilege and SUM of
+  every store fixed. The L1 miss entries merge stores that differ in these,
+  and the one that the leaf allows can then get a fill with D clear and
+  miss again. By reasoning, this can repeat without bound while refused
+  stores to the page keep coming. The slice rule that a store joins only a
+  store walk of the same privilege and SUM, or of an S-mode store with SUM
+  set, is not proved. It is checked in simulation by ``slice_store_priv``
+  and by the assertions ``alp_l2_miss_merge_store`` and
+  ``alp_l2_miss_open_unique``.
+* ``walk_store-dirty`` runs with invalidations off and at most one refused
+  compare a walk. The simulation form covers walks restarted by
+  invalidations.
+* The tag engine's pass-through of a walk result's permissions, D bits and
+  faults to the slice is read from the RTL and not proved.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready.
-* S5 rests on the walk scheduler giving a store walk a fault, a store
-  fault, a leaf that refuses the store, or D set in every stage that its
-  regime uses, which is not proved on the walk scheduler. The harness holds
-  the privilege, SUM and MXR of every miss fixed, so it does not cover two
-  stores with different privilege or SUM that join one miss entry (the
-  lookup key leaves these out). The second can then get a fill with D clear
-  that it is allowed to use and miss again.
+  retried, with fill links that are always ready. Its form with invalidations
+  on is proved in two runs, because its task in ``make formal`` times out.
+* The slice bounds with invalidations on count from the completion of the
+  last operation. While overlapping operations keep arriving, a miss entry
+  can walk again after each of them, and no bound is proved. The walk side
+  of the harness answers within two cycles whatever the operations do, so
+  the restarts of the walk scheduler are not part of these bounds.
 * The slice bound covers misses that are never parked. A parked miss has
-  no proved bound.
+  no proved bound, and a miss popped later can pass it (see "Parked
+  misses").
+* The slice proofs run at two miss entries, eight park slots and a walk
+  side that answers within two cycles. The figures of 40 and 44 cycles are
+  not proved as functions of the entry count or the walk latency.

@@ -15,36 +15,58 @@ Features and checks not yet built
    * - Item
      - Reason
    * - Layout (``make pnr``)
-     - Not run. The whole top is about 2.15 million cells, so layout will have
-       to run unit by unit or at reduced sizes. Timing so far is the
+     - Not run. The whole top is about 1.59 million cells, so layout will
+       have to run unit by unit or at reduced sizes. Timing so far is the
        synthesis estimate only.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
-       filled within 44 cycles of its pop. A miss that is parked has no
-       proved bound, because the order invariant of the parked queue has not
-       been written. The core front-end bound assumes a fill for every miss
-       within that figure (S3 in ``doc/formal.rst``), a request link that is
-       ready in every cycle (S4) and store fills with D set in both stages
-       (S5). The slice meets only weaker forms: it pops a waiting miss within
-       16 cycles while no miss is parked (``slice-link``), and a store fill
-       faults, refuses the store or has D set in every stage that its regime
-       uses (``slice-dirty``). A store that the leaf refuses gets a fill with
-       D clear and no fault, which the front end answers with a page fault,
-       so the front-end bound does not cover it. The assumption of
-       ``slice-dirty`` on store walk results is not proved on the walk
-       scheduler.
+       filled within 44 cycles of its pop, and ``slice-link`` that the head
+       of a request link is popped within 16 cycles while no miss is parked
+       or retried. A parked miss has no proved bound, and nothing bounds the
+       pop while a miss is parked. ``slice-park`` proves the order invariant
+       of the parked queue and that an offered retry is popped within 8
+       cycles, but a retried miss that is parked again can be passed by later
+       misses (see the weakness below), so the queue order gives no bound. The front-end bound (``core_front-bound``,
+       ``core_front-matched``) takes the pop bound and the fill bound as
+       parameters and store fills in the form that ``slice-dirty`` proves,
+       whose own assumption on store walk results ``walk_store-dirty`` now
+       proves. The chain is still open in three places: the parked case,
+       fill links that stall (the slice proofs keep them ready, the front
+       end counts only cycles in which its fill buffer is free), and the
+       walk time, because the slice's fill bound counts a walk side that
+       answers within two cycles. The tag engine's pass-through of
+       permissions, D bits and faults is read from the RTL, not proved.
+   * - ``slice-link_inv`` times out
+     - The link pop bound with invalidations on does not finish in
+       ``make formal``. Its inductive step passes at k = 17 in 532 s, but the
+       base case does not get past step 14 within the limit of 900 s. The
+       base case was checked apart by ``slice-link_inv_base`` (BMC to 17
+       cycles, 286 s), which is not part of ``make formal``, so the bound
+       holds by two runs only. ``make formal`` runs the task as an open
+       proof that reports its result without failing the target.
    * - Proofs with invalidations off
-     - The front-end, slice and walk bounds and the slice merge proof run
-       with invalidations off, because a refused fill or a marked walk
-       repeats its work. Merging and the fill of every miss under fences are
-       checked in simulation only (``formal_sva_slice_fence``,
-       ``formal_sva_slice_r2``).
+     - The front-end bound and the store walk proof run with invalidations
+       off, because a refused fill or a marked walk repeats its work. No
+       front-end bound with invalidations on has been proved. It would have
+       to count from the acknowledgment of the last operation that overlaps
+       the lookup, because an operation can refuse the fill of every round.
+       The slice bound and merge proof also run with invalidations on
+       (``slice-bound_inv``, ``slice-merge_inv``), but the bound counts only
+       from the completion of the last operation, and no bound is proved
+       while overlapping operations keep arriving. The walk bounds
+       are also proved with invalidations on (``walk_bound-progress_inv``,
+       ``walk_bound-latency_inv``), but counted from the acknowledgment of
+       the last operation, so they bound nothing while operations keep
+       arriving.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
-       ready stalls and invalidations the step grant bound is proved to a
-       depth of 20 cycles only (``walk_sched-safety``). The wait of a walk
-       request for a free context is not bounded by a proof.
+       ready stalls only the step grant bound is proved without a depth
+       limit, and counted from the last acknowledgment
+       (``walk_bound-stall_inv``). Counted in every cycle it is proved to 20
+       cycles only (``walk_sched-safety``) and fails at 21. The wait of a
+       refused walk request for a free context is proved for one slice and
+       two contexts only.
    * - Bounded proofs
      - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
        refused fill answers nobody) is bounded at 8 cycles. The slice receipt
@@ -111,6 +133,18 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
+   * - ``slice_park_starve``, ``slice_park_starve_seed2``,
+       ``slice_park_starve_seed3``
+     - A parked slice miss can be overtaken by more misses popped after it
+       than the slice has park slots. In 76 rounds per seed, with every miss
+       entry held by walks, walks released one at a time and new misses from
+       all eight cores parking around one target, a target was overtaken up
+       to 18, 12 and 21 times (seeds 1, 2 and 3), and 5, 4 and 8 rounds
+       reached the eight park slots. A retry that finds no free entry parks
+       again at the tail, behind the misses that parked while it was in
+       flight, and those are retried first. Every target was still filled
+       while its stream ran, at most 382 cycles after its pop, so the runs
+       show no miss waiting without end, but they do not bound the wait.
 
 Targets
 -------
@@ -142,12 +176,14 @@ Targets
      - Met: finished within 323 cycles while slice lookups kept 0.64 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis only, by the synthesis tool's layout estimate: +138
+     - Met in synthesis only, by the synthesis tool's layout estimate: +10
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -239 ps, the core front end -112 ps (the fill path, which is the
-       L2-hit loop) and the slice -9 ps. Layout must buffer these wide nets,
-       and no layout timing exists.
+       shows -355 ps, the core front end -89 ps and the slice -130 ps. Layout
+       must buffer these wide nets. The estimate takes the clock behind each
+       clock gate as ideal like the rest, so the delay of the gate is left to
+       the clock tree of the layout. Hold is not timed before layout, and no
+       layout timing exists.
 
 Deviations from the ISA
 -----------------------
@@ -177,26 +213,35 @@ Weaknesses
    * - Item
      - Reason
    * - Area
-     - The whole top is about 2.15 million cells and 387,000 flops
-       (``make synth``). Much of it is one hold multiplexer per stored bit,
-       because the cell library has no enable flop and the design has no
-       clock-gate wrapper. The eight core front ends are 57% of the cells,
-       and a third of each is the 48-entry DTLB CAM compared for two lookups
-       a cycle. Since the first run the core front end was cut by 14% and
-       the walk scheduler by 12% in cells, and the slice by 19% before its
-       RAM macros.
+     - The whole top is about 1.59 million cells, 269,916 um2 of cells and
+       383,000 flops (``make synth``). Synthesis gates the clock of 86% of
+       the flops, which cut the cells by 26% and the cell area by 14%. The
+       flops left with a hold multiplexer are pipeline registers written
+       every cycle, single flags with enables of their own, PLRU trees, sets
+       of fewer than four bits and, in the whole top only, 19,160 bits whose
+       enables synthesis found late. The eight core front
+       ends are 59% of the cells, most of it the DTLB CAM compared for two
+       lookups a cycle. Since the first run the core front end was cut by 14%
+       and the walk scheduler by 12% in cells, and the slice by 19% before
+       its RAM macros, all before clock gating.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs take about 28 minutes
-       of it with four in parallel, the four bounded single-walk proofs
-       being the longest.
+       against an aim of half an hour. The 38 proofs of that run took about
+       28 minutes of it with four in parallel, the four bounded single-walk
+       proofs being the longest. Those four are now proved by induction in
+       about a minute of CPU time each.
    * - ``make synth`` memory and time
-     - The whole top takes 15 to 30 minutes and up to 9.3 GB. Run it with
-       nothing else holding the machine's memory.
+     - With clock gating the whole top needs about 12 GB (a peak of 11,955
+       MB by the tool's report), against 9.3 GB before. One run was stopped
+       by the kernel's out-of-memory killer at 12.2 GB resident while other
+       jobs held the rest of the machine's 23 GB. The run that finished took
+       24 minutes on a shared machine. Run it with nothing else holding the
+       machine's memory.
    * - Proof run times
      - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The four bounded single-walk proofs take 3 to
-       11 minutes each, so ``make formal`` exceeds 10 minutes.
+       have hit their limits. The walk proofs take about one to four
+       minutes each at a load average near 30 (``doc/formal.rst``).
+       ``slice-link`` took 607 s at a load average of about 30.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
@@ -208,19 +253,56 @@ Weaknesses
      - The message model uses absolute epochs with at most five operations,
        and its liveness check has no fairness assumption. The pipeline model
        has one core and one operation.
+   * - A younger walk can be held off the step pipeline by operations
+     - An operation may follow the last one's acknowledgment after a single
+       free cycle, and the oldest ready walk takes the grant in every free
+       cycle. A BMC run of the ``walk_sched-safety`` setting to 28 cycles
+       shows a younger walk waiting 14 cycles, beyond the bound that the task
+       proves to 20 cycles. If each operation also marks the oldest walk, it
+       restarts in P3 and the younger walk is never granted (reasoning only).
+       The walk's starving flag makes the shootdown controller hold
+       operations after four restarts, which should end this at the top
+       level, but no proof or test covers it.
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
-   * - Stores of different privilege merged into one slice miss entry
-     - The slice miss key leaves out the privilege and SUM of a store. A
-       store that the leaf allows can join an entry walked for one that it
-       refuses, take a fill with D clear and miss again, which costs a walk.
-       Found by reading the design, not seen in a test.
-   * - Slice miss counted twice by an internal assertion
-     - By reasoning only, ``alp_l2_miss_held_once`` could fire on correct
-       behaviour if another core's fill link stalls for about six cycles
-       while an answered miss is sent again and allocates a second entry. No
-       second fill is sent. No test has shown it.
+   * - Store walks in the slice chosen by privilege and SUM
+     - A store joins a slice miss entry only if the entry's walk sets D
+       wherever the leaf allows the joining store. The leaf is not known at
+       that point, so some pairs walk twice where one walk would have
+       served. In ``slice_store_priv`` a U-mode store followed by an S-mode
+       store with SUM set takes 2 walks on a U page, where 1 would have
+       served. Before the rule, 6 of its 13 rounds answered an allowed
+       store with D clear, and that store walked again after its answer.
+   * - Stores of different privilege merged in one L1
+     - The L1 miss entries of one core ignore privilege and SUM when they
+       merge. A store that the leaf allows can still join an L1 entry sent
+       for a store that it refuses, be answered with D clear and walk again.
+       Its new miss can join another such entry, so while the core keeps
+       sending refused stores to the page nothing bounds the number of
+       rounds. The front-end bound therefore holds the privilege and SUM of
+       every store fixed. Found by reading the design, not seen in a test.
+   * - A parked slice miss can be passed by later misses
+     - A retried miss that finds no free entry is parked again at the tail,
+       behind every miss that reached S4 while the retry was in S2 to S4, so
+       a miss popped from a link just before a retry round can take the next
+       free entry ahead of it. The cover task ``slice-overtake`` reaches
+       this at step 21 and writes its trace. In simulation
+       ``slice_park_starve`` saw one parked miss passed up to 21 times with
+       8 park slots, each time still answered within 400 cycles of its pop.
+       Whether this can repeat without end, which would hang the parked miss
+       and its L1 request, was not decided, and no proof bounds the wait of
+       a parked miss. The L1 starvation flag holds only shootdown
+       operations, so it does not help here. No fix has been tried.
+   * - Slice misses that differ in ``ADUE`` or ``PBMTE``
+     - The slice miss key leaves out the Svadu and Svpbmt enables of the
+       miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
+       ``menvcfg`` or ``henvcfg`` differ can share one walk, and the second
+       then takes a result (for example a page fault for A = 0 under Svade)
+       that its own walk would not give. The interface specification now
+       requires equal enables on every core while ``SHARED_IDS`` is set, and
+       the block does not check that rule. Found by reading the design, not
+       seen in a test.
    * - Superpage install over pieces of a smaller leaf
      - A superpage install clears the way entries whose filter bits name the
        same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a

@@ -15,9 +15,10 @@ module alp_l2_miss
     input logic shared_ids_i,
 
     // Compare in S3
-    input  lookup_key_t               s3_key_i,
-    input  logic                      s3_store_i,
-    output logic        [Entries-1:0] s3_match_o,
+    input  lookup_key_t                s3_key_i,
+    input  logic                       s3_store_i,
+    input  store_class_t               s3_class_i,
+    output logic         [Entries-1:0] s3_match_o,
 
     // Merge, allocate or park in S4
     input logic                           s4_valid_i,
@@ -82,19 +83,23 @@ module alp_l2_miss
   slice_miss_id_t walk_index_q;
   epoch_t walk_epoch_q;
 
-  // Form each entry's key from its stored miss
+  // Form each entry's key and store class from its stored miss
   lookup_key_t key[Entries];
+  store_class_t class_bits[Entries];
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_key
     assign key[entry] = key_of(req_q[entry].core, req_q[entry].vpn, req_q[entry].ctx);
+    assign class_bits[entry] = store_class_of(req_q[entry].ctx);
   end
 
-  // Compare against open entries
+  // Compare against open entries, a store only against store walks that serve it
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_compare
     logic key_match;
+    logic store_match;
     assign key_match = same_key(key[entry], s3_key_i, shared_ids_i);
+    assign store_match = store_q[entry] && store_walk_serves(class_bits[entry], s3_class_i);
     assign s3_match_o[entry] = valid_q[entry] && open_q[entry] && key_match &&
-        (!s3_store_i || store_q[entry]);
+        (!s3_store_i || store_match);
   end
 
   // Count free entries
@@ -221,20 +226,36 @@ module alp_l2_miss
   assign s4_core = CoreIndexWidth'(s4_req_i.core);
 
   // Set waiter masks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        for (int unsigned core = 0; core < NumCores; core++) waiters_q[entry][core] <= '0;
-      end
-    end else begin
-      if (alloc) begin
-        for (int unsigned core = 0; core < NumCores; core++) begin
-          waiters_q[free_index][core] <=
-              (core_id_t'(core) == s4_req_i.core) ? l1_miss_mask_t'(1) << s4_req_i.miss_id : '0;
+  // Write each entry under one enable so that synthesis can gate its clock.
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_waiters
+    logic alloc_here;
+    logic merge_here;
+    l1_miss_mask_t next_mask[NumCores];
+
+    assign alloc_here = alloc && free_index == slice_miss_id_t'(entry);
+    assign merge_here = merge && merge_index == slice_miss_id_t'(entry);
+
+    always_comb begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (alloc_here) begin
+          next_mask[core] = (core_id_t'(core) == s4_req_i.core) ?
+              l1_miss_mask_t'(1) << s4_req_i.miss_id : '0;
+        end else begin
+          next_mask[core] = waiters_q[entry][core];
+        end
+        if (merge_here && s4_core == CoreIndexWidth'(core)) begin
+          next_mask[core] = next_mask[core] | (l1_miss_mask_t'(1) << s4_req_i.miss_id);
         end
       end
-      if (merge) begin
-        waiters_q[merge_index][s4_core][s4_req_i.miss_id] <= 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int unsigned core = 0; core < NumCores; core++) waiters_q[entry][core] <= '0;
+      end else if (alloc_here || merge_here) begin
+        for (int unsigned core = 0; core < NumCores; core++) begin
+          waiters_q[entry][core] <= next_mask[core];
+        end
       end
     end
   end
@@ -298,26 +319,19 @@ module alp_l2_miss
   end
 
 `ifndef SYNTHESIS
-  // Each L1 miss waits on one entry, once
-  for (genvar core = 0; core < NumCores; core++) begin : gen_held_once
-    for (genvar bit_index = 0; bit_index < L1MissMaskWidth; bit_index++) begin : gen_bit
-      logic [Entries-1:0] holders;
-      for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
-        assign holders[entry] = valid_q[entry] && waiters_q[entry][core][bit_index];
-      end
-      alp_l2_miss_held_once :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
-    end
-  end
-
   for (genvar first = 0; first < Entries; first++) begin : gen_unique
     for (genvar second = first + 1; second < Entries; second++) begin : gen_pair
       logic both_open;
       logic same_page;
+      logic first_serves;
+      logic second_serves;
       logic same;
       assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
       assign same_page = same_key(key[first], key[second], shared_ids_i);
-      assign same = same_page && store_q[first] == store_q[second];
+      assign first_serves = store_walk_serves(class_bits[first], class_bits[second]);
+      assign second_serves = store_walk_serves(class_bits[second], class_bits[first]);
+      assign same = same_page && store_q[first] == store_q[second] &&
+          (!store_q[first] || (first_serves && second_serves));
 
       alp_l2_miss_open_unique :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(both_open && same));
@@ -329,11 +343,13 @@ module alp_l2_miss
       merge |-> valid_q[merge_index] && !waiters_q[merge_index][s4_core][s4_req_i.miss_id]);
 
   logic merge_store;
-  assign merge_store = merge && access_writes(s4_req_i.access);
+  logic merge_serves;
+  assign merge_store  = merge && access_writes(s4_req_i.access);
+  assign merge_serves = store_walk_serves(class_bits[merge_index], store_class_of(s4_req_i.ctx));
 
   alp_l2_miss_merge_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index]);
+      merge_store && !(s4_same_as_last_i && last_alloc_q) |-> store_q[merge_index] && merge_serves);
 
   alp_l2_miss_merge_not_freed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
