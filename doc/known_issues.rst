@@ -94,10 +94,11 @@ Features and checks not yet built
        compares all sixteen in its first cycle, so a single-port RAM macro
        cannot hold them. Every other array over 4,096 bits that is not a
        CAM is behind the RAM wrapper.
-   * - Equivalence of the routed crossbar
-     - ``make equiv`` proved the routed netlists of eight units. The layout
-       of ``alp_xbar`` had not finished, so its routed netlist was not
-       checked. Its synthesized netlist is proved equivalent.
+   * - Equivalence of four routed units
+     - ``alp_core_front``, ``alp_l2_slice``, ``alp_tag_engine`` and
+       ``alp_walk_sched`` changed after their layouts, and their new routed
+       netlists did not exist yet, so ``make equiv`` has not proved them
+       for the current RTL.
    * - Gate-level test at one size, without timing
      - ``make gls`` simulates the synthesized top at one core, one slice,
        four walkers and 16 DTLB entries, with cell models that have no

@@ -1650,14 +1650,14 @@ reference model as in every system test.
      - every fence kind and Svinval groups racing random lookups and PTE
        changes, as ``sys_fence_random_c1s1w4d16``
 
-Results
-~~~~~~~
+Netlist results
+~~~~~~~~~~~~~~~
 
 The table gives the last runs of ``make equiv`` on the routed netlists and,
 for comparison, on the netlists of ``make synth`` (``EQUIV_NETLIST`` set as
 above). Times are wall-clock seconds of the whole check on two threads of a
-shared eight-core machine. A dash means that the routed netlist did not exist
-yet, so the unit was not checked. A result holds only for the RTL that it was
+shared eight-core machine. A dash means that the routed netlist of the current
+RTL did not exist yet, so the unit was not checked. A result holds only for the RTL that it was
 run on, so a change to a unit's RTL needs a new layout and a new proof, and a
 change anywhere in the top needs a new ``make gls``.
 
@@ -1685,29 +1685,29 @@ change anywhere in the top needs a new ``make gls``.
      - equivalent, 14 s
      - equivalent, 25 s
    * - ``alp_tag_engine``
-     - 51,754
-     - equivalent, 98 s
-     - equivalent, 115 s
-   * - ``alp_xbar``
      - \-
      - not run
+     - not run
+   * - ``alp_xbar``
+     - 356,370
+     - equivalent, 91 s
      - equivalent, 135 s
    * - ``alp_walk_sched``
-     - 128,471
-     - equivalent, 231 s
-     - equivalent, 260 s
+     - \-
+     - not run
+     - not run
    * - ``alp_l2_slice``
-     - 134,841
-     - equivalent, 522 s
-     - equivalent, 764 s
+     - \-
+     - not run
+     - not run
    * - ``alp_core_front``
-     - 149,406
-     - equivalent, 252 s
-     - equivalent, 288 s
+     - \-
+     - not run
+     - not run
 
-The last ``make gls`` took 11.5 minutes, 9.3 of them in synthesis of the
-302,462-cell netlist (82,475 flops) under load. Both tests passed on the RTL
-and on the netlist.
+The last ``make gls`` took 4.7 minutes, 3.8 of them in synthesis of the
+301,598-cell netlist (82,541 flops). Both tests passed on the RTL and on the
+netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1720,8 +1720,8 @@ and on the netlist.
      - pass
      - pass: 20 lookups, 11 PTE reads for the cold two-stage walk, 5 L2
        hits, 2 fences
-     - 27 s
+     - 12 s
    * - ``fence_random``
      - pass
      - pass: 1,873 lookups, 190 fences, 150 shootdowns
-     - 84 s
+     - 31 s
