@@ -1685,9 +1685,9 @@ change anywhere in the top needs a new ``make gls``.
      - equivalent, 14 s
      - equivalent, 25 s
    * - ``alp_tag_engine``
-     - \-
-     - not run
-     - not run
+     - 51,830
+     - equivalent, 68 s
+     - equivalent, 82 s
    * - ``alp_xbar``
      - 356,370
      - equivalent, 91 s
@@ -1695,15 +1695,15 @@ change anywhere in the top needs a new ``make gls``.
    * - ``alp_walk_sched``
      - \-
      - not run
-     - not run
+     - equivalent, 248 s
    * - ``alp_l2_slice``
-     - \-
-     - not run
-     - not run
+     - 135,796
+     - equivalent, 490 s
+     - equivalent, 327 s
    * - ``alp_core_front``
-     - \-
-     - not run
-     - not run
+     - 150,697
+     - equivalent, 323 s
+     - equivalent, 211 s
 
 The last ``make gls`` took 4.7 minutes, 3.8 of them in synthesis of the
 301,598-cell netlist (82,541 flops). Both tests passed on the RTL and on the
