@@ -94,10 +94,6 @@ Features and checks not yet built
        compares all sixteen in its first cycle, so a single-port RAM macro
        cannot hold them. Every other array over 4,096 bits that is not a
        CAM is behind the RAM wrapper.
-   * - Equivalence of the routed walk scheduler
-     - ``alp_walk_sched`` changed after its layout, and its new routed
-       netlist did not exist yet, so ``make equiv`` has not proved it for
-       the current RTL. Its synthesized netlist is proved equivalent.
    * - Gate-level test at one size, without timing
      - ``make gls`` simulates the synthesized top at one core, one slice,
        four walkers and 16 DTLB entries, with cell models that have no

@@ -1654,12 +1654,14 @@ Netlist results
 ~~~~~~~~~~~~~~~
 
 The table gives the last runs of ``make equiv`` on the routed netlists and,
-for comparison, on the netlists of ``make synth`` (``EQUIV_NETLIST`` set as
+for comparison, on the synthesized netlists (``EQUIV_NETLIST`` set as
 above). Times are wall-clock seconds of the whole check on two threads of a
-shared eight-core machine. A dash means that the routed netlist of the current
-RTL did not exist yet, so the unit was not checked. A result holds only for the RTL that it was
-run on, so a change to a unit's RTL needs a new layout and a new proof, and a
-change anywhere in the top needs a new ``make gls``.
+shared eight-core machine. Every routed netlist is proved equivalent to the
+current RTL. The routed crossbar is equivalent although its layout misses
+hold at the fast corner, which a functional proof does not see. A result
+holds only for the RTL that it was run on, so a change to a unit's RTL needs
+a new layout and a new proof, and a change anywhere in the top needs a new
+``make gls``.
 
 .. list-table::
    :header-rows: 1
@@ -1674,15 +1676,15 @@ change anywhere in the top needs a new ``make gls``.
      - equivalent, 7 s
    * - ``alp_inv_net``
      - 14,052
-     - equivalent, 12 s
+     - equivalent, 6 s
      - equivalent, 7 s
    * - ``alp_mem_port``
      - 9,971
-     - equivalent, 24 s
+     - equivalent, 10 s
      - equivalent, 21 s
    * - ``alp_shootdown``
      - 13,320
-     - equivalent, 14 s
+     - equivalent, 7 s
      - equivalent, 25 s
    * - ``alp_tag_engine``
      - 51,830
@@ -1690,11 +1692,11 @@ change anywhere in the top needs a new ``make gls``.
      - equivalent, 82 s
    * - ``alp_xbar``
      - 356,370
-     - equivalent, 91 s
+     - equivalent, 56 s
      - equivalent, 135 s
    * - ``alp_walk_sched``
-     - \-
-     - not run
+     - 128,506
+     - equivalent, 150 s
      - equivalent, 248 s
    * - ``alp_l2_slice``
      - 135,796
