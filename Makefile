@@ -16,16 +16,17 @@ include $(TOP_DIR)/model/model.mk
 include $(TOP_DIR)/formal/formal.mk
 
 .PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit \
-  equiv gls clean
+  pnr equiv gls clean
 
 all: lint elab test
 
-FORMAL_JOBS ?= 4
-
-# Run the proofs a few at a time, each proof being single-threaded
-ci: lint elab
-	$(MAKE) -j$(FORMAL_JOBS) formal
-	$(MAKE) mutants test coverage
+# Run every check in one make over a budget of JOBS slots. Each proof takes one slot, and the
+# test, mutant and coverage runners take one slot per job from make's job server, so the
+# proofs fill the cores that the simulations leave idle and nothing is oversubscribed. The
+# runners are named first so that they start at once, and the longest proofs start with them.
+# The runners read the job server through its named pipe, which needs GNU make 4.4.
+ci:
+	$(MAKE) -k -j$(JOBS) --jobserver-style=fifo lint elab mutants test coverage formal
 
 lint: lint-verilator lint-slang
 
@@ -109,11 +110,51 @@ synth-unit:
 	  $(SYNTH_SUMMARY) --out $(SYNTH_DIR)/$(UNIT)/summary.txt --paths 10 $(SYNTH_DIR)/$(UNIT) && \
 	  cat $(SYNTH_DIR)/$(UNIT)/summary.txt
 
+# Layout of each unit from its synthesis netlist
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_UNITS ?= alp_ctrl alp_inv_net alp_mem_port alp_shootdown alp_tag_engine alp_xbar alp_l2_slice \
+  alp_walk_sched alp_core_front
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 5400
+LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(TOP_DIR)/syn/layout/config.mk NUM_CORES=$(PNR_CORES) $(PNR_TOOL_VARS)
+
+# Clear the old layout of a unit first, so that a unit whose synthesis fails has no results
+# to report. Synthesize a unit again only when its netlist is missing or older than its
+# sources. The second flow call names the copied netlist with -o so that the flow does not
+# copy it again and redo every stage.
+pnr:
+	@echo "pnr: $(words $(PNR_UNITS)) units, one at a time"
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_DIR) $(PNR_DIR)
+	@cd $(TOP_DIR) && status=0; \
+	  for unit in $(PNR_UNITS); do \
+	    netlist=$(SYNTH_DIR)/$$unit/$$unit.v; \
+	    work=$(PNR_DIR)/$$unit; \
+	    results=$$work/results/asap7/$$unit/base; \
+	    rm -rf $$work; \
+	    if [ ! -f $$netlist ] || [ -n "$$(find rtl syn/alp_unit.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then \
+	      $(MAKE) --no-print-directory synth-unit UNIT=$$unit > $(SYNTH_DIR)/$$unit.log 2>&1 || \
+	        { echo "pnr: $$unit synthesis failed, see $(SYNTH_DIR)/$$unit.log"; status=1; continue; }; \
+	    fi; \
+	    mkdir -p $$work; \
+	    echo "pnr: $$unit from $$netlist, log in $$work/flow.log"; \
+	    start=$$(date +%s); \
+	    flow="$(LAYOUT_FLOW) LAYOUT_UNIT=$$unit LAYOUT_NETLIST=$$netlist"; \
+	    ( cd $$work && timeout $(PNR_TIMEOUT) $$flow synth && \
+	      timeout $(PNR_TIMEOUT) $$flow -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish ) \
+	      > $$work/flow.log 2>&1 || \
+	      { echo "pnr: $$unit flow failed"; tail -5 $$work/flow.log; status=1; }; \
+	    echo "pnr: $$unit ended after $$(($$(date +%s) - start)) s" | tee -a $$work/flow.log; \
+	  done; \
+	  python3 syn/layout/layout_report.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || \
+	    status=1; \
+	  exit $$status
+
 # Equivalence of each routed netlist with its RTL, outside CI
 # EQUIV_NETLIST and EQUIV_HINTS name one file or folder per unit, with % for
 # the unit. The hints are those of the synthesis run that the layout started
 # from. Set EQUIV_NETLIST=$(SYNTH_DIR)/%/%.v to prove synthesized netlists.
-PNR_DIR ?= $(BUILD_DIR)/pnr
 EQUIV_DIR = $(BUILD_DIR)/equiv
 EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS))
 EQUIV_NETLIST ?= $(PNR_DIR)/%/results/asap7/%/base/6_final.v

@@ -14,10 +14,13 @@ Features and checks not yet built
 
    * - Item
      - Reason
-   * - Layout (``make pnr``)
-     - Not run. The whole top is about 1.59 million cells, so layout will
-       have to run unit by unit or at reduced sizes. Timing so far is the
-       synthesis estimate only.
+   * - Layout of the top as a whole
+     - ``make pnr`` lays out each unit alone at the default configuration,
+       with the port budgets of ``syn/alp_unit.sdc`` in place of its
+       neighbours. The whole top (about 1.59 million cells), the wires
+       between units and one clock tree across them have not been laid out.
+       The routed netlists are compared with the RTL by ``make equiv``, and
+       the gate-level test (``make gls``) runs on a synthesized netlist.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop, and ``slice-link`` that the head
@@ -40,10 +43,11 @@ Features and checks not yet built
      - The link pop bound with invalidations on does not finish in
        ``make formal``. Its inductive step passes at k = 17 in 532 s, but the
        base case does not get past step 14 within the limit of 900 s. The
-       base case was checked apart by ``slice-link_inv_base`` (BMC to 17
-       cycles, 286 s), which is not part of ``make formal``, so the bound
-       holds by two runs only. ``make formal`` runs the task as an open
-       proof that reports its result without failing the target.
+       base case is checked apart by ``slice-link_inv_base`` (BMC to 17
+       cycles, 286 s, in ``make formal``), so the bound holds by two runs
+       only. ``make formal`` runs ``slice-link_inv`` as an open proof
+       (``FORMAL_OPEN`` in ``formal/formal.mk``) that reports its result
+       without failing the target.
    * - Proofs with invalidations off
      - The front-end bound and the store walk proof run with invalidations
        off, because a refused fill or a marked walk repeats its work. No
@@ -68,10 +72,8 @@ Features and checks not yet built
        refused walk request for a free context is proved for one slice and
        two contexts only.
    * - Bounded proofs
-     - ``l1_front-merge`` (merged L1 waiters read one unchanged copy, a
-       refused fill answers nobody) is bounded at 8 cycles. The slice receipt
-       check is proved through eight later operations, beyond which the drop
-       of a too-old item is read from the RTL.
+     - The slice receipt check is proved through eight later operations,
+       beyond which the drop of a too-old item is read from the RTL.
    * - Proof assumptions not proved on the neighbour
      - The top level wiring one broadcast to every target is structural and
        not proved. Fence addresses of translated regimes are assumed to be
@@ -79,7 +81,8 @@ Features and checks not yet built
        most 126 epochs. The slice invalidation proofs assume that miss entry
        keys hold only what the links send. The stale tag attribute proof
        rests on the memory port answering only reads it took, which
-       ``mem_port-responses`` proves to 15 cycles.
+       ``mem_port-responses`` proves without bound at four AXI IDs and a
+       check queue of four.
    * - Cover points reached only in unit tests
      - ``make coverage`` measured 97.9% of lines and 97.4% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
@@ -97,7 +100,7 @@ Features and checks not yet built
    * - Gate-level test at one size, without timing
      - ``make gls`` simulates the synthesized top at one core, one slice,
        four walkers and 16 DTLB entries, with cell models that have no
-       delays. The default configuration (about 2.15 million cells) and the
+       delays. The default configuration (about 1.59 million cells) and the
        routed netlists are not simulated, and the timing of the netlist is
        left to the static timing of ``make pnr``.
 
@@ -172,14 +175,30 @@ Targets
      - Met: finished within 323 cycles while slice lookups kept 0.64 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis only, by the synthesis tool's layout estimate: +10
+     - Met in synthesis, by the synthesis tool's layout estimate: +10
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
        shows -355 ps, the core front end -89 ps and the slice -130 ps. Layout
        must buffer these wide nets. The estimate takes the clock behind each
        clock gate as ideal like the rest, so the delay of the gate is left to
-       the clock tree of the layout. Hold is not timed before layout, and no
-       layout timing exists.
+       the clock tree of the layout. Hold is not timed before layout. In
+       layout unit by unit (``make pnr``, figures in the README), eight of
+       the nine units meet setup at the slow corner and hold at the fast
+       corner after routing. Their least setup slack is +90 ps and their least hold
+       slack +6 ps, both in the slice. The crossbar meets setup (+528 ps) but
+       misses hold at the fast corner by 229 ps, and the flow's final report
+       counts 35,671 endpoints that miss hold. The failing paths run from an
+       input port through its port buffer straight into a link buffer flop,
+       so there is no logic to pipeline. Its core is sized by its 39,938 port
+       bits (110,578 um2 at 15% cell utilization), and its clock tree reaches
+       the link flops about 276 ps after the edge at the fast corner, against
+       a minimum input delay of 40 ps. The first of two layouts stopped in
+       clock-tree synthesis at the cap on hold buffers with -480 ps. The
+       second, with the cap only warning, added about 207,000 hold buffers
+       and routed with no unrouted net and no router DRC violation. A fix
+       needs a boundary model in which the neighbour launches from the same
+       tree, or a shorter tree, rather than a change to the RTL. The whole
+       top has not been laid out.
 
 Deviations from the ISA
 -----------------------
@@ -222,10 +241,19 @@ Weaknesses
        its RAM macros, all before clock gating.
    * - CI run time
      - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour. The 38 proofs of that run took about
-       28 minutes of it with four in parallel, the four bounded single-walk
-       proofs being the longest. Those four are now proved by induction in
-       about a minute of CPU time each.
+       against an aim of half an hour, when it ran the proofs four at a time
+       and then the mutants, tests and coverage one after the other. ``make
+       ci`` now runs all of them in one make over ``JOBS`` slots (the core
+       count by default). Each proof takes a slot, the longest first, and the
+       test, ISA image, mutant and coverage runners take one slot for every
+       job they run from make's job server, so proofs and simulations share
+       the cores without oversubscribing them. The new order is estimated
+       at 28 to 31 minutes on the same machine: the 211 CPU minutes of that
+       run, about one minute less for the memory port proof, spread over
+       eight cores give 26 minutes, and the last jobs to finish leave cores
+       idle for another 2 to 5. The
+       four bounded single-walk proofs have since been replaced by proofs by
+       induction of about a minute of CPU time each.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
@@ -234,10 +262,27 @@ Weaknesses
        24 minutes on a shared machine. Run it with nothing else holding the
        machine's memory.
    * - Proof run times
-     - Under heavy load, ``mem_port-responses`` and ``walk_sched-safety``
-       have hit their limits. The walk proofs take about one to four
-       minutes each at a load average near 30 (``doc/formal.rst``).
-       ``slice-link`` took 607 s at a load average of about 30.
+     - Under heavy load, ``walk_sched-safety`` has hit its limit. The walk
+       proofs take about one to four minutes each at a load average near 30
+       (``doc/formal.rst``), and ``slice-link`` took 607 s at a load average
+       of about 30.
+   * - Stale copy marking may lie outside the L1 proof harness
+     - ``l1_front-merge`` proves ``l1_copy_marked`` without bound, and its
+       induction fails when the marking is removed from a scratch copy of
+       the RTL. No trace from reset to that failure was found, though: BMC
+       to 13 cycles finds none, and a PDR run on the faulty copy did not
+       finish. With two entries per TLB and four waiting requests the
+       harness may never hold a copy through an operation's sweep, and then
+       the marking is checked only in simulation (``l1_copy_stale_refill``
+       fails with the same fault). Found while checking the proof against
+       faults.
+   * - The memory port harness withholds some B beats
+     - The harness counts W beats in three bits and allows the B of an
+       atomic only while at most two later atomics have sent their W. With
+       two atomic slots, the B of an atomic that waits while the other slot
+       completes atomics is therefore withheld until the count wraps, and the
+       memory port proofs do not cover that order. The latency rule forces
+       most B beats before it arises. Found by reading the harness.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then
@@ -328,6 +373,30 @@ Weaknesses
        ``l1_starving`` checks the flag at the L1. The mark is above the
        longest miss wait seen under the walk benchmark, not derived from a
        worst case.
+   * - Hold buffers on unit ports
+     - The minimum port delays of the layout constraints count from the ideal
+       clock edge, so the flow pads every input that ends at a flop by the
+       whole insertion delay of the clock tree. The core front end took
+       14,948 hold buffers, ``alp_inv_net`` ends at 98% utilization, and the
+       crossbar cannot be padded enough (see Targets). A neighbour on the
+       same tree would launch later by that delay, so the top needs fewer of
+       these buffers than the units show.
+   * - Port budgets and clock insertion delay
+     - After the clock tree is built, a unit's input paths are credited with
+       the insertion delay of their capture flops and its output paths
+       charged with that of their launch flops. The two balance across a
+       boundary only when neighbouring units have equal insertion delays,
+       which layout unit by unit does not check.
+   * - RAM macro corners
+     - ``fakeram7_128x64`` has one timing view, at 0.7 V and 25 C, which both
+       layout corners use. Paths into and out of the slice and walk
+       scheduler macros are therefore not timed at the slow or the fast
+       corner.
+   * - Fast-corner arcs of XOR2x2 and XNOR2x2
+     - The fast-corner library gives these cells a non-unate arc from each
+       input that the slow-corner library, to which the netlist is linked,
+       lacks. Layout timing passes that arc by at the fast corner and keeps
+       the positive and negative unate arcs of both libraries.
    * - Reads past a one-entry array at one core or one slice
      - Synthesis at one core and one slice warns that the read of ``fill_i``
        in ``alp_core_front`` and the reads of ``fill_space`` and

@@ -1246,6 +1246,29 @@ The figures of the last run, and any target missed, are listed in
        rate
      - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
 
+Sign-off outside CI
+-------------------
+
+Two targets run before a release rather than on every landing, because they
+take from tens of minutes to hours and much of the machine's memory.
+``make synth`` synthesizes the whole top and every unit at full size.
+``make pnr`` lays out the units one at a time from their synthesis netlists,
+with the port budgets of ``syn/alp_unit.sdc`` standing in for each unit's
+neighbours. A unit passes when all of the following hold after routing:
+
+- every signal net is routed,
+- the router reports no DRC violation after its last iteration,
+- setup slack at the slow corner (WC) and hold slack at the fast corner (BC)
+  are zero or more, with the clock at 2,604 ps,
+- every port but the clock has both a minimum and a maximum delay in the
+  routed constraints.
+
+``syn/layout/layout_report.py`` reads these figures from the flow's reports
+and logs. A missing report, a missing figure or a line that it cannot read
+fails the unit. ``make pnr`` lays out every unit it was given before it fails,
+and the results of the last run are kept in the README and
+``doc/known_issues.rst``.
+
 Limits of the comparison
 ------------------------
 
@@ -1491,7 +1514,9 @@ each port follow these rules.
 Results
 ~~~~~~~
 
-The run times were measured with four proofs in parallel.
+The run times were measured with four proofs in parallel, except that of
+``mem_port-responses``, which was measured with one other proof running on
+a machine shared at a load average near 30.
 
 .. list-table::
    :header-rows: 1
@@ -1511,9 +1536,9 @@ The run times were measured with four proofs in parallel.
    * - each memory-port response answers an accepted request of its own
        requester and source, and responses never outnumber requests
      - ``mem_port-responses``
-     - BMC
-     - 15 cycles
-     - 62 s
+     - k-induction
+     - unbounded
+     - 19 s
    * - every accepted memory-port request is answered within 15 cycles
      - ``mem_port-bound``
      - BMC
@@ -1528,10 +1553,12 @@ The run times were measured with four proofs in parallel.
      - 20 cycles
      - 107 s
 
-The response and bound proofs use a reduced memory port (two sources per
-requester, two AXI IDs, a check queue of two and one atomic slot), because
-the counting properties do not converge at the full small configuration
-within the time limit. The bound proof also uses the fastest environment
+The bound proof uses a reduced memory port (two sources per requester, two
+AXI IDs, a check queue of two and one atomic slot), because its counting
+does not converge at the full small configuration within the time limit.
+The response proof is an induction at the full small configuration, and
+its helper invariants are given in ``doc/formal.rst``. The bound proof also
+uses the fastest environment
 (every ready asserted, check and memory answers after one cycle). The
 bound of 15 cycles is tight there, because a 14-cycle bound fails. With
 slower answers the bound grows by the added check and memory latency of the
@@ -1565,8 +1592,6 @@ The following properties have no proof yet:
   fill per miss, the merged-miss fills and the bound on a miss that is not
   parked are proved),
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
-* the response properties of the memory port at four IDs and a check queue
-  of four, and beyond 15 cycles,
 * the walk scheduler's grant bound in every cycle beyond 20 cycles with
   invalidations (it fails at 21, and is proved only counted from the last
   acknowledgment), the whole-walk bounds with stalled ports, and the walk

@@ -13,6 +13,9 @@ TOOLS_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --
 SYNTH := $(TOP_DIR)/tools/synth_run.sh
 SYNTH_SUMMARY := python3 $(TOP_DIR)/tools/synth_summary.py
 
+# Layout of each unit
+include $(TOP_DIR)/tools/pnr.mk
+
 # Equivalence of a netlist against the RTL
 EQUIV := $(TOP_DIR)/tools/equiv_run.sh
 
