@@ -15,7 +15,8 @@ include $(TOP_DIR)/tools/tools.mk
 include $(TOP_DIR)/model/model.mk
 include $(TOP_DIR)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage mutants model formal synth synth-unit \
+  pnr equiv gls clean
 
 all: lint elab test
 
@@ -149,6 +150,68 @@ pnr:
 	  python3 syn/layout/layout_report.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || \
 	    status=1; \
 	  exit $$status
+
+# Equivalence of each routed netlist with its RTL, outside CI
+# EQUIV_NETLIST and EQUIV_HINTS name one file or folder per unit, with % for
+# the unit. The hints are those of the synthesis run that the layout started
+# from. Set EQUIV_NETLIST=$(SYNTH_DIR)/%/%.v to prove synthesized netlists.
+EQUIV_DIR = $(BUILD_DIR)/equiv
+EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS))
+EQUIV_NETLIST ?= $(PNR_DIR)/%/results/asap7/%/base/6_final.v
+EQUIV_HINTS ?= $(dir $(PNR_DIR))synth/%/hints
+
+equiv:
+	@echo "equiv: $(words $(EQUIV_UNITS)) netlists against the RTL"
+	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+	@cd $(TOP_DIR) && status=0; : >$(EQUIV_DIR)/summary.txt; \
+	  for unit in $(EQUIV_UNITS); do \
+	    netlist=$$(echo '$(EQUIV_NETLIST)' | sed "s/%/$$unit/g"); \
+	    hints=$$(echo '$(EQUIV_HINTS)' | sed "s/%/$$unit/g"); \
+	    EQUIV_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" $(EQUIV) $$unit $$netlist $(EQUIV_DIR)/$$unit \
+	      $(RTL_LIST) $$hints >$(EQUIV_DIR)/$$unit.txt 2>&1 || status=1; \
+	    cat $(EQUIV_DIR)/$$unit.txt; \
+	    grep -E '^equiv: (PASS|FAIL)' $(EQUIV_DIR)/$$unit.txt >>$(EQUIV_DIR)/summary.txt || \
+	      { echo "equiv: FAIL $$unit: no verdict" >>$(EQUIV_DIR)/summary.txt; status=1; }; \
+	  done; \
+	  echo "equiv: summary"; cat $(EQUIV_DIR)/summary.txt; \
+	  exit $$status
+
+# Gate-level tests of the top at the smallest tested configuration, outside CI
+# Each test of GLS_TESTS (name:seed[:plusarg...]) first runs on the RTL through
+# the same harness wrapper. The synthesis list holds absolute paths, because
+# relative ones are taken from the folder above the list.
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_DEFINES ?= ALP_CORES=1 ALP_SLICES=1 ALP_WALKERS=4 ALP_DTLB=16
+GLS_TESTS ?= short_paths:1 fence_random:4:+rounds=120
+GLS_NETLIST = $(GLS_DIR)/synth/alp_gls_top.v
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_SIM_ARGS = +define+ALP_DUT=alp_gls_dut $(addprefix +define+,$(GLS_DEFINES))
+
+gls:
+	@echo "gls: $(words $(GLS_TESTS)) tests on the RTL and on the netlist ($(GLS_DEFINES))"
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	sed 's|^|$(TOP_DIR)/|' $(RTL_LIST) >$(GLS_DIR)/synth.f
+	echo $(TOP_DIR)/dv/gls/alp_gls_pkg.sv >>$(GLS_DIR)/synth.f
+	echo $(TOP_DIR)/dv/gls/alp_gls_top.sv >>$(GLS_DIR)/synth.f
+	@cd $(TOP_DIR) && for entry in $(GLS_TESTS); do \
+	  set -- $$(echo $$entry | tr ':' ' '); name=$$1; seed=$$2; shift 2; \
+	  echo "gls: $$name on the RTL through the wrapper"; \
+	  $(SIM) $(GLS_DIR)/rtl_$$name.log dv/gls/rtl.f tb_sys $$seed $(GLS_SIM_ARGS) +test=$$name "$$@" && \
+	    grep -q "^PASS $$name\$$" $(GLS_DIR)/rtl_$$name.log && \
+	    echo "gls: PASS $$name on the RTL" || \
+	    { echo "gls: FAIL $$name on the RTL, see $(GLS_DIR)/rtl_$$name.log"; exit 1; }; \
+	done
+	cd $(TOP_DIR) && $(SYNTH_ENV) $(SYNTH) alp_gls_top $(GLS_DIR)/synth syn/alp_top.sdc $(GLS_DIR)/synth.f \
+	  synth $(GLS_DEFINES)
+	@cd $(TOP_DIR) && status=0; for entry in $(GLS_TESTS); do \
+	  set -- $$(echo $$entry | tr ':' ' '); name=$$1; seed=$$2; shift 2; \
+	  $(GLS) $(GLS_DIR)/gate_$$name.log dv/gls/gate.f $(GLS_NETLIST) $(GLS_CELL_DIR) tb_sys $$seed \
+	    $(GLS_SIM_ARGS) +test=$$name "$$@" && grep -q "^PASS $$name\$$" $(GLS_DIR)/gate_$$name.log && \
+	    echo "gls: PASS $$name on the netlist" || \
+	    { echo "gls: FAIL $$name on the netlist, see $(GLS_DIR)/gate_$$name.log"; status=1; }; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

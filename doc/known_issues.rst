@@ -19,8 +19,8 @@ Features and checks not yet built
        with the port budgets of ``syn/alp_unit.sdc`` in place of its
        neighbours. The whole top (about 1.57 million cells), the wires
        between units and one clock tree across them have not been laid out.
-       ``make pnr`` does not compare the routed netlists with the RTL and
-       runs no gate-level test.
+       The routed netlists are compared with the RTL by ``make equiv``, and
+       the gate-level test (``make gls``) runs on a synthesized netlist.
    * - Slice miss bound for parked misses, and the front-end bound's slice side
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop, and ``slice-link`` that the head
@@ -97,6 +97,12 @@ Features and checks not yet built
        compares all sixteen in its first cycle, so a single-port RAM macro
        cannot hold them. Every other array over 4,096 bits that is not a
        CAM is behind the RAM wrapper.
+   * - Gate-level test at one size, without timing
+     - ``make gls`` simulates the synthesized top at one core, one slice,
+       four walkers and 16 DTLB entries, with cell models that have no
+       delays. The default configuration (about 1.59 million cells) and the
+       routed netlists are not simulated, and the timing of the netlist is
+       left to the static timing of ``make pnr``.
 
 Failing tests
 -------------
@@ -391,6 +397,15 @@ Weaknesses
        input that the slow-corner library, to which the netlist is linked,
        lacks. Layout timing passes that arc by at the fast corner and keeps
        the positive and negative unate arcs of both libraries.
+   * - Reads past a one-entry array at one core or one slice
+     - Synthesis at one core and one slice warns that the read of ``fill_i``
+       in ``alp_core_front`` and the reads of ``fill_space`` and
+       ``send_want`` in ``alp_l2_slice`` can index past the end of a
+       one-entry array. The RTL simulation gives an unknown there and the
+       netlist any value. Both gate-level tests pass, and the index was not
+       analysed further, so nothing proves that such a read never reaches an
+       output. The full-size unit builds, whose netlists are proved equivalent,
+       give no such warning.
 
 Mutants
 -------

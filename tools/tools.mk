@@ -15,3 +15,9 @@ SYNTH_SUMMARY := python3 $(TOP_DIR)/tools/synth_summary.py
 
 # Layout of each unit
 include $(TOP_DIR)/tools/pnr.mk
+
+# Equivalence of a netlist against the RTL
+EQUIV := $(TOP_DIR)/tools/equiv_run.sh
+
+# Gate-level simulation of one test on the platform's cell models
+GLS := $(TOP_DIR)/tools/gls_run.sh
