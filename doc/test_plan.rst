@@ -1678,10 +1678,10 @@ reference model as in every system test.
 Netlist results
 ~~~~~~~~~~~~~~~
 
-The table gives the last runs of ``make equiv`` on the routed netlists and,
-for comparison, on the synthesized netlists (``EQUIV_NETLIST`` set as
-above). Times are wall-clock seconds of the whole check on two threads of a
-shared eight-core machine. Every routed netlist is proved equivalent to the
+The table gives the last run of ``make equiv`` on the routed netlists, which
+took 13 minutes for all nine units, and, for comparison, runs on the
+synthesized netlists (``EQUIV_NETLIST`` set as above). Times are wall-clock
+seconds of the whole check on two threads of a shared eight-core machine. Every routed netlist is proved equivalent to the
 current RTL. The routed crossbar is equivalent although its layout misses
 hold at the fast corner, which a functional proof does not see. A result
 holds only for the RTL that it was run on, so a change to a unit's RTL needs
@@ -1697,15 +1697,15 @@ a new layout and a new proof, and a change anywhere in the top needs a new
      - Synthesized, result and time
    * - ``alp_ctrl``
      - 2,440
-     - equivalent, 3 s
+     - equivalent, 2 s
      - equivalent, 7 s
    * - ``alp_inv_net``
      - 14,052
-     - equivalent, 6 s
+     - equivalent, 4 s
      - equivalent, 7 s
    * - ``alp_mem_port``
      - 9,971
-     - equivalent, 10 s
+     - equivalent, 7 s
      - equivalent, 21 s
    * - ``alp_shootdown``
      - 13,320
@@ -1713,23 +1713,23 @@ a new layout and a new proof, and a change anywhere in the top needs a new
      - equivalent, 25 s
    * - ``alp_tag_engine``
      - 51,830
-     - equivalent, 68 s
+     - equivalent, 53 s
      - equivalent, 82 s
    * - ``alp_xbar``
      - 356,370
-     - equivalent, 56 s
+     - equivalent, 57 s
      - equivalent, 135 s
    * - ``alp_walk_sched``
      - 128,506
-     - equivalent, 150 s
+     - equivalent, 143 s
      - equivalent, 248 s
    * - ``alp_l2_slice``
      - 135,796
-     - equivalent, 490 s
+     - equivalent, 309 s
      - equivalent, 327 s
    * - ``alp_core_front``
      - 150,697
-     - equivalent, 323 s
+     - equivalent, 188 s
      - equivalent, 211 s
 
 The last ``make gls`` took 4.7 minutes, 3.8 of them in synthesis of the
