@@ -29,8 +29,9 @@ Features and checks not yet built
        pop while a miss is parked. ``slice-park`` proves the order invariant
        of the parked queue and that an offered retry is popped within 8
        cycles, but a retried miss that is parked again can be passed by later
-       misses (see the weakness below), so the queue order gives no bound. The front-end bound (``core_front-bound``,
-       ``core_front-matched``) takes the pop bound and the fill bound as
+       misses (see the weakness below), so the queue order gives no bound.
+       The front-end bound (``core_front-bound``, ``core_front-matched``)
+       takes the pop bound and the fill bound as
        parameters and store fills in the form that ``slice-dirty`` proves,
        whose own assumption on store walk results ``walk_store-dirty`` now
        proves. The chain is still open in three places: the parked case,
@@ -100,7 +101,7 @@ Features and checks not yet built
    * - Gate-level test at one size, without timing
      - ``make gls`` simulates the synthesized top at one core, one slice,
        four walkers and 16 DTLB entries, with cell models that have no
-       delays. The default configuration (about 1.59 million cells) and the
+       delays. The default configuration (about 1.57 million cells) and the
        routed netlists are not simulated, and the timing of the netlist is
        left to the static timing of ``make pnr``.
 
