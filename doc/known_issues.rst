@@ -85,7 +85,7 @@ Features and checks not yet built
        ``mem_port-responses`` proves without bound at four AXI IDs and a
        check queue of four.
    * - Cover points reached only in unit tests
-     - ``make coverage`` measured 97.9% of lines and 97.4% of branches and
+     - ``make coverage`` measured 98.0% of lines and 97.4% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
        VS-stage address and a Bare address beyond the physical range, are
        hit only by the walk unit tests, because the L1 answers such a lookup
@@ -241,20 +241,18 @@ Weaknesses
        and the walk scheduler by 12% in cells, and the slice by 19% before
        its RAM macros, all before clock gating.
    * - CI run time
-     - ``.ci/run`` took 47 minutes on an otherwise idle eight-core machine,
-       against an aim of half an hour, when it ran the proofs four at a time
-       and then the mutants, tests and coverage one after the other. ``make
-       ci`` now runs all of them in one make over ``JOBS`` slots (the core
-       count by default). Each proof takes a slot, the longest first, and the
-       test, ISA image, mutant and coverage runners take one slot for every
-       job they run from make's job server, so proofs and simulations share
-       the cores without oversubscribing them. The new order is estimated
-       at 28 to 31 minutes on the same machine: the 211 CPU minutes of that
-       run, about one minute less for the memory port proof, spread over
-       eight cores give 26 minutes, and the last jobs to finish leave cores
-       idle for another 2 to 5. The
-       four bounded single-walk proofs have since been replaced by proofs by
-       induction of about a minute of CPU time each.
+     - ``.ci/run`` took 36 minutes 38 seconds on an otherwise idle eight-core
+       machine, against an aim of half an hour (missed). The run before took
+       47 minutes, when it ran the proofs four at a time and then the
+       mutants, tests and coverage one after the other. ``make ci`` now runs
+       all of them in one make over ``JOBS`` slots (the core count by
+       default). Each proof takes a slot, the longest first, and the test,
+       ISA image, mutant and coverage runners take one slot for every job
+       they run from make's job server. The four bounded single-walk proofs
+       were replaced by proofs by induction of about a minute each. The 46
+       proofs now end well before the rest, and the coverage builds set the
+       run time: the Verilator build of the top-level testbench with eight
+       AXI IDs took 1,834 s and that of the system testbench 1,479 s.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
