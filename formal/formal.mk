@@ -48,24 +48,27 @@ FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PRO
 formal: $(addprefix formal-open-,$(FORMAL_OPEN)) $(addprefix formal-,$(FORMAL_ORDER))
 	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed, $(words $(FORMAL_OPEN)) open"
 
-# A short TMPDIR keeps the proof engine from stalling on its temporary files
+# Run one proof into its log and print its summary. A short TMPDIR keeps the proof engine
+# from stalling on its temporary files.
+FORMAL_RUN = cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* \
+  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1
+FORMAL_SUMMARY = grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | \
+  sed 's/^SBY [0-9:]* //'
+
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: $(subst -, task ,$*), log $(FORMAL_BUILD)/$*.log"
-	@cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1 || \
-	  { tail -n 20 $(FORMAL_BUILD)/$*.log; echo "FAIL formal $*"; exit 1; }
-	@grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'
+	@$(FORMAL_RUN) || { tail -n 20 $(FORMAL_BUILD)/$*.log; echo "FAIL formal $*"; exit 1; }
+	@$(FORMAL_SUMMARY)
 	@echo "PASS formal $*"
 
 # Run an open proof and report it without failing
 $(addprefix formal-open-,$(FORMAL_OPEN)): formal-open-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: open $(subst -, task ,$*), log $(FORMAL_BUILD)/$*.log"
-	@cd $(FORMAL_DIR) && if TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1; then \
+	@if $(FORMAL_RUN); then \
 	  echo "PASS formal $* (listed as open, take it off FORMAL_OPEN)"; \
 	else \
-	  grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'; \
+	  $(FORMAL_SUMMARY); \
 	  echo "OPEN formal $* (not proved, a known issue)"; \
 	fi
