@@ -692,6 +692,51 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        than three PTEs, ITLB fetches of the walked pages that must hit the
        slice once each, and an SFENCE.VMA and an HFENCE.GVMA after a remap,
        then strict lookups of every page. ``make gls`` runs it on the netlist
+   * - ``sys_store_priv_l1``, ``sys_store_priv_l1_c2s1w4d16``
+     - an S-mode store without SUM to a user page with A set and D clear,
+       which the leaf refuses (cause 15), then 1, 8, 30 or 60 cycles later,
+       while its miss is out, a store from the same core that the leaf
+       allows (S-mode with SUM or U-mode, VS-mode with ``vs_sum`` in the
+       two-stage rounds), with Svadu and 80-cycle memory. The allowed store
+       must be answered without fault, the leaf read exactly twice and
+       updated by exactly one AtomicCompare, D must be set in memory, and a
+       second allowed store must not read the leaf again
+   * - ``sys_store_priv_l1_stream``, ``sys_store_priv_l1_stream_c2s1w4d16``
+     - the same core keeps sending refused stores to the page on both DTLB
+       ports for 2,000 cycles, with at most 4 or 8 of them waiting, and the
+       allowed store is placed at the head of port 1 while the first refused
+       miss is out. At most two walks of the page may complete between the
+       allowed store's acceptance and the AtomicCompare that sets D, the
+       allowed store must be answered before the refused stream ends, and
+       every refused store must take its page fault
+   * - ``sys_walk_op_stream``, ``sys_walk_op_stream_c2s1w4d16``
+     - for 45,000 cycles every core keeps its fence port busy with
+       single-page SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA, a third of them
+       after a PTE change, and the command queue is pushed over APB as fast
+       as it takes commands for 2 MiB regions whose summaries change, while
+       every core keeps two uncached Sv48 over Sv48x4 walks in flight, each
+       new one started beside an older one. Every walk and every lookup must
+       be answered within 21,344 cycles, every fence acknowledged once and in
+       order, every response accepted by the tracker, and the changed pages
+       must read as they are after a full flush. The bound is the interface
+       specification's bound for a lookup under a stream of operations, with
+       the 400 cycles of the 1 GiB tag-policy target as the longest
+       operation, because the specification gives no operation time for a
+       tag-policy command
+   * - ``sys_park_stream``, ``sys_park_stream_c8s1w16d48``,
+       ``sys_park_stream_fences``
+     - every port of all eight cores sends misses to fresh pages of slice 0
+       (of the only slice in ``_c8s1w16d48``) against memory of 250 to 400
+       cycles, so that walks hold every miss entry of the slice and misses
+       park, and 12 watched target loads are placed one at a time at the
+       head of a port. Every lookup must match the model, the events must
+       show no miss in another slice and at least eight busy walk contexts,
+       and each target must be answered within 20,640 cycles of its
+       acceptance. The interface specification gives no bound for a parked
+       slice miss, so its bound for a lookup under a stream of single-page
+       fences stands in. ``sys_park_stream_fences`` adds back-to-back
+       single-page SFENCE.VMA from the last core, the case that bound is
+       stated for
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -1036,6 +1081,8 @@ Merges, resources and errors
        ``top_merges``, ``top_merged_outcomes``
    * - stores of different privilege or SUM on one page in the slice
      - ``slice_store_priv``
+   * - stores of different privilege or SUM on one page in one L1
+     - ``sys_store_priv_l1``, ``sys_store_priv_l1_stream``
    * - an answered miss sent again while its slice entry still answers
        another core
      - ``slice_answered_resend``
@@ -1045,7 +1092,7 @@ Merges, resources and errors
      - ``miss_exhaust``, ``miss_loop``, ``top_exhaustion``
    * - slice miss entries full, parked misses and their order
      - ``slice_park``, ``slice_park_order``, ``slice_park_starve``,
-       ``top_exhaustion``
+       ``top_exhaustion``, ``sys_park_stream``
    * - link credits exhausted, fill links and walk port stalled
      - ``slice_credit``, ``slice_link_space``, ``top_exhaustion``
    * - L1, slice and walk-cache replacement
@@ -1105,7 +1152,7 @@ top level the fences come through the fence ports and the APB command queue.
        reached at the top level.
    * - starvation guard after four restarts
      - ``walk_starving``, ``shootdown_starve``
-     - ``sys_s5_gvma_stream``
+     - ``sys_s5_gvma_stream``, ``sys_walk_op_stream``
 
 Reset
 ~~~~~

@@ -784,6 +784,7 @@ module tb_sys;
   `include "sys_tests_reset.svh"
   `include "sys_tests_closure.svh"
   `include "sys_tests_short.svh"
+  `include "sys_tests_stream.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -814,6 +815,10 @@ module tb_sys;
       "terapage_g": fork test_terapage_g(); join_none
       "global_asid_fence": fork test_global_asid_fence(); join_none
       "short_paths": fork test_short_paths(); join_none
+      "store_priv_l1": fork test_store_priv_l1(); join_none
+      "store_priv_stream": fork test_store_priv_stream(); join_none
+      "walk_op_stream": fork test_walk_op_stream(); join_none
+      "park_stream": fork test_park_stream(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
