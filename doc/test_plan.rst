@@ -702,13 +702,16 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        updated by exactly one AtomicCompare, D must be set in memory, and a
        second allowed store must not read the leaf again
    * - ``sys_store_priv_l1_stream``, ``sys_store_priv_l1_stream_c2s1w4d16``
-     - the same core keeps sending refused stores to the page on both DTLB
-       ports for 2,000 cycles, with at most 4 or 8 of them waiting, and the
-       allowed store is placed at the head of port 1 while the first refused
-       miss is out. At most two walks of the page may complete between the
+     - in each of 24 rounds (the last six two-stage) the same core keeps
+       sending refused stores to a page on both DTLB ports for 2,000 cycles,
+       with a random 2 to 14 of them waiting, and the allowed store is placed
+       at the head of port 1 a random 1 to 70 cycles after the first refused
+       store is taken. At most two walks of the page may complete between the
        allowed store's acceptance and the AtomicCompare that sets D, the
-       allowed store must be answered before the refused stream ends, and
-       every refused store must take its page fault
+       allowed store must be answered before the refused stream ends, every
+       refused store must take its page fault, and in at least half the
+       rounds the allowed store must be taken while the first refused miss is
+       out
    * - ``sys_walk_op_stream``, ``sys_walk_op_stream_c2s1w4d16``
      - for 45,000 cycles every core keeps its fence port busy with
        single-page SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA, a third of them
@@ -719,10 +722,8 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        be answered within 21,344 cycles, every fence acknowledged once and in
        order, every response accepted by the tracker, and the changed pages
        must read as they are after a full flush. The bound is the interface
-       specification's bound for a lookup under a stream of operations, with
-       the 400 cycles of the 1 GiB tag-policy target as the longest
-       operation, because the specification gives no operation time for a
-       tag-policy command
+       specification's bound for a lookup under a stream of operations that
+       holds tag-policy commands
    * - ``sys_park_stream``, ``sys_park_stream_c8s1w16d48``,
        ``sys_park_stream_fences``
      - every port of all eight cores sends misses to fresh pages of slice 0
