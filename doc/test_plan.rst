@@ -720,8 +720,10 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        every core keeps two uncached Sv48 over Sv48x4 walks in flight, each
        new one started beside an older one. Every walk and every lookup must
        be answered within 21,344 cycles, every fence acknowledged once and in
-       order, every response accepted by the tracker, and the changed pages
-       must read as they are after a full flush. The bound is the interface
+       order and within 4,096 cycles beyond the operations that completed
+       while it waited (48 cycles for each fence, 400 for each command),
+       every response accepted by the tracker, and the changed pages must
+       read as they are after a full flush. The bound is the interface
        specification's bound for a lookup under a stream of operations that
        holds tag-policy commands
    * - ``sys_park_stream``, ``sys_park_stream_c8s1w16d48``,

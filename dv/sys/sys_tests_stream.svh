@@ -48,6 +48,33 @@ always @(posedge clk) begin
   end
 end
 
+// Cycles in which an invalidation completed
+longint op_done_cycles[$];
+always @(posedge clk) begin
+  if (rst_n && events.shootdown_done) op_done_cycles.push_back(cycle);
+end
+
+// Wait of a fence beyond the operations that completed while it waited
+// Fences that completed in that time count their single-page time, every
+// other completion the command time, and the fence its own time.
+function automatic int fence_wait_excess(sys_fence fence, sys_fence fences[$]);
+  int completions = 0;
+  int fences_ahead = 0;
+  int commands_ahead;
+  foreach (op_done_cycles[i]) begin
+    if (op_done_cycles[i] >= fence.accept_cycle && op_done_cycles[i] <= fence.ack_cycle) completions++;
+  end
+  foreach (fences[i]) begin
+    if (fences[i] != fence && fences[i].acked && fences[i].ack_cycle >= fence.accept_cycle &&
+        fences[i].ack_cycle <= fence.ack_cycle) begin
+      fences_ahead++;
+    end
+  end
+  commands_ahead = (completions > fences_ahead) ? completions - fences_ahead : 0;
+  return int'(fence.ack_cycle - fence.accept_cycle) - ShootdownTarget * (fences_ahead + 1) -
+         CommandOpCycles * commands_ahead;
+endfunction
+
 // Wait until a queued lookup is accepted
 task automatic wait_accepted(sys_lookup lookup, int bound = 4000);
   longint start = cycle;
@@ -381,6 +408,7 @@ task automatic test_walk_op_stream();
   int ran_out = 0;
   int worst = 0;
   int worst_fence = 0;
+  int worst_excess = -1000000;
   sys_fence sent_fences[$];
   sys_fence churn_last[2][16];
   bit stream_done = 0;
@@ -543,7 +571,15 @@ task automatic test_walk_op_stream();
                   OpStreamBound));
   foreach (sent_fences[i]) begin
     int latency = int'(sent_fences[i].ack_cycle - sent_fences[i].accept_cycle);
-    if (sent_fences[i].acked && latency > worst_fence) worst_fence = latency;
+    int excess;
+    if (!sent_fences[i].acked) continue;
+    excess = fence_wait_excess(sent_fences[i], sent_fences);
+    if (latency > worst_fence) worst_fence = latency;
+    if (excess > worst_excess) worst_excess = excess;
+    check(excess <= StarveHoldCycles,
+          $sformatf("core %0d fence %s waited %0d cycles, %0d beyond the operations that completed meanwhile, bound %0d",
+                    sent_fences[i].core, fence_string(sent_fences[i].req), latency, excess,
+                    StarveHoldCycles));
   end
   check(late_walks > 0, "no walk started while an older walk of its core was in flight");
   check(idle_cycles == 0, $sformatf("no walk in flight for %0d cycles of the stream", idle_cycles));
@@ -551,9 +587,10 @@ task automatic test_walk_op_stream();
   check(pushes > 0 && refused_pushes > 0,
         $sformatf("%0d commands taken and %0d refused, the queue was never held full", pushes,
                   refused_pushes));
-  phase($sformatf("%0d walks, longest %0d cycles, %0d late walks; %0d fences (%0d with a change), %0d acknowledged, longest %0d cycles; %0d commands taken, %0d refused, %0d summary changes; longest lookup %0d cycles",
+  phase($sformatf("%0d walks, longest %0d cycles, %0d late walks; %0d fences (%0d with a change), %0d acknowledged, longest %0d cycles and at most %0d beyond the operations that completed meanwhile; %0d commands taken, %0d refused, %0d summary changes; longest lookup %0d cycles",
                   walks.size(), worst, late_walks, fence_count, churn_fences, fences_acked,
-                  worst_fence, pushes, refused_pushes, tag_changes, scoreboard.max_latency));
+                  worst_fence, worst_excess, pushes, refused_pushes, tag_changes,
+                  scoreboard.max_latency));
 
   // Changed pages read as they are now from every core
   phase("full flush and strict lookups of the changed pages");
