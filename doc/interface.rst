@@ -684,15 +684,15 @@ Requests that meet
      - The load may wait on the store's walk. The store never waits on a
        load's walk, because only a store walk sets D.
    * - Two stores or AMOs to one page with different privilege or SUM,
-       both missing in the L2
-     - Each response follows its own permission check. In the slice the
-       second store shares the first one's walk only when that walk sets D
-       wherever the leaf allows the second store: the same privilege and
-       SUM, or a first store from S-mode with SUM set. SUM is ignored in
-       U-mode and in translations without a VS or single stage. Otherwise
-       each store walks. Stores of one core that meet in its L1 miss
-       entries share one walk whatever their privilege and SUM, so there
-       the second store can be answered with D clear and walk again.
+       both missing
+     - Each response follows its own permission check. The second store
+       shares the first one's L1 miss entry, and its walk in the slice,
+       only when that walk sets D wherever the leaf allows the second
+       store: the same privilege and SUM, or a first store from S-mode with
+       SUM set. SUM is ignored in U-mode and in translations without a VS
+       or single stage. Otherwise the second store sends its own miss on
+       the request link and takes its own walk, so the walk that a store
+       waits on always sets D where the leaf allows that store.
    * - A store or AMO that hits an entry with D = 0
      - Treated as a miss. With Svadu the walk sets D and the new entry
        replaces the old one, so two entries never match one page.

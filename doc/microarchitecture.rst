@@ -171,7 +171,10 @@ Misses
 Each TLB has four miss entries. A stage-2 miss merges into a busy entry for
 the same page and walk context. The walk context ignores the privilege (U or
 S), SUM and MXR, which change only each request's own check. A store or AMO
-merges only into an entry sent for a store, and a walk-required miss only
+merges only into an entry sent for a store whose walk sets D wherever the
+leaf allows the merging store, by the slice's rule (see "Miss entries
+and the park buffer" below, and the package functions ``alp_store_class`` and
+``alp_store_walk_serves`` that both use). A walk-required miss merges only
 into a walk-required entry. A miss that does not merge is parked in the
 waiting buffer.
 

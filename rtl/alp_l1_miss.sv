@@ -110,7 +110,7 @@ module alp_l1_miss
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic can_merge(l1_miss_key_t entry, l1_miss_key_t request);
     return entry.vpn == request.vpn && alp_l1_walk_ctx(entry.ctx) == alp_l1_walk_ctx(request.ctx) &&
-        (!alp_l1_is_store(request.access) || alp_l1_is_store(entry.access)) &&
+        (!alp_l1_is_store(request.access) || alp_l1_store_serves(entry, request)) &&
         (!request.walk_required || entry.walk_required);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -225,6 +225,18 @@ package alp_l1_pkg;
     return walk_ctx;
   endfunction
 
+  // A store joins only a store miss whose walk sets D wherever the leaf allows the joining
+  // store, by the rule that the slice applies to its own miss entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic alp_l1_store_serves(l1_miss_key_t walked, l1_miss_key_t joining);
+    store_class_t walked_class;
+    store_class_t joining_class;
+    walked_class  = alp_store_class(alp_l1_unpack_ctx(walked.ctx));
+    joining_class = alp_store_class(alp_l1_unpack_ctx(joining.ctx));
+    return alp_l1_is_store(walked.access) && alp_store_walk_serves(walked_class, joining_class);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Operation reaches this core's L1s
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic alp_l1_op_applies(inv_t op, core_id_t core);

@@ -89,7 +89,7 @@ module alp_l2_miss
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_key
     assign key[entry] = key_of(req_q[entry].core, req_q[entry].vpn, req_q[entry].ctx);
-    assign class_bits[entry] = store_class_of(req_q[entry].ctx);
+    assign class_bits[entry] = alp_store_class(req_q[entry].ctx);
   end
 
   // Compare against open entries, a store only against store walks that serve it
@@ -97,7 +97,7 @@ module alp_l2_miss
     logic key_match;
     logic store_match;
     assign key_match = same_key(key[entry], s3_key_i, shared_ids_i);
-    assign store_match = store_q[entry] && store_walk_serves(class_bits[entry], s3_class_i);
+    assign store_match = store_q[entry] && alp_store_walk_serves(class_bits[entry], s3_class_i);
     assign s3_match_o[entry] = valid_q[entry] && open_q[entry] && key_match &&
         (!s3_store_i || store_match);
   end
@@ -328,8 +328,8 @@ module alp_l2_miss
       logic same;
       assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
       assign same_page = same_key(key[first], key[second], shared_ids_i);
-      assign first_serves = store_walk_serves(class_bits[first], class_bits[second]);
-      assign second_serves = store_walk_serves(class_bits[second], class_bits[first]);
+      assign first_serves = alp_store_walk_serves(class_bits[first], class_bits[second]);
+      assign second_serves = alp_store_walk_serves(class_bits[second], class_bits[first]);
       assign same = same_page && store_q[first] == store_q[second] &&
           (!store_q[first] || (first_serves && second_serves));
 
@@ -344,8 +344,10 @@ module alp_l2_miss
 
   logic merge_store;
   logic merge_serves;
-  assign merge_store  = merge && access_writes(s4_req_i.access);
-  assign merge_serves = store_walk_serves(class_bits[merge_index], store_class_of(s4_req_i.ctx));
+  assign merge_store = merge && access_writes(s4_req_i.access);
+  assign merge_serves = alp_store_walk_serves(
+      class_bits[merge_index], alp_store_class(s4_req_i.ctx)
+  );
 
   alp_l2_miss_merge_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -53,12 +53,6 @@ package alp_l2_pkg;
     vpn_t vpn;
   } lookup_key_t;
 
-  // What the leaf's store check reads of a store's context
-  typedef struct packed {
-    logic user;
-    logic sum;
-  } store_class_t;
-
   // Translation in transit, before or after its leaf is known
   typedef struct packed {
     lookup_key_t key;
@@ -194,28 +188,6 @@ package alp_l2_pkg;
       REGIME_BARE: return 1'b0;
       default: return 1'b0;
     endcase
-  endfunction
-
-  // Only the VS stage or the single stage checks privilege and SUM. The G stage checks every
-  // access as a user access, so regimes without a VS stage take the class that any store shares.
-  function automatic store_class_t store_class_of(xlate_ctx_t ctx);
-    store_class_t class_bits;
-    regime_e regime;
-    regime = alp_regime(ctx);
-    class_bits.user = 1'b0;
-    class_bits.sum = 1'b1;
-    if (regime == REGIME_SINGLE || regime == REGIME_TWO) begin
-      class_bits.user = ctx.priv == PRIV_U;
-      class_bits.sum  = ctx.virt ? ctx.vs_sum : ctx.sum;
-    end
-    return class_bits;
-  endfunction
-
-  // A supervisor store walk with SUM set is refused only where every store is, so its fill
-  // serves any store. Other store walks serve stores of their own privilege and SUM.
-  function automatic logic store_walk_serves(store_class_t walked, store_class_t other);
-    if (walked.user) return other.user;
-    return walked.sum || (!other.user && !other.sum);
   endfunction
 
   function automatic logic access_writes(access_e access);

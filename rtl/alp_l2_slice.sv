@@ -472,8 +472,8 @@ module alp_l2_slice
   assign same_page_as_s4 = same_key(s3_key_q, s4_key_q, shared_ids);
   assign s3_store = access_writes(s3_req_q.access);
   assign s4_store = access_writes(s4_req_q.access);
-  assign s3_class = store_class_of(s3_req_q.ctx);
-  assign s4_serves = s4_store && store_walk_serves(store_class_of(s4_req_q.ctx), s3_class);
+  assign s3_class = alp_store_class(s3_req_q.ctx);
+  assign s4_serves = s4_store && alp_store_walk_serves(alp_store_class(s4_req_q.ctx), s3_class);
   assign same_as_s4 = same_page_as_s4 && (!s3_store || s4_serves);
 
   logic forward_capture;

@@ -271,6 +271,12 @@ package alp_pkg;
     logic vs_pbmte;
   } xlate_ctx_t;
 
+  // What the leaf's store check reads of a store's context
+  typedef struct packed {
+    logic user;
+    logic sum;
+  } store_class_t;
+
   // Core lookup port
   typedef struct packed {
     req_tag_t tag;
@@ -586,6 +592,28 @@ package alp_pkg;
     if (ctx.priv == PRIV_M) return REGIME_BARE;
     if (!ctx.virt) return (ctx.satp_mode == AtpBare) ? REGIME_BARE : REGIME_SINGLE;
     return (ctx.vsatp_mode == AtpBare) ? REGIME_GONLY : REGIME_TWO;
+  endfunction
+
+  // Only the VS stage or the single stage checks privilege and SUM. The G stage checks every
+  // access as a user access, so regimes without a VS stage take the class that any store shares.
+  function automatic store_class_t alp_store_class(xlate_ctx_t ctx);
+    store_class_t class_bits;
+    regime_e regime;
+    regime = alp_regime(ctx);
+    class_bits.user = 1'b0;
+    class_bits.sum = 1'b1;
+    if (regime == REGIME_SINGLE || regime == REGIME_TWO) begin
+      class_bits.user = ctx.priv == PRIV_U;
+      class_bits.sum  = ctx.virt ? ctx.vs_sum : ctx.sum;
+    end
+    return class_bits;
+  endfunction
+
+  // A supervisor store walk with SUM set is refused only where every store is, so its fill
+  // serves any store. Other store walks serve stores of their own privilege and SUM.
+  function automatic logic alp_store_walk_serves(store_class_t walked, store_class_t other);
+    if (walked.user) return other.user;
+    return walked.sum || (!other.user && !other.sum);
   endfunction
 
   // Address-space identifier of a lookup

@@ -199,6 +199,22 @@ module tb_l1;
   int store_misses_of_page[longint];
   int walk_required_misses;
 
+  // Misses, fills and answers as the store tests read them
+  typedef struct {
+    longint at;
+    miss_req_t miss;
+  } sent_miss_t;
+
+  typedef struct {
+    longint at;
+    longint unsigned page;
+    bit dirty;
+  } popped_fill_t;
+
+  sent_miss_t sent_log[$];
+  popped_fill_t fill_log[$];
+  longint answer_cycle[int];
+
   // Stale fill injection
   bit poison_armed;
   vpn_t poison_vpn;
@@ -254,6 +270,25 @@ module tb_l1;
     return mode;
   endfunction
 
+  // A store walk sets D only where the leaf allows the store that started it, so it serves
+  // a joining store only if no value of the leaf's U bit allows the joining store alone
+  function automatic bit user_bit_allows(perm_mode_t mode, regime_e regime, bit user_page);
+    bit sum;
+    sum = (regime == REGIME_TWO) ? mode.vs_sum : mode.sum;
+    return (mode.priv == PRIV_U) ? user_page : (!user_page || sum);
+  endfunction
+
+  function automatic bit walk_serves_store(perm_mode_t walked, perm_mode_t joining,
+                                           regime_e regime);
+    if (regime != REGIME_SINGLE && regime != REGIME_TWO) return 1;
+    for (int user_page = 0; user_page < 2; user_page++) begin
+      if (user_bit_allows(joining, regime, user_page) && !user_bit_allows(walked, regime, user_page)) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
   function automatic longint unsigned page_key(int ctx, vpn_t vpn);
     return 64'({8'(ctx), vpn});
   endfunction
@@ -293,6 +328,7 @@ module tb_l1;
       error_count++;
     end
     outstanding.delete(int'(rsp.tag));
+    answer_cycle[int'(rsp.tag)] = cycle;
     answered_count++;
   endfunction
 
@@ -352,6 +388,7 @@ module tb_l1;
       if (!first_store_miss.exists(key)) first_store_miss[key] = cycle;
     end
     id_page[request.miss_id] = key;
+    sent_log.push_back('{at: cycle, miss: request});
     if (id_freed[request.miss_id] > 0) reuse_gap.push_back(int'(cycle - id_freed[request.miss_id]));
     id_freed[request.miss_id] = 0;
   endfunction
@@ -366,7 +403,9 @@ module tb_l1;
               request.ctx
           ) && (!is_store(
               request.access
-          ) || walks[index].store) && (!request.walk_required || !walks[index].array_hit)) begin
+          ) || (walks[index].store && walk_serves_store(
+              walks[index].mode, mode_of(request.ctx), alp_regime(request.ctx)
+          ))) && (!request.walk_required || !walks[index].array_hit)) begin
         walks[index].waiters[request.miss_id] = 1'b1;
         merged = 1;
       end
@@ -499,6 +538,12 @@ module tb_l1;
         end else begin
           popped = fill_queue[slice].pop_front();
           fill_pops++;
+          for (int id = L1MissMaskWidth - 1; id >= 0; id--) begin
+            if (popped.waiters[id]) begin
+              fill_log.push_back('{at: cycle, page: id_page[id], dirty: popped.fill.entry.vs_perm.d});
+              break;
+            end
+          end
           for (int id = 0; id < L1MissMaskWidth; id++) begin
             if (popped.waiters[id]) begin
               if (!id_out[id]) begin

@@ -1073,6 +1073,231 @@
     report("starving", errors);
   endtask
 
+  // Supervisor page that takes stores, D clear, for the store class tests
+  task automatic clean_store_page(int index);
+    l1_world next;
+    int leaf;
+    inv_t op;
+    next = remap();
+    leaf = small_leaf(index);
+    next.vs[CtxSv39][leaf].r = 1;
+    next.vs[CtxSv39][leaf].w = 1;
+    next.vs[CtxSv39][leaf].d = 0;
+    next.vs[CtxSv39][leaf].u = 0;
+    next.vs[CtxSv39][leaf].walk_fault = FAULT_NONE;
+    next.vs[CtxSv39][leaf].leaf_fault = FAULT_NONE;
+    op = make_op(INV_SFENCE_VMA, 1);
+    run_op(op, 0);
+  endtask
+
+  // Walks a page needs for a store that the leaf refuses followed by one that it allows
+  function automatic int store_walks_needed(job_t refused, job_t allowed);
+    xlate_t t;
+    bit refused_ok;
+    bit allowed_ok;
+    t = world().translate(refused.ctx, refused.req.vaddr);
+    refused_ok = world().vs_permits(t, world().regime_of(refused.ctx), ACC_STORE, 0, refused.mode);
+    allowed_ok = world().vs_permits(t, world().regime_of(allowed.ctx), ACC_STORE, 0, allowed.mode);
+    return (allowed_ok && !refused_ok) ? 2 : 1;
+  endfunction
+
+  function automatic int page_misses_since(int first, longint unsigned key);
+    int count;
+    count = 0;
+    for (int index = first; index < sent_log.size(); index++) begin
+      if (page_key(ctx_id_of(sent_log[index].miss.ctx), sent_log[index].miss.vpn) == key) count++;
+    end
+    return count;
+  endfunction
+
+  // Release every walk held for a page
+  function automatic void release_walks(vpn_t vpn);
+    foreach (walks[index]) if (walks[index].vpn == vpn) walks[index].ready_at = cycle;
+  endfunction
+
+  // Keep a refused store queued on a port for some cycles
+  task automatic stream_store(int port, job_t job, int cycles);
+    repeat (cycles) begin
+      if (port_queue[port].size() < 2) issue(port, job);
+      tick();
+    end
+  endtask
+
+  // Refused store, then an allowed store on the same page while its miss is out
+  task automatic test_store_priv();
+    int errors;
+    int first;
+    int expected;
+    int held;
+    int tag;
+    longint start;
+    longint unsigned va;
+    longint unsigned key;
+    job_t refused;
+    job_t allowed;
+    popped_fill_t last_fill;
+    errors = error_count;
+    $display("tb_l1: store_priv");
+    do_reset(2);
+    tick();
+    va = small_page(94);
+    key = key_of(CtxSv39, va);
+    clean_store_page(94);
+    refused = plain_job(CtxSv39, va, ACC_STORE, PRIV_U);
+    allowed = plain_job(CtxSv39, va + 8, ACC_STORE, PRIV_S);
+    expected = store_walks_needed(refused, allowed);
+
+    // Hold the walks until both misses are out or the wait runs out
+    slice_min_delay = 1000;
+    slice_max_delay = 1000;
+    take_percent = 100;
+    first = sent_log.size();
+    issue(0, refused);
+    wait_walk(vpn_t'(va >> 12));
+    issue(1, allowed);
+    tag = int'(port_queue[1][0].req.tag);
+    answer_cycle.delete(tag);
+    start = cycle;
+    while (page_misses_since(first, key) < expected && cycle - start < 60) tick();
+    held = page_misses_since(first, key);
+    $display("tb_l1:   %0d misses before any fill, %0d expected", held, expected);
+    expect_true(held == expected, "the allowed store waited on the refused store's walk");
+
+    // Let the walks finish and check the answer of the allowed store
+    slice_min_delay = 2;
+    slice_max_delay = 4;
+    release_walks(vpn_t'(va >> 12));
+    drain("store_priv");
+    expect_true(page_misses_since(first, key) == expected,
+                $sformatf("%0d walks for the page, expected %0d", page_misses_since(first, key),
+                          expected));
+    expect_true(answer_cycle.exists(tag), "allowed store not answered");
+    last_fill.at = -1;
+    foreach (fill_log[index]) begin
+      if (fill_log[index].page == key && answer_cycle.exists(tag) &&
+          fill_log[index].at < answer_cycle[tag]) begin
+        last_fill = fill_log[index];
+      end
+    end
+    expect_true(last_fill.at >= 0 && last_fill.dirty, "allowed store answered without D set");
+    expect_true(world().vs[CtxSv39][small_leaf(94)].d, "no walk set D for the allowed store");
+    slice_normal();
+    report("store_priv", errors);
+  endtask
+
+  // Refused stores keep coming while the allowed store waits. Each round finishes the refused
+  // store's walk, fences the page as that fill lands so that the refused stores miss again
+  // while the allowed store replays, and then finishes the other walks of the page.
+  localparam int StoreRounds = 6;
+  localparam int StoreRoundLoads = 8;
+
+  function automatic bit refused_walk(walk_t walk, job_t refused);
+    return walk.store && walk.mode == refused.mode;
+  endfunction
+
+  task automatic release_round(vpn_t vpn, job_t refused, bit refused_class, output int released);
+    bit held;
+    released = 0;
+    foreach (walks[index]) begin
+      if (walks[index].vpn == vpn && refused_walk(walks[index], refused) == refused_class) begin
+        walks[index].ready_at = cycle;
+        released++;
+      end
+    end
+    do begin
+      held = 0;
+      foreach (walks[index]) begin
+        if (walks[index].vpn == vpn && refused_walk(walks[index], refused) == refused_class) begin
+          held = 1;
+        end
+      end
+      if (held) tick();
+    end while (held);
+  endtask
+
+  task automatic test_store_priv_rounds();
+    int errors;
+    int tag;
+    int fills;
+    int released;
+    int clean_fills;
+    longint start;
+    longint unsigned va;
+    longint unsigned key;
+    job_t refused;
+    job_t allowed;
+    inv_t op;
+    errors = error_count;
+    $display("tb_l1: store_priv_rounds");
+    do_reset(2);
+    tick();
+    va = small_page(95);
+    key = key_of(CtxSv39, va);
+    clean_store_page(95);
+    refused = plain_job(CtxSv39, va, ACC_STORE, PRIV_U);
+    allowed = plain_job(CtxSv39, va + 8, ACC_STORE, PRIV_S);
+    op = make_op(INV_SFENCE_VMA, 0);
+    op.addr_valid = 1;
+    op.vpn = vpn_t'(va >> 12);
+    op.asid_valid = 1;
+    op.asid = world().base_ctx[CtxSv39].satp_asid;
+    slice_min_delay = 1000;
+    slice_max_delay = 1000;
+    take_percent = 100;
+    issue(0, refused);
+    wait_walk(vpn_t'(va >> 12));
+    issue(1, allowed);
+    tag = int'(port_queue[1][0].req.tag);
+    answer_cycle.delete(tag);
+    start = cycle;
+    wait_cycles(8);
+
+    for (int round = 1; round <= StoreRounds; round++) begin
+      // Queue loads on the allowed store's port, so that its replay comes late
+      for (int load = 0; load < StoreRoundLoads; load++) begin
+        issue(1, plain_job(CtxSv39, va + 64'(16 * (load + 1)), ACC_LOAD, PRIV_S));
+      end
+      while (port_queue[1].size() != 0) tick();
+      wait_cycles(4);
+
+      // Finish the refused store's walk and fence the page as its fill lands
+      fills = fill_log.size();
+      release_round(vpn_t'(va >> 12), refused, 1, released);
+      while (released != 0 && fill_log.size() == fills) tick();
+      fork
+        run_op(op, 0);
+        stream_store(0, refused, 40);
+      join
+
+      // Finish the other walks of the page, then let their waiters replay
+      release_round(vpn_t'(va >> 12), refused, 0, released);
+      wait_cycles(16);
+      $display("tb_l1:   round %0d, allowed store %s", round,
+               answer_cycle.exists(tag) ? "answered" : "waiting");
+      if (answer_cycle.exists(tag)) break;
+    end
+    slice_min_delay = 2;
+    slice_max_delay = 4;
+    release_walks(vpn_t'(va >> 12));
+    drain("store_priv_rounds");
+
+    // Count the fills with D clear that reached the page while the allowed store waited
+    clean_fills = 0;
+    foreach (fill_log[index]) begin
+      if (fill_log[index].page == key && !fill_log[index].dirty && fill_log[index].at > start &&
+          answer_cycle.exists(tag) && fill_log[index].at < answer_cycle[tag]) begin
+        clean_fills++;
+      end
+    end
+    $display("tb_l1:   allowed store waited through %0d fills with D clear", clean_fills);
+    expect_true(answer_cycle.exists(tag), "allowed store not answered");
+    expect_true(clean_fills <= 1, $sformatf("allowed store answered after %0d extra rounds",
+                                            clean_fills));
+    expect_true(world().vs[CtxSv39][small_leaf(95)].d, "no walk set D for the allowed store");
+    slice_normal();
+    report("store_priv_rounds", errors);
+  endtask
+
   initial begin
     string only;
     rst_n = 1'b0;
@@ -1116,6 +1341,8 @@
     if (only == "all" || only == "fault_fill") test_fault_fill();
     if (only == "all" || only == "leaf_512g") test_leaf_512g();
     if (only == "all" || only == "starving") test_starving();
+    if (only == "all" || only == "store_priv") test_store_priv();
+    if (only == "all" || only == "store_priv_rounds") test_store_priv_rounds();
     if (only == "all" || only == "random_small") test_random("random_small", `L1_TB_JOBS, 12);
     if (only == "all" || only == "random_wide") test_random("random_wide", `L1_TB_JOBS, 200);
     if (only == "all" || only == "reset_mid_traffic") test_reset_mid_traffic();
