@@ -212,8 +212,11 @@ Core front end
 ~~~~~~~~~~~~~~
 
 Every ``l1_*`` entry runs all cases below in one simulation, except
-``l1_copy_stale_refill``, ``l1_leaf_512g`` and ``l1_starving``, which run
-their one case (``+TEST=name`` selects a case).
+``l1_copy_stale_refill``, ``l1_leaf_512g``, ``l1_starving``,
+``l1_store_priv`` and ``l1_store_priv_rounds``, which run their one case
+(``+TEST=name`` selects a case). The testbench's slice model merges a store
+into a store walk only where that walk serves it, by the rule of the
+interface specification, which it evaluates from the leaf's U check.
 
 .. list-table::
    :header-rows: 1
@@ -243,6 +246,17 @@ their one case (``+TEST=name`` selects a case).
    * - ``r5_load_store``
      - a load then a store to one page two cycles apart, the store never
        waiting on the load's miss entry
+   * - ``store_priv``
+     - a U-mode store that a supervisor page refuses, then an S-mode store
+       to the page while the first miss is held. Both misses must leave the
+       L1 before any fill, as many as the reference's leaf check says the
+       page needs (2), no further miss follows, the S-mode store is answered
+       after a fill with D set, and the page's D bit is set
+   * - ``store_priv_rounds``
+     - the same pair, while refused stores stream in on the other port and
+       each round fences the page as the refused store's fill lands. The
+       allowed store must be answered after at most one fill of the page
+       with D clear
    * - ``inv_kinds``
      - every invalidation kind at the L1, a fractured superpage, a local
        operation of another core
@@ -1036,6 +1050,9 @@ Merges, resources and errors
        ``top_merges``, ``top_merged_outcomes``
    * - stores of different privilege or SUM on one page in the slice
      - ``slice_store_priv``
+   * - stores of different privilege or SUM on one page in the L1 miss
+       entries
+     - ``store_priv``, ``store_priv_rounds`` (core front end)
    * - an answered miss sent again while its slice entry still answers
        another core
      - ``slice_answered_resend``
@@ -1272,17 +1289,13 @@ and the results of the last run are kept in the README and
 Limits of the comparison
 ------------------------
 
-Two cases lie outside ``ref_consistency``, and in both a merged waiter's
-answer can differ from ``predict``. A merged store that has the privilege
-the starting store lacked (only one core's L1 miss entries still merge
-such stores), on a two-stage page with VS-stage D = 0 under Svadu, is
-answered with a tag-table fault of the fill, while its own walk
-would first fault on the implicit write of the D update when the G stage
-refuses writes to the table page. A waiter whose ``mstatus.MXR`` differs
+One case lies outside ``ref_consistency``, and in it a merged waiter's
+answer can differ from ``predict``. A waiter whose ``mstatus.MXR`` differs
 from the walk's can meet a different G-stage result for the walk's
-page-table reads. No test is written to reach either case, and the top-level
-tests that draw ``mstatus.MXR`` per lookup keep the G-stage table pages
-readable.
+page-table reads. No test is written to reach it, and the top-level tests
+that draw ``mstatus.MXR`` per lookup keep the G-stage table pages readable.
+A merged store never has a privilege that the starting store lacked,
+because neither the L1 miss entries nor the slice merge such stores.
 
 Mutants
 -------
