@@ -240,6 +240,7 @@ test or run that covers the case, or says that none exists yet.
        ``walk_store-dirty`` (unbounded) shows that every store walk result
        faults, refuses the store or has D set in every stage it uses, and
        ``core_front-bound`` and ``core_front-matched`` show that the refused
-       store is answered within the bound. Both hold the store's privilege
-       and SUM fixed, and a permitted store that keeps joining walks of
-       refused stores has no bound (a weakness in the known issues).
+       store is answered within the bound, for stores of any privilege and
+       SUM. The L1 miss entries and the slice let a store join only a walk
+       that sets D wherever the leaf allows it (``store_priv`` and
+       ``store_priv_rounds`` at the L1, ``slice_store_priv``).

@@ -803,16 +803,20 @@ they can be set to whatever the slice proofs give.
 A fill names only owed misses, all of one page. A fill that names a store
 miss is ready for the store in the form that ``slice-dirty`` proves: it
 faults, carries a store fault, has a leaf that refuses the store, or has D
-set in every stage that the miss's regime uses. A store that the leaf
-refuses therefore gets a clean fill and is answered with a page fault, and
-its answer is inside the bound. Other fills may have D clear. Invalidations
-are off, because a refused fill repeats the miss.
+set in every stage that the miss's regime uses, checked with the privilege,
+SUM and VS-stage SUM that the miss carries. A store that the leaf refuses
+therefore gets a clean fill and is answered with a page fault, and its
+answer is inside the bound. Other fills may have D clear. Invalidations are
+off, because a refused fill repeats the miss.
 
-Every store and AMO keeps one privilege, SUM and VS-stage SUM for the whole
-run (free values that do not change). The L1 merges stores that differ only in these,
-and a store that the leaf allows could otherwise wait on a walk started for
-a store that it refuses, take a clean fill and miss again, any number of
-times. Loads and fetches keep free privileges.
+Every lookup has a free privilege, SUM and VS-stage SUM, stores included.
+A store that waits on a miss entry of another store is answered from that
+entry's fill only if the fill is ready for the waiting store too. The
+harness states this as a helper assertion: the entry's walk serves the
+waiting store, which holds when, for either value of the leaf's U bit, the
+leaf allows the waiting store only where it allows the store that opened
+the entry. The harness evaluates this from the U check alone and does not
+use the design's package functions.
 
 These two tasks replace the earlier ones of the same names, which assumed
 a request link that is ready in every cycle and D set in both stages of
@@ -914,7 +918,7 @@ In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 computes these from its parameters (``formal/alp_core_front_fv.sv``).
 
 The run times below were measured with one other proof beside each, on a
-shared machine at a load average near 28 on eight cores.
+shared machine at a load average near 34 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -928,18 +932,18 @@ shared machine at a load average near 28 on eight cores.
    * - ``core_front-bound``
      - k-induction (Bitwuzla)
      - 2
-     - 118 s
-     - 202 s
+     - 81 s
+     - 190 s
    * - ``core_front-matched``
      - k-induction (Bitwuzla)
      - 2
-     - 108 s
-     - 146 s
+     - 76 s
+     - 127 s
    * - ``core_front-reach``
      - cover (Yices), ``P`` = 4
      - 14
-     - 52 s
-     - 70 s
+     - 34 s
+     - 61 s
 
 Each proof was seen to fail on a fault put into a scratch copy of the RTL:
 
@@ -959,6 +963,12 @@ Each proof was seen to fail on a fault put into a scratch copy of the RTL:
        empty, never in the cycle in which the slice takes the last one
      - ``core_front-matched``
      - the induction fails at ``helper_entry_send``
+   * - a store merges into any store miss entry of its page, whatever the
+       privilege and SUM of the two stores
+     - ``core_front-bound``
+     - the induction fails at ``helper_wait_miss``, and a BMC run of the
+       same task to depth 12 reaches a waiting store whose entry's walk
+       does not serve it at step 6
 
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
@@ -966,8 +976,8 @@ walk-required, so the copy that answers it carries that address and the
 next replay is answered. The helper assertions state this: a waiting entry
 that needs a walk waits on a miss entry that needs one, and its copy holds
 the guest-physical address, and a waiting store has a store miss entry of
-its own regime and a copy that is ready for it. The watched lookup carries
-the time it has left as a sum over the phases still ahead of it, and the
+its own regime whose walk serves it and a copy that is ready for it. The
+watched lookup carries the time it has left as a sum over the phases still ahead of it, and the
 induction checks that its age plus that remainder never exceeds
 ``ResponseBound`` - 1.
 
@@ -976,26 +986,26 @@ is in exactly one place (waiting to be sent, on the link register, in the
 receive buffer, owed by the slice or named by the fill in the buffer), the
 buffer head has waited less than ``P`` cycles and a stalled link register
 no longer than the head, a candidate is the only waiting entry in
-``WAIT_CAND`` and carries its waiter's miss and regime, a waiting entry in
-``WAIT_COPY`` has a replay of its port in stage 2, a waiting entry in
-``WAIT_FILL`` follows a fill popped in the cycle before, stores in stage 2
-and in the waiting entries keep the fixed rights, and the invalidation
-logic stays idle. The invariants of ``resp-safety`` are proved again here
-on the whole front end.
+``WAIT_CAND`` and carries its waiter's miss, regime, privilege and SUM, a
+waiting entry in ``WAIT_COPY`` has a replay of its port in stage 2, a
+waiting entry in ``WAIT_FILL`` follows a fill popped in the cycle before,
+and the invalidation logic stays idle. The invariants of ``resp-safety``
+are proved again here on the whole front end.
 
 ``core_front-wide`` runs the same harness with eight waiting entries, more
 than the four fill copies of a TLB, so it also covers a fill held back
 because every copy of its TLB is in use. At ``P`` = 1 and ``F`` = 8 it gives
 ``E`` = 109 and a ``ResponseBound`` of 2,222 cycles, by k-induction of depth 3
-in 279 s of CPU time and 444 s of wall time at the same load. It is not part
+in 166 s of CPU time and 173 s of wall time at the same load. It is not part
 of ``make formal`` because of that time.
 
 The cover task ``core_front-reach`` shows that the cases the bound is about
 occur: a watched lookup answered eight or more cycles after acceptance, a
 fill that answers two misses, a watched replay that misses again, a fill
 that names a miss after the buffer was free without it, a link register
-held while the receive buffer is full, and a store fill with D clear and no
-fault (steps 7 to 11). With four waiting entries and four
+held while the receive buffer is full, a store fill with D clear and no
+fault, and two store miss entries of one page, one of which was opened by
+a store that the other's walk does not serve (steps 6 to 11). With four waiting entries and four
 copies per TLB a fill is not held back in practice, because a waiter alone
 on its port is replayed at once.
 
@@ -1892,7 +1902,7 @@ discharges it, or says that none does.
        a formula in ``P`` and ``F`` (902 cycles at ``P`` = 1 and ``F`` = 8,
        5,474 at ``P`` = 16 and ``F`` = 44).
      - ``core_front-bound``, ``core_front-matched``, without bound
-     - steps 3 to 6, stores of one privilege and SUM, invalidations off
+     - steps 3 to 6, invalidations off
    * - 3
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
@@ -1978,6 +1988,11 @@ There every tag, miss, miss entry and walk is followed, and each bound is
 ``ALP_WALK_CONTEXT_BOUND``). With
 ``ALP_CORE_RESPONSE_BOUND`` set to 3, ``formal_sva_top_random`` fails on
 ``alp_core_front_rsp_in_time``, so the simulation form can fail.
+``formal/sim/l1_sva.f`` binds the core front-end property module into the
+L1 unit testbench as well, and ``formal/sim/tests.list`` runs it in the
+seed-1 run of every L1 case and in ``store_priv`` and
+``store_priv_rounds``, where stores of different privilege and SUM meet on
+one page.
 
 The slice properties in simulation check the fill of every miss, the
 merged-miss fills, that a fill naming a store miss is ready for a store
@@ -2092,15 +2107,14 @@ Not covered by the response and walk proofs
   links that are always ready and a walk side that answers within two
   cycles (steps 3 and 4 of the chain). With invalidations on no front-end
   bound is proved. In simulation the bound is 65,535 cycles.
-* The front-end bound and ``slice-dirty`` hold the privilege and SUM of
-  every store fixed. The L1 miss entries merge stores that differ in these,
-  and the one that the leaf allows can then get a fill with D clear and
-  miss again. By reasoning, this can repeat without bound while refused
-  stores to the page keep coming. The slice rule that a store joins only a
-  store walk of the same privilege and SUM, or of an S-mode store with SUM
-  set, is not proved. It is checked in simulation by ``slice_store_priv``
-  and by the assertions ``alp_l2_miss_merge_store`` and
-  ``alp_l2_miss_open_unique``.
+* ``slice-dirty`` holds the privilege and SUM of every store fixed, so
+  step 6 of the chain is discharged only for stores of one privilege and
+  SUM, while the front-end bound takes them free. The slice rule that a
+  store joins only a store walk of the same privilege and SUM, or of an
+  S-mode store with SUM set, is not proved. It is checked in simulation by
+  ``slice_store_priv`` and by the assertions ``alp_l2_miss_merge_store``
+  and ``alp_l2_miss_open_unique``. The same rule in the L1 miss entries is
+  what the front-end bound relies on, through its helper on waiting stores.
 * ``walk_store-dirty`` runs with invalidations off and at most one refused
   compare a walk. The simulation form covers walks restarted by
   invalidations.

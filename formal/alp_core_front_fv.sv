@@ -33,11 +33,6 @@ module alp_core_front_fv
     input logic                   req_vmid_i   [L1Ports],
     input logic    [         7:0] req_bits_i   [L1Ports],
 
-    // Rights of every store, fixed for the run
-    input priv_e fixed_priv_i,
-    input logic  fixed_sum_i,
-    input logic  fixed_vs_sum_i,
-
     // Request link and fill buffer
     input logic                        link_pop_i,
     input logic                        fill_load_i,
@@ -101,10 +96,39 @@ module alp_core_front_fv
     return ctx.virt ? REGIME_TWO : REGIME_SINGLE;
   endfunction
 
+  // Privilege and SUM of a store, as the leaf's U check reads them
+  typedef struct packed {
+    priv_e priv;
+    logic  sum;
+    logic  vs_sum;
+  } rights_t;
+
+  function automatic rights_t rights_of(l1_ctx_t ctx);
+    return '{priv: ctx.priv, sum: ctx.sum, vs_sum: ctx.vs_sum};
+  endfunction
+
+  // The U check of a store against a leaf with the given U bit
+  function automatic logic user_allows(rights_t rights, regime_e regime, logic user_page);
+    logic sum;
+    sum = (regime == REGIME_TWO) ? rights.vs_sum : rights.sum;
+    return (rights.priv == PRIV_U) ? user_page : (!user_page || sum);
+  endfunction
+
+  // A walk sets D only where the leaf allows the store that started it, so it serves a joining
+  // store if, for both values of U, the leaf allows the joining store only where it allows
+  // the walked one
+  function automatic logic walk_serves(rights_t walked, rights_t joining, regime_e regime);
+    logic supervisor_page;
+    logic user_page;
+    supervisor_page = !user_allows(joining, regime, 1'b0) || user_allows(walked, regime, 1'b0);
+    user_page = !user_allows(joining, regime, 1'b1) || user_allows(walked, regime, 1'b1);
+    return !(regime inside {REGIME_SINGLE, REGIME_TWO}) || (supervisor_page && user_page);
+  endfunction
+
   // A store answered from this translation faults, is refused, or finds D set in every stage
-  // of its regime. The rights are the fixed ones, and the check is the front end's.
+  // of its regime. The check is the front end's.
   function automatic logic store_ready(vs_perm_t vs_perm, g_perm_t g_perm, fault_e fault,
-                                       fault_e store_fault, regime_e regime);
+                                       fault_e store_fault, regime_e regime, rights_t rights);
     logic has_vs;
     logic has_g;
     logic user_ok;
@@ -112,8 +136,7 @@ module alp_core_front_fv
     logic clean;
     has_vs = regime inside {REGIME_SINGLE, REGIME_TWO};
     has_g = regime inside {REGIME_TWO, REGIME_GONLY};
-    user_ok = fixed_priv_i == PRIV_U ? vs_perm.u :
-        (!vs_perm.u || (regime == REGIME_TWO ? fixed_vs_sum_i : fixed_sum_i));
+    user_ok = user_allows(rights, regime, vs_perm.u);
     allowed = (!has_vs || (user_ok && vs_perm.w && vs_perm.r)) && (!has_g || (g_perm.w && g_perm.r));
     clean = (has_vs && !vs_perm.d) || (has_g && !g_perm.d);
     return fault != FAULT_NONE || store_fault != FAULT_NONE || !allowed || !clean;
@@ -302,34 +325,6 @@ module alp_core_front_fv
   assume_ports_apart :
   assume property (@(posedge clk_i) ports_apart);
 
-  // Stores keep the fixed privilege and SUM, because merged stores share one walk
-  logic  fixed_held;
-  priv_e fixed_priv_q;
-  logic  fixed_sum_q;
-  logic  fixed_vs_sum_q;
-
-  always_ff @(posedge clk_i) begin
-    fixed_priv_q <= fixed_priv_i;
-    fixed_sum_q <= fixed_sum_i;
-    fixed_vs_sum_q <= fixed_vs_sum_i;
-  end
-
-  assign fixed_held = !started_q || (fixed_priv_i == fixed_priv_q && fixed_sum_i == fixed_sum_q &&
-      fixed_vs_sum_i == fixed_vs_sum_q);
-
-  assume_fixed_held :
-  assume property (@(posedge clk_i) fixed_held);
-
-  for (genvar port = 0; port < L1Ports; port++) begin : gen_store_rights
-    logic rights_ok;
-    assign rights_ok = !req_valid_i[port] || !alp_l1_is_store(
-        req_access_i[port]
-    ) || (req_priv_i[port] == fixed_priv_i && req_bits_i[port][7] == fixed_sum_i &&
-          req_bits_i[port][5] == fixed_vs_sum_i);
-    assume_store_rights :
-    assume property (@(posedge clk_i) rights_ok);
-  end
-
   // Slice side: a receive buffer of two misses, its head popped within LinkBound cycles
   localparam int unsigned LinkDepth = 2;
 
@@ -369,6 +364,7 @@ module alp_core_front_fv
   // FillLatency-th cycle in which the fill buffer can take one
   logic     [  Misses-1:0] entry_store;
   regime_e  [  Misses-1:0] entry_regime;
+  rights_t  [  Misses-1:0] entry_rights;
   logic     [  Misses-1:0] owed_q;
   logic     [PageBits-1:0] owed_page_q  [Misses];
   ghost_t   [  Misses-1:0] owed_age_q;
@@ -455,7 +451,8 @@ module alp_core_front_fv
   assume property (@(posedge clk_i)
       !fill_new || (fill_waiters_i != '0 && (fill_waiters_i & ~owed_q) == '0 && same_page));
 
-  // A fill that names a store miss is ready for the store, in the regime that the miss carried
+  // A fill that names a store miss is ready for the store, in the regime and rights that the
+  // miss carried
   logic fill_store_ok;
 
   always_comb begin
@@ -466,7 +463,12 @@ module alp_core_front_fv
     fill_store_ok = 1'b1;
     for (int unsigned index = 0; index < Misses; index++) begin
       if (fill_waiters_i[index] && entry_store[index] && !store_ready(
-              vs_perm, g_perm, fill_fault_i, fill_store_fault_i, entry_regime[index]
+              vs_perm,
+              g_perm,
+              fill_fault_i,
+              fill_store_fault_i,
+              entry_regime[index],
+              entry_rights[index]
           )) begin
         fill_store_ok = 1'b0;
       end
@@ -506,7 +508,7 @@ module alp_core_front_fv
   logic        [ Misses-1:0][          1:0] entry_state;
   logic        [ Misses-1:0]                entry_walk;
   regime_e     [  Waits-1:0]                wait_regime;
-  logic        [  Waits-1:0]                wait_rights;
+  rights_t     [  Waits-1:0]                wait_rights;
   logic        [ Misses-1:0]                entry_buffered;
   int unsigned                              buffered_count   [Misses];
   logic        [ Misses-1:0]                entry_home;
@@ -520,6 +522,7 @@ module alp_core_front_fv
   fault_e      [NumTlbs-1:0][CopySlots-1:0] copy_fault;
   fault_e      [NumTlbs-1:0][CopySlots-1:0] copy_store_fault;
   regime_e     [NumTlbs-1:0]                cand_regime;
+  rights_t     [NumTlbs-1:0]                cand_rights;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_walked;
   logic        [NumTlbs-1:0]                cand_valid;
   wait_index_t [NumTlbs-1:0]                cand_index;
@@ -539,9 +542,7 @@ module alp_core_front_fv
     assign wait_miss[waiter] = dut.u_resp.waiter_q[waiter].miss;
     assign wait_copy[waiter] = dut.u_resp.waiter_q[waiter].copy;
     assign wait_regime[waiter] = regime_of(dut.u_resp.waiter_q[waiter].req.ctx);
-    assign wait_rights[waiter] = dut.u_resp.waiter_q[waiter].req.ctx.priv == fixed_priv_i &&
-        dut.u_resp.waiter_q[waiter].req.ctx.sum == fixed_sum_i &&
-        dut.u_resp.waiter_q[waiter].req.ctx.vs_sum == fixed_vs_sum_i;
+    assign wait_rights[waiter] = rights_of(dut.u_resp.waiter_q[waiter].req.ctx);
   end
 
   for (genvar index = 0; index < L1MissPerTlb; index++) begin : gen_entry_view
@@ -560,6 +561,8 @@ module alp_core_front_fv
     assign copy_walked[0][index] = dut.u_dtlb.u_miss.copy_q[index].gpa_valid;
     assign entry_regime[index] = regime_of(dut.u_dtlb.u_miss.key_q[index].ctx);
     assign entry_regime[L1MissPerTlb+index] = regime_of(dut.u_itlb.u_miss.key_q[index].ctx);
+    assign entry_rights[index] = rights_of(dut.u_dtlb.u_miss.key_q[index].ctx);
+    assign entry_rights[L1MissPerTlb+index] = rights_of(dut.u_itlb.u_miss.key_q[index].ctx);
     assign copy_vs_perm[0][index] = dut.u_dtlb.u_miss.copy_q[index].vs_perm;
     assign copy_vs_perm[ItlbIndex][index] = dut.u_itlb.u_miss.copy_q[index].vs_perm;
     assign copy_g_perm[0][index] = dut.u_dtlb.u_miss.copy_q[index].g_perm;
@@ -588,6 +591,7 @@ module alp_core_front_fv
     assign cand_home[tlb]   = dut.u_resp.cand_key_q[tlb].slice == '0;
     assign cand_store[tlb]  = alp_l1_is_store(dut.u_resp.cand_key_q[tlb].access);
     assign cand_regime[tlb] = regime_of(dut.u_resp.cand_key_q[tlb].ctx);
+    assign cand_rights[tlb] = rights_of(dut.u_resp.cand_key_q[tlb].ctx);
     assign park_done[tlb]   = dut.park_done[tlb];
   end
 
@@ -674,7 +678,8 @@ module alp_core_front_fv
               fill_q.fill.entry.g_perm,
               fill_q.fill.fault.kind,
               fill_q.fill.store_fault.kind,
-              entry_regime[index]
+              entry_regime[index],
+              entry_rights[index]
           )) begin
         fill_sane = 1'b0;
       end
@@ -829,7 +834,8 @@ module alp_core_front_fv
         !rst_ni || !cand_valid[tlb] ||
         (cand_walk[tlb] == wait_walk[cand_index[tlb]] &&
          cand_store[tlb] == wait_store[cand_index[tlb]] &&
-         cand_regime[tlb] == wait_regime[cand_index[tlb]] && cand_home[tlb]));
+         cand_regime[tlb] == wait_regime[cand_index[tlb]] &&
+         cand_rights[tlb] == wait_rights[cand_index[tlb]] && cand_home[tlb]));
     helper_cand_wait :
     assert property (@(posedge clk_i)
         !rst_ni || !cand_valid[tlb] || cand_age_q[tlb] == '0 || all_busy);
@@ -872,10 +878,9 @@ module alp_core_front_fv
         (entry_busy[entry_index] && miss_age_q[waiter] <= entry_age_q[entry_index] &&
          (!wait_walk[waiter] || entry_walk[entry_index]) &&
          wait_regime[waiter] == entry_regime[entry_index] &&
-         (!wait_store[waiter] || entry_store[entry_index])));
-    helper_wait_rights :
-    assert property (@(posedge clk_i)
-        !rst_ni || state == '0 || !wait_store[waiter] || wait_rights[waiter]);
+         (!wait_store[waiter] || (entry_store[entry_index] && walk_serves(
+        entry_rights[entry_index], wait_rights[waiter], wait_regime[waiter]
+    )))));
     helper_wait_copy :
     assert property (@(posedge clk_i)
         !rst_ni || !(state == StateCopy || state == StatePipe || state == StateFill) ||
@@ -884,7 +889,8 @@ module alp_core_front_fv
         copy_g_perm[wait_tlb[waiter]][wait_copy[waiter]],
         copy_fault[wait_tlb[waiter]][wait_copy[waiter]],
         copy_store_fault[wait_tlb[waiter]][wait_copy[waiter]],
-        wait_regime[waiter]
+        wait_regime[waiter],
+        wait_rights[waiter]
     )) && (!wait_walk[waiter] || copy_walked[wait_tlb[waiter]][wait_copy[waiter]])));
     helper_wait_fill :
     assert property (@(posedge clk_i)
@@ -905,17 +911,6 @@ module alp_core_front_fv
     phase_park :
     assert property (@(posedge clk_i)
         !rst_ni || state != StatePark || int'(park_age_q[waiter]) + park_potential <= ParkBound);
-  end
-
-  // New lookups in stage 2 keep the fixed rights of a store
-  for (genvar port = 0; port < L1Ports; port++) begin : gen_stage_rights
-    l1_req_t staged;
-    assign staged = dut.u_resp.s2_req_q[port];
-    helper_stage_rights :
-    assert property (@(posedge clk_i) !rst_ni || !dut.u_resp.s2_valid_q[port] || !alp_l1_is_store(
-        staged.access
-    ) || (staged.ctx.priv == fixed_priv_i && staged.ctx.sum == fixed_sum_i &&
-          staged.ctx.vs_sum == fixed_vs_sum_i));
   end
 
   // A replay answers from its own copy
@@ -1025,5 +1020,27 @@ module alp_core_front_fv
   cover property (@(posedge clk_i) rst_ni && watch_walked);
   cover_fill_late :
   cover property (@(posedge clk_i) rst_ni && fill_late);
+
+  // Reach two store entries of one page, one whose walk does not serve the other's store
+  logic split_stores;
+
+  always_comb begin
+    split_stores = 1'b0;
+    for (int unsigned first = 0; first < L1MissPerTlb; first++) begin
+      for (int unsigned second = 0; second < L1MissPerTlb; second++) begin
+        if (first != second && entry_busy[first] && entry_busy[second] && entry_store[first] &&
+            entry_store[second] &&
+            dut.u_dtlb.u_miss.key_q[first].vpn == dut.u_dtlb.u_miss.key_q[second].vpn &&
+            !walk_serves(
+                entry_rights[first], entry_rights[second], entry_regime[first]
+            )) begin
+          split_stores = 1'b1;
+        end
+      end
+    end
+  end
+
+  cover_split_stores :
+  cover property (@(posedge clk_i) rst_ni && split_stores);
 
 endmodule
