@@ -1192,7 +1192,8 @@
   localparam int StoreRoundLoads = 8;
 
   function automatic bit refused_walk(walk_t walk, job_t refused);
-    return walk.store && walk.mode == refused.mode;
+    return walk.store && walk.mode.priv == refused.mode.priv && walk.mode.sum == refused.mode.sum &&
+        walk.mode.vs_sum == refused.mode.vs_sum;
   endfunction
 
   task automatic release_round(vpn_t vpn, job_t refused, bit refused_class, output int released);
