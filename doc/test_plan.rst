@@ -707,14 +707,17 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        slice once each, and an SFENCE.VMA and an HFENCE.GVMA after a remap,
        then strict lookups of every page. ``make gls`` runs it on the netlist
    * - ``sys_store_priv_l1``, ``sys_store_priv_l1_c2s1w4d16``
-     - an S-mode store without SUM to a user page with A set and D clear,
-       which the leaf refuses (cause 15), then 1, 8, 30 or 60 cycles later,
-       while its miss is out, a store from the same core that the leaf
-       allows (S-mode with SUM or U-mode, VS-mode with ``vs_sum`` in the
-       two-stage rounds), with Svadu and 80-cycle memory. The allowed store
-       must be answered without fault, the leaf read exactly twice and
-       updated by exactly one AtomicCompare, D must be set in memory, and a
-       second allowed store must not read the leaf again
+     - two stores of one core to a user page with A set and D clear, the
+       second sent 1, 8, 30 or 60 cycles after the first while its miss is
+       out, with Svadu and 80-cycle memory. One is an S-mode store without
+       SUM, which the leaf refuses (cause 15), and the other an S-mode store
+       with SUM or a U-mode store (VS-mode with ``vs_sum`` in the two-stage
+       rounds), in either order. The allowed store must be answered without
+       fault and the leaf updated by exactly one AtomicCompare, D must be
+       set in memory, and a second allowed store must not read the leaf
+       again. The leaf is read once when the S-mode store with SUM comes
+       first, because its walk serves the refused store, and twice in every
+       other order
    * - ``sys_store_priv_l1_stream``, ``sys_store_priv_l1_stream_c2s1w4d16``
      - in each of 24 rounds (the last six two-stage) the same core keeps
        sending refused stores to a page on both DTLB ports for 2,000 cycles,

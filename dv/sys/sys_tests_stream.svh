@@ -5,8 +5,9 @@ localparam int CommandOpCycles = 400;
 localparam int OpStreamBound = 2 * (StarveWaitCycles + CommandOpCycles) + StarveHoldCycles +
     StarveFillMargin;
 
-// Walks and updates allowed for a refused store and an allowed store that meet
+// Walks and updates of a refused store and an allowed store that meet
 localparam int PairLeafReads = 2;
+localparam int SharedLeafReads = 1;
 localparam int PairUpdates = 1;
 localparam int WalksBeforeDirty = 2;
 
@@ -132,9 +133,11 @@ task automatic check_dirty_held(string name, int core, sys_space space, sys_page
                   reads_of(leaf) - reads_before));
 endtask
 
-// A refused store misses, then an allowed store to the same page while that miss is out
+// A store misses, then a store of other privilege or SUM to the same page while that miss is out
+// Only the S-mode store without SUM is refused on these user pages.
 task automatic store_pair_round(int round, sys_space space, sys_page page, int delay,
-                                priv_e allowed_priv);
+                                priv_e first_priv, bit first_sum, priv_e second_priv,
+                                bit second_sum, int leaf_reads);
   string name = $sformatf("round %0d", round);
   int core = round % NumCores;
   paddr_t leaf = leaf_word(space, page);
@@ -142,41 +145,48 @@ task automatic store_pair_round(int round, sys_space space, sys_page page, int d
   int updates_before = updates_of(leaf);
   int reads;
   int updates;
-  bit allowed_sum = (allowed_priv == PRIV_S);
-  sys_lookup refused;
-  sys_lookup allowed;
-  bit refused_open;
+  sys_lookup stores[2];
+  priv_e privs[2] = '{first_priv, second_priv};
+  bit sums[2] = '{first_sum, second_sum};
+  int allowed_index = (first_priv == PRIV_S && !first_sum) ? 1 : 0;
+  bit first_open;
 
   // Send the pair
-  refused = store_as(core, 0, space, page, PRIV_S, 1'b0, "refused store");
-  wait_accepted(refused);
+  stores[0] = store_as(core, 0, space, page, first_priv, first_sum, priv_name(first_priv, first_sum));
+  wait_accepted(stores[0]);
   wait_cycles(delay);
-  allowed = store_as(core, 1, space, page, allowed_priv, allowed_sum, "allowed store");
-  wait_accepted(allowed);
-  refused_open = !refused.answered;
+  stores[1] = store_as(core, 1, space, page, second_priv, second_sum,
+                       priv_name(second_priv, second_sum));
+  wait_accepted(stores[1]);
+  first_open = !stores[0].answered;
   drain();
   reads = reads_of(leaf) - reads_before;
   updates = updates_of(leaf) - updates_before;
-  phase($sformatf("%s: %s page %h, %s store %0d cycles after the refused one: refused %s, allowed %s after %0d cycles, %0d leaf reads, %0d AtomicCompares",
-                  name, space.name, page.va, priv_name(allowed_priv, allowed_sum), delay,
-                  model.rsp_string(refused.seen), model.rsp_string(allowed.seen),
-                  allowed.answer_cycle - allowed.accept_cycle, reads, updates));
+  phase($sformatf("%s: %s page %h, %s store then %s store %0d cycles later: %s after %0d cycles, %s after %0d cycles, %0d leaf reads, %0d AtomicCompares",
+                  name, space.name, page.va, stores[0].label, stores[1].label, delay,
+                  model.rsp_string(stores[0].seen), stores[0].answer_cycle - stores[0].accept_cycle,
+                  model.rsp_string(stores[1].seen), stores[1].answer_cycle - stores[1].accept_cycle,
+                  reads, updates));
 
-  // Each store follows its own check, and the pair walks as often as the rules allow
-  check(refused_open, $sformatf("%s: the refused store was answered before the allowed one was accepted",
-                                name));
-  check(refused.answered && refused.seen.fault && refused.seen.cause == CAUSE_STORE_PAGE,
-        $sformatf("%s: refused store answered %s", name, model.rsp_string(refused.seen)));
-  check(allowed.answered && !allowed.seen.fault,
-        $sformatf("%s: allowed store answered %s", name, model.rsp_string(allowed.seen)));
-  check(reads == PairLeafReads, $sformatf("%s: %0d leaf reads, expected %0d", name, reads,
-                                          PairLeafReads));
+  // Each store follows its own check, and the pair walks as often as the rules say
+  check(first_open, $sformatf("%s: the first store was answered before the second was accepted",
+                              name));
+  foreach (stores[i]) begin
+    bit refused = (privs[i] == PRIV_S && !sums[i]);
+    check(stores[i].answered && stores[i].seen.fault == refused &&
+          (!refused || stores[i].seen.cause == CAUSE_STORE_PAGE),
+          $sformatf("%s: %s store answered %s", name, stores[i].label,
+                    model.rsp_string(stores[i].seen)));
+  end
+  check(reads == leaf_reads, $sformatf("%s: %0d leaf reads, expected %0d", name, reads, leaf_reads));
   check(updates == PairUpdates, $sformatf("%s: %0d AtomicCompares of the leaf, expected %0d",
                                           name, updates, PairUpdates));
-  check_dirty_held(name, core, space, page, allowed_priv, allowed_sum);
+  check_dirty_held(name, core, space, page, privs[allowed_index], sums[allowed_index]);
 endtask
 
-// Refused and allowed stores of one core to one page
+// Refused and allowed stores of one core to one page, in both orders
+// The second store joins the first one's walk only where that walk sets D for it:
+// a first S-mode store with SUM serves a refused one, a U-mode store does not.
 task automatic test_store_priv_l1();
   sys_space sv39;
   sys_space two;
@@ -189,24 +199,30 @@ task automatic test_store_priv_l1();
   axi_knobs.set_fixed_latency(ClosureLatency);
   sv39 = new_single(AtpSv39, asid_t'(16'h0F10));
   two = new_guest(AtpSv39, asid_t'(16'h0F11), AtpSv39, vmid_t'(14'h0F1));
-  user_pages(sv39, vaddr_t'(64'h5000_0000), 2 * delays.size(), single_pages, warm);
+  user_pages(sv39, vaddr_t'(64'h5000_0000), 4 * delays.size(), single_pages, warm);
   void'(probe(0, warm, ACC_LOAD, 0, "warm the single-stage tables"));
-  user_pages(two, vaddr_t'(64'h5000_0000), delays.size(), guest_pages, warm);
+  user_pages(two, vaddr_t'(64'h5000_0000), 2 * delays.size(), guest_pages, warm);
   void'(probe(0, warm, ACC_LOAD, 0, "warm the two-stage tables"));
   scoreboard.forget_history();
   drain();
 
-  phase("single-stage: S-mode store without SUM, then S-mode with SUM or U-mode");
+  phase("single-stage: refused S-mode store without SUM before and after S-mode with SUM or U-mode");
   foreach (delays[i]) begin
-    store_pair_round(round, sv39, single_pages[2 * i], delays[i], PRIV_S);
-    round++;
-    store_pair_round(round, sv39, single_pages[2 * i + 1], delays[i], PRIV_U);
-    round++;
+    store_pair_round(round++, sv39, single_pages[4 * i], delays[i], PRIV_S, 1'b0, PRIV_S, 1'b1,
+                     PairLeafReads);
+    store_pair_round(round++, sv39, single_pages[4 * i + 1], delays[i], PRIV_S, 1'b0, PRIV_U, 1'b0,
+                     PairLeafReads);
+    store_pair_round(round++, sv39, single_pages[4 * i + 2], delays[i], PRIV_S, 1'b1, PRIV_S, 1'b0,
+                     SharedLeafReads);
+    store_pair_round(round++, sv39, single_pages[4 * i + 3], delays[i], PRIV_U, 1'b0, PRIV_S, 1'b0,
+                     PairLeafReads);
   end
-  phase("two-stage: VS-mode store without SUM, then VS-mode with SUM");
+  phase("two-stage: refused VS-mode store without SUM before and after VS-mode with SUM");
   foreach (delays[i]) begin
-    store_pair_round(round, two, guest_pages[i], delays[i], PRIV_S);
-    round++;
+    store_pair_round(round++, two, guest_pages[2 * i], delays[i], PRIV_S, 1'b0, PRIV_S, 1'b1,
+                     PairLeafReads);
+    store_pair_round(round++, two, guest_pages[2 * i + 1], delays[i], PRIV_S, 1'b1, PRIV_S, 1'b0,
+                     SharedLeafReads);
   end
 endtask
 
