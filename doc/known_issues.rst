@@ -306,22 +306,14 @@ Weaknesses
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
-   * - Store walks in the slice chosen by privilege and SUM
-     - A store joins a slice miss entry only if the entry's walk sets D
-       wherever the leaf allows the joining store. The leaf is not known at
+   * - Store walks chosen by privilege and SUM
+     - A store joins an L1 or slice miss entry only if the entry's walk sets
+       D wherever the leaf allows the joining store. The leaf is not known at
        that point, so some pairs walk twice where one walk would have
        served. In ``slice_store_priv`` a U-mode store followed by an S-mode
        store with SUM set takes 2 walks on a U page, where 1 would have
        served. Before the rule, 6 of its 13 rounds answered an allowed
        store with D clear, and that store walked again after its answer.
-   * - Stores of different privilege merged in one L1
-     - The L1 miss entries of one core ignore privilege and SUM when they
-       merge. A store that the leaf allows can still join an L1 entry sent
-       for a store that it refuses, be answered with D clear and walk again.
-       Its new miss can join another such entry, so while the core keeps
-       sending refused stores to the page nothing bounds the number of
-       rounds. The front-end bound therefore holds the privilege and SUM of
-       every store fixed. Found by reading the design, not seen in a test.
    * - A parked slice miss can be passed by later misses
      - A retried miss that finds no free entry is parked again at the tail,
        behind every miss that reached S4 while the retry was in S2 to S4, so
