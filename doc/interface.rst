@@ -699,6 +699,13 @@ Requests that meet
    * - Lookups from several cores to one page, missing in the L2
      - They share one walk in the slice, and every waiting core receives the
        same fill.
+   * - Misses that find every miss entry of their slice busy
+     - The slice holds up to eight of them and hands out freed miss entries
+       in the order in which it took the misses from the crossbar. A waiting
+       miss is never passed by a miss that the slice took after it, so at
+       most seven other misses take a miss entry between the slice taking a
+       miss and that miss taking its own. Lookups that hit are answered
+       meanwhile.
    * - A lookup and an overlapping fence
      - Accepted before the acknowledgment: old or new translation.
        Accepted in or after the cycle of the acknowledgment: new.

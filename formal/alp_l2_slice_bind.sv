@@ -8,6 +8,9 @@
 `ifndef ALP_SLICE_RETRY_BOUND
 `define ALP_SLICE_RETRY_BOUND 65535
 `endif
+`ifndef ALP_SLICE_HEAD_BOUND
+`define ALP_SLICE_HEAD_BOUND 65535
+`endif
 `ifndef ALP_SLICE_LINK_BOUND
 `define ALP_SLICE_LINK_BOUND 65535
 `endif
@@ -17,7 +20,8 @@ bind alp_l2_slice alp_l2_slice_props #(
     .FillBound (`ALP_SLICE_FILL_BOUND),
     .EntryBound(`ALP_SLICE_ENTRY_BOUND),
     .RetryBound(`ALP_SLICE_RETRY_BOUND),
-    .LinkBound (`ALP_SLICE_LINK_BOUND)
+    .LinkBound (`ALP_SLICE_LINK_BOUND),
+    .HeadBound (`ALP_SLICE_HEAD_BOUND)
 ) u_l2_slice_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -42,7 +46,8 @@ bind alp_l2_slice alp_l2_slice_props #(
     .park_valid_i (park_valid),
     .park_pop_i   (park_pop),
     .park_count_i (park_count),
-    .retry_credit_i(u_miss.retry_credit_q),
+    .park_i       (u_miss.park),
+    .park_req_i   (park_req),
     .retries_i    (retries_in_flight),
     .inv_valid_i  (inv_valid_i),
     .load_s4_i     (u_miss.load_s4),

@@ -259,7 +259,8 @@ module alp_l2_slice_fv
       .park_valid_i (dut.park_valid),
       .park_pop_i   (dut.park_pop),
       .park_count_i (dut.park_count),
-      .retry_credit_i(dut.u_miss.retry_credit_q),
+      .park_i       (dut.u_miss.park),
+      .park_req_i   (dut.park_req),
       .retries_i    (dut.retries_in_flight),
       .inv_valid_i  (inv_valid_q),
       .load_s4_i     (dut.u_miss.load_s4),
@@ -1170,15 +1171,15 @@ module alp_l2_slice_fv
 
   assign free_entries = 2'(MissEntries) - 2'($countones(dut.u_miss.valid_q));
 
-  helper_retry_credit :
-  assert property (@(posedge clk_i)
-      !rst_ni || dut.u_miss.retry_credit_q <= dut.u_miss.park_count_q);
+  // Every retry in flight has a free entry held for it, so it never parks again
+  retry_reserved :
+  assert property (@(posedge clk_i) !rst_ni || 32'(free_entries) >= 32'(dut.retries_in_flight));
 
-  // A new miss takes an entry only if one stays free for every parked or retried miss
+  // A new miss takes an entry only while no miss is parked or retried
   park_reserved :
   assert property (@(posedge clk_i)
       !rst_ni || !dut.u_miss.alloc || dut.s4_retry_q ||
-      32'(free_entries) > 32'(dut.u_miss.park_count_q) + 32'(dut.retries_in_flight));
+      (dut.u_miss.park_count_q == '0 && dut.retries_in_flight == '0));
 
   // The head of the parked queue, once offered, is retried within its bound
   count_t retry_wait_q;

@@ -10,6 +10,7 @@ module alp_l2_slice_props
     parameter int unsigned EntryBound = 4096,
     parameter int unsigned RetryBound = 4096,
     parameter int unsigned LinkBound = 4096,
+    parameter int unsigned HeadBound = 4096,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned Entries = Cfg.SliceMissEntries,
     localparam int unsigned CoreWidth = NumCores > 1 ? $clog2(NumCores) : 1
@@ -45,7 +46,8 @@ module alp_l2_slice_props
     input logic                                             park_valid_i,
     input logic                                             park_pop_i,
     input logic         [alp_l2_pkg::ParkCountWidth-1:0] park_count_i,
-    input logic         [alp_l2_pkg::ParkCountWidth-1:0] retry_credit_i,
+    input logic                                             park_i,
+    input miss_req_t                                        park_req_i,
     input logic         [alp_l2_pkg::ParkCountWidth-1:0] retries_i,
     input logic                                             inv_valid_i,
 
@@ -465,16 +467,75 @@ module alp_l2_slice_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retry_waiting |-> ##[1:RetryBound-1] !retry_waiting);
 
-  alp_l2_slice_retry_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_credit_i <= park_count_i);
-
-  // A new miss takes an entry only if one stays free for every parked or retried miss
+  // Every retry in flight has a free entry held for it
   int unsigned free_entries;
   assign free_entries = Entries - $countones(entry_valid_i);
 
+  alp_l2_slice_retry_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_entries >= 32'(retries_i));
+
+  // A new miss takes an entry only while no miss is parked or retried
   alp_l2_slice_park_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_i && !s4_retry_i |-> free_entries > 32'(park_count_i) + 32'(retries_i));
+      alloc_i && !s4_retry_i |-> park_count_i == '0 && retries_i == '0);
+
+  // The head of the parked queue is retried within the bound
+  logic [15:0] head_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_wait_q <= '0;
+    else if (park_count_i == '0 || park_pop_i) head_wait_q <= '0;
+    else if (head_wait_q != '1) head_wait_q <= head_wait_q + 1'b1;
+  end
+
+  alp_l2_slice_head_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park_count_i != '0 |-> 32'(head_wait_q) < HeadBound);
+
+  // No miss popped after a parked miss takes an entry before it
+  logic [31:0] pop_count_q;
+  logic [31:0] pop_stamp_q[NumCores][L1MissMaskWidth];
+  logic        parked_q   [NumCores][L1MissMaskWidth];
+  logic [31:0] alloc_stamp;
+  logic        passed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_count_q <= '0;
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        for (int unsigned miss = 0; miss < L1MissMaskWidth; miss++) parked_q[core][miss] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (taken[core]) begin
+          pop_count_q <= pop_count_q + 1'b1;
+          pop_stamp_q[core][req_i[core].miss_id] <= pop_count_q;
+          parked_q[core][req_i[core].miss_id] <= 1'b0;
+        end
+      end
+      if (park_pop_i) parked_q[park_req_i.core][park_req_i.miss_id] <= 1'b0;
+      if (park_i) parked_q[s4_req_i.core][s4_req_i.miss_id] <= 1'b1;
+      if (join_i) parked_q[s4_req_i.core][s4_req_i.miss_id] <= 1'b0;
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        for (int unsigned miss = 0; miss < L1MissMaskWidth; miss++) begin
+          if (filled[core] && fill_i[core].waiters[miss]) parked_q[core][miss] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_stamp = pop_stamp_q[s4_req_i.core][s4_req_i.miss_id];
+    passed = 1'b0;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      for (int unsigned miss = 0; miss < L1MissMaskWidth; miss++) begin
+        if (parked_q[core][miss] && pop_stamp_q[core][miss] < alloc_stamp) passed = 1'b1;
+      end
+    end
+  end
+
+  alp_l2_slice_park_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !passed);
 
   // A miss on a link is popped in time while nothing is parked and no operation is on
   for (genvar core = 0; core < NumCores; core++) begin : gen_link_checks

@@ -73,11 +73,11 @@ module alp_l2_miss
   logic last_alloc_q;
   slice_miss_id_t last_index_q;
 
+  // Parked ring, oldest at the head
   miss_req_t park_q[ParkEntries];
   park_index_t park_head_q;
   park_index_t park_tail_q;
   park_count_t park_count_q;
-  park_count_t retry_credit_q;
 
   logic walk_valid_q;
   slice_miss_id_t walk_index_q;
@@ -129,7 +129,7 @@ module alp_l2_miss
   park_count_t reserved;
 
   assign reserved  = park_count_q + retries_in_flight_i;
-  assign can_alloc = free_found && (s4_retry_i || 32'(free_count) > 32'(reserved));
+  assign can_alloc = free_found && (s4_retry_i || reserved == '0);
 
   always_comb begin
     merge = 1'b0;
@@ -260,25 +260,20 @@ module alp_l2_miss
     end
   end
 
-  // Retry parked misses, oldest first
+  // Retry the head only while an entry is free for it, so that a retry never parks again. A
+  // new miss takes no entry while a miss is parked or retried, which keeps entries in pop order.
   logic park_retry;
-  assign park_retry = park_count_q != '0 &&
-      (retry_credit_q != '0 || 32'(free_count) > 32'(retries_in_flight_i));
+  assign park_retry = park_count_q != '0 && 32'(free_count) > 32'(retries_in_flight_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      park_head_q <= '0;
-      park_tail_q <= '0;
+      park_head_q  <= '0;
+      park_tail_q  <= '0;
       park_count_q <= '0;
-      retry_credit_q <= '0;
     end else begin
-      park_count_t next_count;
-      next_count = park_count_q + park_count_t'(park) - park_count_t'(park_pop_i);
       if (park) park_tail_q <= park_tail_q + 1'b1;
       if (park_pop_i) park_head_q <= park_head_q + 1'b1;
-      park_count_q <= next_count;
-      if (alloc || free_i) retry_credit_q <= next_count;
-      else if (park_pop_i && retry_credit_q != '0) retry_credit_q <= retry_credit_q - 1'b1;
+      park_count_q <= park_count_q + park_count_t'(park) - park_count_t'(park_pop_i);
     end
   end
 
@@ -366,6 +361,14 @@ module alp_l2_miss
   alp_l2_miss_rewalk_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rewalk_i |-> valid_q[rewalk_index_i] && open_q[rewalk_index_i] && !pending_q[rewalk_index_i]);
+
+  // Every retry finds its entry held, so it merges or allocates
+  alp_l2_miss_retry_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(free_count) >= 32'(retries_in_flight_i));
+
+  alp_l2_miss_retry_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_i && s4_retry_i |-> !park);
 
   alp_l2_miss_park_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,11 +1,9 @@
 // Parked miss starvation probe
 
-// The interface specification bounds a miss only while fences arrive back to back
-// (Fences, "Fences do not starve lookups"), and that bound rests on the L1 starvation mark
-// holding the next fence. Without fences it gives no bound for a parked slice miss, so the
-// probe asserts that the target is filled before the stream ends plus a drain allowance,
-// and that fewer misses popped after it take a miss entry first than the slice has park
-// slots (the eight-entry park FIFO of the microarchitecture guide).
+// The interface specification (Requests that meet, misses that find every miss entry of
+// their slice busy) gives miss entries to held misses in the order the slice took them, so
+// no miss popped after the target may take an entry first. The probe also asserts that the
+// target is filled before the stream ends plus a drain allowance.
 localparam int ParkSlots = 8;
 localparam int StarveStreamCycles = 3000;
 localparam int StarveHoldLimit = 16;
@@ -25,6 +23,7 @@ longint target_pop;
 longint target_walk;
 longint target_fill;
 int target_overtakes;
+int target_ahead;
 int target_parks;
 longint pop_time[longint];
 vpn_t stream_page;
@@ -34,7 +33,9 @@ function automatic longint page_key(int core, vpn_t vpn);
 endfunction
 
 // Walk requests leave in allocation order because the walk port is always ready, so a walk
-// of a miss popped after the target, ahead of the target's own walk, is one overtake.
+// of a miss popped after the target, ahead of the target's own walk, is one overtake. A walk
+// leaves in the cycle after its allocation, so one from two cycles after the target's pop
+// on belongs to an entry taken after the target was popped.
 always @(posedge clk) begin
   if (rst_n && target_armed) begin
     for (int core = 0; core < Cores; core++) begin
@@ -51,6 +52,7 @@ always @(posedge clk) begin
       key = page_key(int'(walk.core), walk.vpn);
       if (int'(walk.core) == target_core && walk.vpn == target_page) target_walk = cycle;
       else if (pop_time.exists(key) && pop_time[key] > target_pop) target_overtakes++;
+      else if (cycle >= target_pop + 2) target_ahead++;
     end
 
     if (fill_valid[target_core] && fill_ready[target_core] && target_fill < 0 &&
@@ -105,6 +107,7 @@ task automatic starve_round(int round, int gap, int rate, int lead, output longi
   target_walk = -1;
   target_fill = -1;
   target_overtakes = 0;
+  target_ahead = 0;
   target_parks = 0;
   target_armed = 1'b1;
   walks_before = walk_requests;
@@ -157,8 +160,9 @@ task automatic starve_round(int round, int gap, int rate, int lead, output longi
   parks = target_parks;
   $display("park_starve: round %0d, %s, rate %0d, lead %0d, target core %0d miss %0d", round,
            pattern, rate, lead, target_core, target_id);
-  $display("park_starve: round %0d waited %0d cycles, parked %0d times, overtaken %0d times%s",
-           round, wait_cycles, parks, overtakes,
+  $display(
+      "park_starve: round %0d waited %0d cycles, parked %0d times, %0d walks ahead, overtaken %0d times%s",
+      round, wait_cycles, parks, target_ahead, overtakes,
            target_fill > stream_end ? ", filled in the drain" : "");
   if (target_pop < 0 || target_fill < 0) begin
     fail($sformatf("round %0d: target miss never filled", round));
@@ -170,9 +174,12 @@ task automatic starve_round(int round, int gap, int rate, int lead, output longi
          DrainAllowance
          ));
   end
-  if (overtakes >= ParkSlots) begin
-    fail($sformatf(
-         "round %0d: target overtaken %0d times with %0d park slots", round, overtakes, ParkSlots));
+  if (overtakes != 0) begin
+    fail($sformatf("round %0d: target overtaken %0d times", round, overtakes));
+  end
+  if (target_ahead >= ParkSlots) begin
+    fail($sformatf("round %0d: %0d earlier misses took an entry after the target was popped",
+                   round, target_ahead));
   end
   if (parks == 0) fail($sformatf("round %0d: the target was never parked", round));
 endtask
@@ -223,10 +230,10 @@ task automatic test_park_starve();
     if (wait_cycles > worst_wait) worst_wait = wait_cycles;
     if (overtakes > worst_overtakes) worst_overtakes = overtakes;
     if (parks > worst_parks) worst_parks = parks;
-    if (overtakes >= ParkSlots) over_slots++;
+    if (overtakes != 0) over_slots++;
     round++;
   end
   $display("park_starve: %0d rounds, worst wait %0d cycles, most overtakes %0d, most parks %0d",
            round, worst_wait, worst_overtakes, worst_parks);
-  $display("park_starve: %0d rounds overtook the target %0d times or more", over_slots, ParkSlots);
+  $display("park_starve: %0d rounds overtook the target", over_slots);
 endtask
