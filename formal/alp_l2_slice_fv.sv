@@ -1192,25 +1192,189 @@ module alp_l2_slice_fv
   retry_pop_in_time :
   assert property (@(posedge clk_i) !rst_ni || 32'(retry_wait_q) < RetryBound);
 
-  // Reachability of a parked miss that loses a free entry to a later miss
-  logic [NumCores-1:0][L1MissMaskWidth-1:0] later_q;
+  // Mark the misses popped after the watched one while it has not joined an entry, and
+  // carry each mark with its miss through S2 to S4 and the ring
+  logic s2_later_q;
+  logic s3_later_q;
+  logic s4_later_q;
+  logic [ParkSlots-1:0] slot_later_q;
   logic passed_q;
   logic later_alloc;
 
-  assign later_alloc = dut.u_miss.alloc && later_q[dut.s4_req_q.core[0]][dut.s4_req_q.miss_id];
+  assign later_alloc = dut.u_miss.alloc && s4_later_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || u_props.watched_taken[0]) begin
-      later_q  <= '0;
-      passed_q <= 1'b0;
+    if (!rst_ni) begin
+      s2_later_q <= 1'b0;
+      s3_later_q <= 1'b0;
+      s4_later_q <= 1'b0;
+      slot_later_q <= '0;
     end else begin
-      for (int unsigned core = 0; core < NumCores; core++) begin
-        if (req_valid_q[core] && req_pop[core]) begin
-          later_q[core][req_q[core].miss_id] <= was_parked_q && !u_props.joined_q[0];
-        end
+      if (dut.lookup_grant) begin
+        s2_later_q <= u_props.watch_pending_q[0] && !u_props.joined_q[0] && !u_props.watched_taken[0];
+      end else begin
+        s2_later_q <= dut.retry_grant && slot_later_q[dut.u_miss.park_head_q];
       end
-      if (was_parked_q && !u_props.joined_q[0] && later_alloc) passed_q <= 1'b1;
+      s3_later_q <= s2_later_q && !u_props.watched_taken[0];
+      s4_later_q <= s3_later_q && !u_props.watched_taken[0];
+      if (u_props.watched_taken[0]) slot_later_q <= '0;
+      else if (dut.u_miss.park) slot_later_q[dut.u_miss.park_tail_q] <= s4_later_q;
     end
+  end
+
+  // Order of the parked queue: the head is retried within its bound, a parked miss is never
+  // passed by a later one, and every miss is filled within its bound of its pop
+  localparam int unsigned HeadBound = 52;
+  localparam int unsigned EntryLead = 3;
+  localparam int unsigned OfferLead = EntryBound + EntryLead;
+  localparam int unsigned ParkedFillBound = 3 + ParkSlots * HeadBound + UnparkedBound;
+
+  typedef logic [9:0] wide_t;
+
+  wide_t head_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || dut.u_miss.park_count_q == '0 || dut.park_pop) head_age_q <= '0;
+    else if (head_age_q != '1) head_age_q <= head_age_q + 1'b1;
+  end
+
+  // Retries in each stage
+  logic s2_retry;
+  logic s3_retry;
+  logic s4_retry;
+
+  assign s2_retry = s2_lookup && dut.s2_retry_q;
+  assign s3_retry = s3_lookup && dut.s3_retry_q;
+  assign s4_retry = dut.s4_valid_q && dut.s4_retry_q;
+
+  // A retry left the head at most three cycles ago, and every entry was taken by then
+  logic [MissEntries-1:0] entry_lead_ok;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MissEntries; entry++) begin
+      entry_lead_ok[entry] = !dut.u_miss.valid_q[entry] ||
+          32'(head_age_q) <= 32'(entry_age_q[entry]) + EntryLead;
+    end
+  end
+
+  order_helper_head :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((!s2_retry || head_age_q == '0) && (!s3_retry || head_age_q <= 10'd1) &&
+                  (!s4_retry || head_age_q <= 10'd2) &&
+                  (dut.u_miss.park_count_q == '0 || entry_lead_ok == '1) &&
+                  (!dut.park_valid || 32'(head_age_q) <= OfferLead + 32'(retry_wait_q))));
+
+  order_head_in_time :
+  assert property (@(posedge clk_i) !rst_ni || 32'(head_age_q) < HeadBound);
+
+  // Place of the watched miss in the ring, and the misses ahead of it
+  logic [2:0] watch_offset;
+  logic watch_in_ring;
+  logic first_pass;
+  logic watch_retried;
+  logic [ParkSlots-1:0] ahead_ok;
+  logic [ParkSlots-1:0] ring_older;
+
+  always_comb begin
+    watch_offset = '0;
+    for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+      if (gen_watch_helpers[0].at_park[slot]) watch_offset = 3'(slot) - dut.u_miss.park_head_q;
+    end
+    watch_in_ring = gen_watch_helpers[0].at_park != '0;
+    first_pass = !was_parked_q && (gen_watch_helpers[0].at_s2 || gen_watch_helpers[0].at_s3 ||
+                                   gen_watch_helpers[0].at_s4);
+    watch_retried = was_parked_q && (gen_watch_helpers[0].at_s2 || gen_watch_helpers[0].at_s3 ||
+                                     gen_watch_helpers[0].at_s4);
+    for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+      logic [2:0] offset;
+      logic older;
+      offset = 3'(slot) - dut.u_miss.park_head_q;
+      older = !slot_later_q[slot];
+      ahead_ok[slot] = !watch_in_ring || offset >= watch_offset || older;
+      ring_older[slot] = 32'(offset) >= 32'(dut.u_miss.park_count_q) || older;
+    end
+  end
+
+  // Misses ahead of the watched one in the ring and the stages were popped before it, and
+  // so were all retries while it waits
+  logic retries_older;
+  logic s3_older;
+  logic s4_older;
+
+  assign retries_older = (!s2_retry || !s2_later_q) && (!s3_retry || !s3_later_q) &&
+      (!s4_retry || !s4_later_q);
+  assign s3_older = first_pass ? !s3_lookup || !s3_later_q : !s3_retry || !s3_later_q;
+  assign s4_older = first_pass ? !dut.s4_valid_q || !s4_later_q : !s4_retry || !s4_later_q;
+
+  order_helper_self :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((!gen_watch_helpers[0].at_s2 || !s2_later_q) &&
+                  (!gen_watch_helpers[0].at_s3 || !s3_later_q) &&
+                  (!gen_watch_helpers[0].at_s4 || !s4_later_q) &&
+                  (gen_watch_helpers[0].at_park & slot_later_q) == '0));
+
+  order_helper_ahead :
+  assert property (@(posedge clk_i) !rst_ni || ahead_ok == '1);
+  order_helper_first :
+  assert property (@(posedge clk_i) !rst_ni || !first_pass || ring_older == '1);
+  order_helper_retries :
+  assert property (@(posedge clk_i) !rst_ni || !(watch_in_ring || first_pass) || retries_older);
+  order_helper_stages :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((!gen_watch_helpers[0].at_s2 || (s3_older && s4_older)) &&
+                  (!gen_watch_helpers[0].at_s3 || s4_older)));
+
+  order_not_passed :
+  assert property (@(posedge clk_i) !rst_ni || !((watch_in_ring || watch_retried) && later_alloc));
+
+  // Ages of the watched miss since its pop and since it last entered S1
+  wide_t total_age_q;
+  count_t try_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_props.watched_taken[0]) total_age_q <= '0;
+    else if (total_age_q != '1) total_age_q <= total_age_q + 1'b1;
+    if (!rst_ni || u_props.watched_taken[0] ||
+        (dut.park_pop && gen_watch_helpers[0].at_park[dut.u_miss.park_head_q])) begin
+      try_age_q <= '0;
+    end else if (try_age_q != '1) begin
+      try_age_q <= try_age_q + 1'b1;
+    end
+  end
+
+  // After each entry to S1 a miss moves as an unparked one does, and in the ring it gains at
+  // most one head wait for each miss ahead of it
+  order_helper_steps :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q[0] || watch_in_ring ||
+      ((!gen_watch_helpers[0].at_s2 || try_age_q == 8'd0) &&
+       (!gen_watch_helpers[0].at_s3 || try_age_q == 8'd1) &&
+       (!gen_watch_helpers[0].at_s4 || try_age_q == 8'd2) &&
+       (!u_props.joined_q[0] || !gen_watch_helpers[0].at_entry[u_props.joined_index_q[0]] ||
+        try_age_q <= 8'd3 + entry_age_q[u_props.joined_index_q[0]]) &&
+       (!u_props.joined_q[0] || !gen_watch_helpers[0].at_head ||
+        32'(try_age_q) <= UnparkedBound - 1) &&
+       (u_props.joined_q[0] || !(gen_watch_helpers[0].at_head ||
+                                 gen_watch_helpers[0].at_tail != '0) || try_age_q <= 8'd4)));
+
+  order_helper_wait :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q[0] ||
+      (watch_in_ring ? (was_parked_q || total_age_q == 10'd3) &&
+                       32'(total_age_q) <= 3 + (ParkSlots - 1 - 32'(watch_offset)) * HeadBound +
+                       32'(head_age_q) :
+       was_parked_q ? 32'(total_age_q) <= 3 + ParkSlots * HeadBound + 32'(try_age_q) :
+       total_age_q == 10'(try_age_q)));
+
+  order_fill_in_time :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q[0] || 32'(total_age_q) < ParkedFillBound);
+
+  // Reachability of a parked miss that loses a free entry to a later miss
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_props.watched_taken[0]) passed_q <= 1'b0;
+    else if (was_parked_q && !u_props.joined_q[0] && later_alloc) passed_q <= 1'b1;
   end
 
   cover_overtaken :

@@ -139,6 +139,16 @@ park: chformal -remove alp_l2_slice_fv/*merge_same*
 park: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 park: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 park: chformal -remove alp_l2_slice_fv/unparked_*
+safety: chformal -remove alp_l2_slice_fv/*order_*
+merge: chformal -remove alp_l2_slice_fv/*order_*
+merge_inv: chformal -remove alp_l2_slice_fv/*order_*
+bound: chformal -remove alp_l2_slice_fv/*order_*
+bound_inv: chformal -remove alp_l2_slice_fv/*order_*
+whole: chformal -remove alp_l2_slice_fv/*order_*
+dirty: chformal -remove alp_l2_slice_fv/*order_*
+link: chformal -remove alp_l2_slice_fv/*order_*
+link_inv: chformal -remove alp_l2_slice_fv/*order_*
+link_inv_base: chformal -remove alp_l2_slice_fv/*order_*
 merge_inv: chformal -remove alp_l2_slice_fv/*fresh*
 merge_inv: chformal -remove alp_l2_slice_fv/*history_*
 reach: chformal -remove -assert
