@@ -819,8 +819,10 @@ a request link that is ready in every cycle and D set in both stages of
 every store fill. Neither holds in the design. ``core_front-bound`` sets
 ``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives.
 ``core_front-matched`` sets ``P`` = 16 and ``F`` = 44, the figures of
-``slice-link`` and ``slice-bound``. Note that the slice proves these only
-for misses that are never parked (see "Chain from a lookup to its answer"
+``slice-link`` and ``slice-bound``. Note that the slice proves ``P`` only
+while no miss is parked and ``F`` = 44 only for misses that are never
+parked. A parked miss is filled within 463 cycles, and no front-end run
+with that figure has been made (see "Chain from a lookup to its answer"
 below).
 
 The proof follows every lookup, not only the watched one, through the
@@ -1679,9 +1681,11 @@ not drawn.
        cycles, counted while no miss is parked or being retried.
      - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
    * - ``slice-park``
-     - The invariants of the parked queue below. Once the queue offers its
-       head for a retry, the head is popped within 8 cycles.
-     - k-induction (Bitwuzla), k = 9, unbounded, 249 s
+     - The invariants and order of the parked queue below. The head is
+       popped within 52 cycles, a parked miss is never passed by a miss
+       popped later, and every watched miss, parked or not, is filled within
+       463 cycles of its pop.
+     - k-induction (Bitwuzla), k = 9, unbounded, 220 s
    * - ``slice-merge_inv``
      - ``slice-merge`` with invalidations on, so with walk results that the
        receipt check drops, or that an operation marks stale during their
@@ -1711,6 +1715,14 @@ the times in the table. The older ones took 108 s (``slice-safety``), 103 s
 (``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
 607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
 the five minutes that a proof of ``make formal`` should take.
+
+With the parked queue in its present form the slice tasks were run again,
+two at a time on a machine shared with other work, and passed in 109 s
+(``slice-safety``), 155 s (``slice-merge``), 210 s (``slice-bound``), 74 s
+(``slice-dirty``), 841 s (``slice-link``), 220 s (``slice-park``), 54 s
+(``slice-merge_inv``), 97 s (``slice-bound_inv``) and 300 s
+(``slice-link_inv_base``). ``slice-link_inv``, ``slice-whole`` and
+``slice-reach`` were not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
 ``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
@@ -1769,6 +1781,18 @@ can fail:
        passes the same check to 13 cycles
    * - a parked miss is retried only when no link offers a lookup
      - ``slice-park`` fails in the induction at ``retry_pop_in_time``
+   * - a new miss allocates while more entries are free than misses are
+       parked or retried, with ``park_reserved`` taken out
+     - ``slice-park`` fails in the induction at ``order_not_passed``
+   * - a parked miss is offered for a retry while as many entries are free
+       as retries are in flight
+     - ``slice-park`` fails in the induction at ``retry_reserved``
+   * - a parked miss is retried only when no link offers a lookup, with
+       ``retry_pop_in_time`` taken out
+     - ``slice-park`` fails in the induction at ``order_head_in_time``
+   * - the harness bound of every miss is cut by one head wait, to 411
+       cycles
+     - ``slice-park`` fails in the induction at ``order_fill_in_time``
    * - the receipt check also drops a result as new as the newest history
        entry
      - ``slice-bound_inv`` fails in the induction at
@@ -1784,12 +1808,13 @@ Parked misses
 ~~~~~~~~~~~~~
 
 A miss that can neither merge nor allocate in S4 is parked in a ring of
-eight slots, in the order in which misses reach S4. An allocation or a free
-loads the retry credit with the number of parked misses. While credit is
-left, or while more entries are free than retries in S2 to S4, S1 takes the
-head of the ring ahead of new lookups. A retry can hit in S3, or merge or
-allocate in S4, and otherwise it is parked again at the tail. ``slice-park``
-proves these invariants of the ring, with the helpers of ``slice-bound``:
+eight slots, in the order in which misses reach S4, which is the order of
+their pops. A new miss takes an entry only while no miss is parked or
+retried. The head of the ring is retried, ahead of new lookups, only while
+more entries are free than retries are in S2 to S4, so every retry finds an
+entry held for it, merges, allocates or hits, and never parks again.
+``slice-park`` proves these invariants of the ring, with the helpers of
+``slice-bound``:
 
 .. list-table::
    :header-rows: 1
@@ -1801,36 +1826,49 @@ proves these invariants of the ring, with the helpers of ``slice-bound``:
      - The parked misses and the lookups in S2 to S4 number at most eight,
        and the tail is the head plus the count. New lookups wait while eight
        are held.
-   * - ``helper_retry_credit``
-     - The retry credit never exceeds the number of parked misses, so one
-       round retries each parked miss at most once, in ring order.
+   * - ``retry_reserved``
+     - At least as many entries are free as retries are in S2 to S4, so a
+       retry always merges, allocates or hits.
    * - ``park_reserved``
-     - A miss that is not a retry allocates an entry only while more entries
-       are free than misses parked and retries in S2 to S4. An entry that
-       frees therefore goes to a parked or retried miss first.
+     - A miss that is not a retry allocates only while no miss is parked or
+       retried.
    * - ``retry_pop_in_time``
      - Once the ring offers its head for a retry, the head is popped within
        8 cycles. Only an install request, its write slot, a full fill queue
        of the head's core or a walk fill waiting to send to that core holds
        it back.
+   * - ``order_head_in_time``
+     - The head is popped within 52 cycles of becoming the head. The helper
+       ``order_helper_head`` states why: every valid entry was allocated at
+       most three cycles after the head became the head (by a retry that
+       was then in S2 to S4), so an entry frees within 43 cycles, and from
+       then on the head is offered and popped within 8.
+   * - ``order_not_passed``
+     - While the watched miss is parked or retried, no miss popped after it
+       allocates. The helpers ``order_helper_ahead`` and
+       ``order_helper_self`` state that the misses ahead of it in the ring,
+       and the retries in S2 to S4 while it waits, were popped before it.
+   * - ``order_fill_in_time``
+     - The watched miss, parked or not, is filled within 463 cycles of its
+       pop. The helper ``order_helper_wait`` bounds its age in the ring by
+       3 + (7 - p) x 52 cycles plus the wait of the current head, with p
+       misses ahead of it, and ``order_helper_steps`` lets it move after
+       each pop or retry as an unparked miss does.
 
-It follows that after an entry is freed, each miss parked at that time is
-retried within 8 cycles of the one ahead of it. This is derived from the
-invariants and is not asserted.
+The bound of 463 cycles is 3 + 8 x 52 + 44: three cycles to reach the ring,
+at most one head wait of 52 cycles for each of the seven misses ahead of it
+and for itself, and the 44 cycles of an unparked miss, counted from its
+retry. The walk side enters only through the entry bound E of
+``slice-bound``, 40 cycles with the harness answering every walk within two
+cycles, so the bound reads 3 + 8 x (E + 12) + E + 4 cycles. This form is
+derived from the proof and is not proved for other walk latencies.
 
-The ring does not bound the wait of a parked miss, because a retry loses its
-place. A retried miss that is parked again goes to the tail, behind every
-miss that reached S4 while the retry was in S2 to S4. A miss that was popped
-from a link just before a round started can therefore pass a parked miss
-retried in that round, and it is ahead of that miss when the next entry
-frees. The cover task ``slice-overtake`` (22 cycles, Bitwuzla, 43 to 137 s,
-not part of ``make formal``) reaches this at step 21 and writes its trace: a
-watched miss that was parked is parked again after a miss popped from a link
-later than it has taken a miss entry. Whether the passing can repeat without
-end, which would hang the parked miss, was not decided. No proof bounds the
-fill of a parked miss, and none bounds the pop of a request link while
-misses are parked, because a link waits while eight misses are parked or in
-S2 to S4.
+The cover task ``slice-overtake`` asks for a parked miss that is parked
+again after a miss popped later than it has taken an entry. It is not
+reached within 22 cycles, and ``order_not_passed`` proves that it is never
+reached. A parked miss that could merge into an entry opened after it
+parked waits for its turn like any other, which costs some walk throughput
+(see Known issues).
 
 The task ``slice-whole`` checks the watched miss, parked or not, against a
 bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
@@ -1908,13 +1946,15 @@ discharges it, or says that none does.
      - ``slice-bound`` gives ``F`` = 44 cycles from the pop
      - only for a miss that is never parked, with fill links always ready,
        and with a walk side that answers every walk request within two
-       cycles. Neither the parked case, nor a stalled fill link, nor the
-       time of a real walk (step 7) is discharged. With invalidations on,
-       ``slice-bound_inv`` proves the same figures counted from the latest
-       of the pop, the completion of the last operation and the last
-       re-walk of the miss's entry (84 cycles from the later of the pop and
-       the completion, derived). A parked miss has no proved bound and can
-       be passed by later misses (``slice-overtake``).
+       cycles. ``slice-park`` proves ``F`` = 463 cycles from the pop for
+       every miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with
+       the entry bound E = 40 (see "Parked misses"). Neither a stalled fill
+       link nor the time of a real walk (step 7) is discharged. With
+       invalidations on, ``slice-bound_inv`` proves the figures of a miss
+       that is never parked counted from the latest of the pop, the
+       completion of the last operation and the last re-walk of the miss's
+       entry (84 cycles from the later of the pop and the completion,
+       derived). A parked miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -1947,11 +1987,14 @@ discharges it, or says that none does.
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
-The chain closes for a lookup whose misses are never parked in the slice,
-with fill links that never stall and with invalidations off, except at
-step 4, where the slice's fill bound counts a walk side that answers in two
-cycles. A composed figure for a real walk needs a slice fill bound that
-takes the walk and tag join times as a parameter, and none has been proved.
+Step 4 covers parked misses as well, with ``F`` = 463, but step 2 was
+run with ``F`` = 44 only, and step 3 holds only while no miss is parked.
+The chain therefore closes for a lookup whose misses are never parked in
+the slice, with fill links that never stall and with invalidations off,
+except at step 4, where the slice's fill bound counts a walk side that
+answers in two cycles. A composed figure for a real walk needs a slice
+fill bound that takes the walk and tag join times as a parameter, and none
+has been proved.
 Note also that step 4 counts cycles from the pop, while the front end counts
 only cycles in which its fill buffer is free. The two agree only if the
 slice keeps its order when a fill link stalls.
@@ -2000,14 +2043,18 @@ form.
 The properties of ``slice-park``, ``slice-link``, ``slice-link_inv`` and
 ``slice-bound_inv`` have these simulation forms, with bounds of 65,535
 cycles unless a define sets them (``ALP_SLICE_RETRY_BOUND``,
-``ALP_SLICE_LINK_BOUND``, ``ALP_SLICE_ENTRY_BOUND``):
-``alp_l2_slice_retry_in_time``, ``alp_l2_slice_retry_credit``,
-``alp_l2_slice_park_reserved``, ``alp_l2_slice_link_pop_in_time`` (counted
+``ALP_SLICE_HEAD_BOUND``, ``ALP_SLICE_LINK_BOUND``,
+``ALP_SLICE_ENTRY_BOUND``): ``alp_l2_slice_retry_in_time``,
+``alp_l2_slice_retry_reserved``, ``alp_l2_slice_park_reserved``,
+``alp_l2_slice_head_in_time``, ``alp_l2_slice_park_order`` (every miss is
+followed, and an allocation fails it while a miss popped earlier is parked
+and not yet retried), ``alp_l2_slice_link_pop_in_time`` (counted
 while no miss is parked or retried and no operation is on the channel),
 ``alp_l2_slice_fresh_not_rewalked`` and ``alp_l2_slice_entry_restart_in_time``
 (counted from the latest of the allocation, the last operation on the
 channel and the entry's last re-walk). The fill of every miss is checked by
-``alp_l2_slice_fill_in_time`` from its pop. ``formal/sim/slice_unit_sva.f``
+``alp_l2_slice_fill_in_time`` from its pop, which is the simulation form of
+``order_fill_in_time``. ``formal/sim/slice_unit_sva.f``
 binds the property module into the slice testbench, and
 ``formal/sim/tests.list`` runs it in the slice park, park order, random and
 invalidation race tests, where misses are parked and retried and walk
@@ -2019,7 +2066,16 @@ results are dropped by the receipt check. These checks were seen to fail:
 ``alp_l2_slice_entry_restart_in_time`` with ``ALP_SLICE_ENTRY_BOUND`` set
 to 3, and on ``alp_l2_slice_fresh_not_rewalked`` with a scratch copy of the
 RTL whose receipt check also drops a result as new as the newest history
-entry.
+entry. The parked-queue checks fail as follows, each run on the slice
+testbench with ``formal/sim/slice_unit_sva.f``: the random test on
+``alp_l2_slice_head_in_time`` with ``ALP_SLICE_HEAD_BOUND`` set to 2, the
+park test on ``alp_l2_slice_fill_in_time`` with ``ALP_SLICE_FILL_BOUND``
+set to 20, the park order test on ``alp_l2_slice_park_order`` with a
+scratch copy of the RTL that retries the newest parked miss instead of the
+oldest, the park test on ``alp_l2_slice_retry_reserved`` with a copy that
+offers a retry while as many entries are free as retries are in flight,
+and the random test on ``alp_l2_slice_park_reserved`` with a copy that lets
+a new miss allocate while a retry is in flight.
 
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
@@ -2114,9 +2170,10 @@ Not covered by the response and walk proofs
   can walk again after each of them, and no bound is proved. The walk side
   of the harness answers within two cycles whatever the operations do, so
   the restarts of the walk scheduler are not part of these bounds.
-* The slice bound covers misses that are never parked. A parked miss has
-  no proved bound, and a miss popped later can pass it (see "Parked
-  misses").
+* The slice bound of a parked miss (463 cycles) is proved with
+  invalidations off only. With invalidations on, only misses that are never
+  parked have a bound.
 * The slice proofs run at two miss entries, eight park slots and a walk
-  side that answers within two cycles. The figures of 40 and 44 cycles are
-  not proved as functions of the entry count or the walk latency.
+  side that answers within two cycles. The figures of 40, 44, 52 and 463
+  cycles are not proved as functions of the entry count or the walk
+  latency.

@@ -475,13 +475,16 @@ have served the second store, because the leaf is not known when the
 second store arrives. In exchange, the slice never answers a store that its
 own check allows with D clear, which would send it back for a second walk.
 
-A new miss allocates only while more entries are free than parked misses and
-retries in flight claim, which lets parked misses go first. Otherwise it is
-parked in an eight-entry FIFO. Parked misses retry oldest first, ahead of new
-lookups, whenever an entry may be free for them, and a retry takes any free
-entry. Hits keep flowing while misses are parked. The walk request register is
-loaded from the lowest entry that waits to walk (again), else straight from
-S4.
+A new miss that cannot merge allocates only while no miss is parked or
+retried. Otherwise it is parked in an eight-entry FIFO. The oldest parked
+miss is retried, ahead of new lookups, only while more entries are free than
+retries are in flight, so every retry finds an entry held for it and merges,
+allocates or hits, and is never parked a second time. Entries therefore go
+to misses in the order in which the slice popped them, and a parked miss
+waits for at most seven misses ahead of it. A parked miss that could merge
+into an entry opened after it parked waits for its turn all the same. Hits
+keep flowing while misses are parked. The walk request register is loaded from the lowest entry that
+waits to walk (again), else straight from S4.
 
 Walk fills
 ~~~~~~~~~~

@@ -301,12 +301,10 @@ L2 slice
        new misses from every core and from the target's own core park
        around it, and walks are released one at a time at fixed, random or
        park-following gaps (76 rounds). The target must be filled before
-       the stream ends plus a drain allowance, and at most seven misses
-       popped after it, one fewer than the park slots, may take a miss entry
-       before it. The
-       interface specification bounds a miss only under a stream of fences,
-       so that bound is not used here. It fails on the current design (see
-       ``doc/known_issues.rst``)
+       the stream ends plus a drain allowance, no miss popped after it may
+       take a miss entry before it, and at most seven misses may take one
+       between its pop and its own, as the interface specification's rule
+       for misses that find every miss entry busy gives
    * - ``slice_credit``
      - link credits exhausted, fill links and the walk port stalled
    * - ``slice_link_space``
@@ -1588,9 +1586,8 @@ Not yet proved
 
 The following properties have no proof yet:
 
-* the L2 slice fills a miss that was parked within a bound (at most one
-  fill per miss, the merged-miss fills and the bound on a miss that is not
-  parked are proved),
+* the L2 slice fill bound of a parked miss with invalidations on (it is
+  proved with invalidations off),
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
 * the walk scheduler's grant bound in every cycle beyond 20 cycles with
   invalidations (it fails at 21, and is proved only counted from the last
