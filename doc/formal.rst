@@ -2056,8 +2056,9 @@ channel and the entry's last re-walk). The fill of every miss is checked by
 ``alp_l2_slice_fill_in_time`` from its pop, which is the simulation form of
 ``order_fill_in_time``. ``formal/sim/slice_unit_sva.f``
 binds the property module into the slice testbench, and
-``formal/sim/tests.list`` runs it in the slice park, park order, random and
-invalidation race tests, where misses are parked and retried and walk
+``formal/sim/tests.list`` runs it in the slice park, park order, park
+starvation, random and invalidation race tests, where misses are parked and
+retried and walk
 results are dropped by the receipt check. These checks were seen to fail:
 ``formal_sva_slice_random`` fails on ``alp_l2_slice_retry_in_time`` with
 ``ALP_SLICE_RETRY_BOUND`` set to 2, and on
