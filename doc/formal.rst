@@ -1685,7 +1685,7 @@ not drawn.
        popped within 52 cycles, a parked miss is never passed by a miss
        popped later, and every watched miss, parked or not, is filled within
        463 cycles of its pop.
-     - k-induction (Bitwuzla), k = 9, unbounded, 220 s
+     - k-induction (Bitwuzla), k = 9, unbounded, 86 to 220 s
    * - ``slice-merge_inv``
      - ``slice-merge`` with invalidations on, so with walk results that the
        receipt check drops, or that an operation marks stale during their
@@ -1719,7 +1719,7 @@ the five minutes that a proof of ``make formal`` should take.
 With the parked queue in its present form the slice tasks were run again,
 two at a time on a machine shared with other work, and passed in 109 s
 (``slice-safety``), 155 s (``slice-merge``), 210 s (``slice-bound``), 74 s
-(``slice-dirty``), 841 s (``slice-link``), 220 s (``slice-park``), 54 s
+(``slice-dirty``), 841 s (``slice-link``), 86 to 220 s (``slice-park``), 54 s
 (``slice-merge_inv``), 97 s (``slice-bound_inv``) and 300 s
 (``slice-link_inv_base``). ``slice-link_inv``, ``slice-whole`` and
 ``slice-reach`` were not run again.
