@@ -133,18 +133,6 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
-   * - ``slice_park_starve``, ``slice_park_starve_seed2``,
-       ``slice_park_starve_seed3``
-     - A parked slice miss can be overtaken by more misses popped after it
-       than the slice has park slots. In 76 rounds per seed, with every miss
-       entry held by walks, walks released one at a time and new misses from
-       all eight cores parking around one target, a target was overtaken up
-       to 18, 12 and 21 times (seeds 1, 2 and 3), and 5, 4 and 8 rounds
-       reached the eight park slots. A retry that finds no free entry parks
-       again at the tail, behind the misses that parked while it was in
-       flight, and those are retried first. Every target was still filled
-       while its stream ran, at most 382 cycles after its pop, so the runs
-       show no miss waiting without end, but they do not bound the wait.
 
 Targets
 -------
@@ -314,18 +302,6 @@ Weaknesses
        store with SUM set takes 2 walks on a U page, where 1 would have
        served. Before the rule, 6 of its 13 rounds answered an allowed
        store with D clear, and that store walked again after its answer.
-   * - A parked slice miss can be passed by later misses
-     - A retried miss that finds no free entry is parked again at the tail,
-       behind every miss that reached S4 while the retry was in S2 to S4, so
-       a miss popped from a link just before a retry round can take the next
-       free entry ahead of it. The cover task ``slice-overtake`` reaches
-       this at step 21 and writes its trace. In simulation
-       ``slice_park_starve`` saw one parked miss passed up to 21 times with
-       8 park slots, each time still answered within 400 cycles of its pop.
-       Whether this can repeat without end, which would hang the parked miss
-       and its L1 request, was not decided, and no proof bounds the wait of
-       a parked miss. The L1 starvation flag holds only shootdown
-       operations, so it does not help here. No fix has been tried.
    * - Slice misses that differ in ``ADUE`` or ``PBMTE``
      - The slice miss key leaves out the Svadu and Svpbmt enables of the
        miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
