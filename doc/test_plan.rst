@@ -750,9 +750,10 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        head of a port. Every lookup must match the model, the events must
        show no miss in another slice and at least eight busy walk contexts,
        and each target must be answered within 20,640 cycles of its
-       acceptance. The interface specification gives no bound for a parked
-       slice miss, so its bound for a lookup under a stream of single-page
-       fences stands in. ``sys_park_stream_fences`` adds back-to-back
+       acceptance. The interface specification bounds a parked slice miss
+       only by the misses that may take a miss entry before it, which the
+       ports do not show, so its bound for a lookup under a stream of
+       single-page fences stands in. ``sys_park_stream_fences`` adds back-to-back
        single-page SFENCE.VMA from the last core, the case that bound is
        stated for
    * - ``sys_bench_shootdown``
