@@ -13,6 +13,7 @@ module alp_core_front_fv
     parameter int unsigned WaitEntries = 4,
     parameter int unsigned FillLatency = NumTlbs * L1MissPerTlb,
     parameter int unsigned LinkBound = 1,
+    parameter bit Invalidations = 1'b0,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Misses = NumTlbs * L1MissPerTlb
 ) (
@@ -49,7 +50,13 @@ module alp_core_front_fv
     input logic                        fill_global_i,
     input fault_e                      fill_fault_i,
     input fault_stage_e                fill_stage_i,
-    input fault_e                      fill_store_fault_i
+    input fault_e                      fill_store_fault_i,
+    input epoch_t                      fill_epoch_i,
+
+    // Invalidation channel, idle unless Invalidations is set
+    input logic   inv_valid_i,
+    input inv_t   inv_i,
+    input epoch_t epoch_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -204,15 +211,22 @@ module alp_core_front_fv
       .fill_valid_i    (fill_valid),
       .fill_i          (fill),
       .fill_pop_o      (fill_pop),
-      .inv_valid_i     (1'b0),
-      .inv_i           ('0),
+      .inv_valid_i     (Invalidations && inv_valid_i),
+      .inv_i           (inv_i),
       .inv_ack_o       (inv_ack),
-      .epoch_i         ('0),
+      .epoch_i         (Invalidations ? epoch_i : '0),
       .dtlb_hits_o     (dtlb_hits),
       .dtlb_misses_o   (dtlb_misses),
       .itlb_hit_o      (itlb_hit),
       .itlb_miss_o     (itlb_miss)
   );
+
+  // Every count below starts again while an operation is on the channel
+  logic calm;
+  ghost_t calm_age_q;
+  logic [Misses-1:0] fresh_q;
+
+  assign calm = !Invalidations || !inv_valid_i;
 
   // Ports as one row for the properties
   logic        req_ready[L1Ports];
@@ -353,9 +367,9 @@ module alp_core_front_fv
       link_wait_q  <= '0;
     end else begin
       link_count_q <= link_count_q + 2'(link_push) - 2'(link_pop);
-      if (link_pop || link_count_q == '0) head_age_q <= '0;
+      if (link_pop || link_count_q == '0 || !calm) head_age_q <= '0;
       else head_age_q <= ghost_step(head_age_q);
-      link_wait_q <= (miss_valid[0] && !link_ready) ? ghost_step(link_wait_q) : '0;
+      link_wait_q <= (calm && miss_valid[0] && !link_ready) ? ghost_step(link_wait_q) : '0;
     end
     if (link_pop) link_id_q[0] <= link_id_q[1];
     if (link_push) link_id_q[link_write[0]] <= miss[0].miss_id;
@@ -414,6 +428,7 @@ module alp_core_front_fv
       pushed_age_q[index] <= ghost_step(pushed_age_q[index]);
     end
     if (link_push) pushed_age_q[miss[0].miss_id] <= '0;
+    if (!calm) pushed_age_q <= '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -427,6 +442,10 @@ module alp_core_front_fv
     if (link_pop) begin
       owed_age_q[link_id_q[0]]  <= '0;
       owed_wait_q[link_id_q[0]] <= '0;
+    end
+    if (!calm) begin
+      owed_age_q  <= '0;
+      owed_wait_q <= '0;
     end
   end
 
@@ -443,6 +462,7 @@ module alp_core_front_fv
       fill_q.fill.fault.kind <= fill_fault_i;
       fill_q.fill.fault.stage <= fill_stage_i;
       fill_q.fill.store_fault.kind <= fill_store_fault_i;
+      fill_q.fill.epoch <= Invalidations ? fill_epoch_i : '0;
     end
   end
 
@@ -641,6 +661,25 @@ module alp_core_front_fv
             replay_age_q[waiter]
         ) : '0;
       end
+      if (!calm) begin
+        entry_age_q <= '0;
+        blocked_age_q <= '0;
+        unready_age_q <= '0;
+        cand_age_q <= '0;
+        park_age_q <= '0;
+        miss_age_q <= '0;
+      end
+    end
+  end
+
+  // Count the quiet cycles and mark the miss entries allocated in them
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !calm) begin
+      calm_age_q <= '0;
+      fresh_q <= '0;
+    end else begin
+      calm_age_q <= ghost_step(calm_age_q);
+      fresh_q <= fresh_q | entry_allocate;
     end
   end
 
@@ -661,13 +700,13 @@ module alp_core_front_fv
   end
 
   helper_epoch_idle :
-  assert property (@(posedge clk_i) !rst_ni || epoch_idle);
+  assert property (@(posedge clk_i) !rst_ni || Invalidations || epoch_idle);
 
   // Fill buffer contents
   logic fill_sane;
 
   always_comb begin
-    fill_sane = !fill_valid_q || (fill_q.waiters != '0 && fill_q.fill.epoch == '0);
+    fill_sane = !fill_valid_q || (fill_q.waiters != '0 && (Invalidations || fill_q.fill.epoch == '0));
     for (int unsigned index = 0; index < Misses; index++) begin
       if (fill_valid_q && fill_q.waiters[index] && entry_store[index] && !store_ready(
               fill_q.fill.entry.vs_perm,
@@ -771,7 +810,13 @@ module alp_core_front_fv
     end
 
     helper_unready_holder :
-    assert property (@(posedge clk_i) !rst_ni || unready_age_q[tlb] == '0 || holder);
+    assert property (@(posedge clk_i)
+        !rst_ni || unready_age_q[tlb] == '0 || holder ||
+        (Invalidations && unready_age_q[tlb] == 1 && dut.copy_ready[tlb]));
+    helper_unready_start :
+    assert property (@(posedge clk_i)
+        !rst_ni || !Invalidations || dut.copy_ready[tlb] || unready_age_q[tlb] != '0 ||
+        blocked_age_q == '0);
     phase_unready :
     assert property (@(posedge clk_i) !rst_ni || int'(unready_age_q[tlb]) <= BlockBound);
   end
@@ -889,7 +934,8 @@ module alp_core_front_fv
     helper_wait_fill :
     assert property (@(posedge clk_i)
         !rst_ni || state != StateFill ||
-        (dut.u_resp.accept_q && replay_age_q[waiter] == '0 && blocked_age_q == '0));
+        ((Invalidations || dut.u_resp.accept_q) && replay_age_q[waiter] == '0 &&
+         blocked_age_q == '0));
     helper_wait_copy_age :
     assert property (@(posedge clk_i)
         !rst_ni || state != StateCopy || (replay_age_q[waiter] != '0 && port_replaying[port]));
@@ -982,8 +1028,171 @@ module alp_core_front_fv
 
   helper_watch_left :
   assert property (@(posedge clk_i)
-      !rst_ni || !u_props.watch_pending_q ||
+      !rst_ni || !u_props.watch_pending_q || Invalidations ||
       (watch_found && int'(u_props.watch_age_q) + watch_left <= ResponseBound - 1));
+
+  // Invalidations on the channel
+  if (Invalidations) begin : gen_inv
+    localparam int unsigned SweepCycles = (TlbEntries + CoverLanes - 1) / CoverLanes;
+    localparam int unsigned AckPhase = SweepCycles + 2;
+    localparam int unsigned PhaseLimit = 15;
+    localparam int unsigned History = FvCfg.InvHistory + 1;
+    localparam int unsigned QuietStart = EntryBound + 2;
+    localparam int unsigned QuietBound = QuietStart + ResponseBound;
+
+    // Channel: one operation at a time, held until acknowledged and numbered one past the
+    // epoch counter, which steps in the cycle the operation leaves
+    logic       valid_q;
+    logic       acked_q;
+    inv_t       inv_q;
+    epoch_t     epoch_q;
+    logic [3:0] phase_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+        acked_q <= 1'b0;
+        phase_q <= 4'(PhaseLimit);
+      end else begin
+        valid_q <= inv_valid_i;
+        acked_q <= inv_valid_i && (acked_q || inv_ack);
+        if (inv_valid_i && !valid_q) phase_q <= 4'd1;
+        else if (phase_q != 4'(PhaseLimit)) phase_q <= phase_q + 1'b1;
+      end
+      inv_q   <= inv_i;
+      epoch_q <= epoch_i;
+    end
+
+    assume_inv_stable :
+    assume property (@(posedge clk_i) !(valid_q && inv_valid_i) || inv_i == inv_q);
+    assume_inv_held :
+    assume property (@(posedge clk_i) !valid_q || acked_q || inv_valid_i);
+    assume_inv_number :
+    assume property (@(posedge clk_i) !inv_valid_i || valid_q || inv_i.epoch == epoch_i + 1'b1);
+    assume_epoch_step :
+    assume property (@(posedge clk_i)
+        !started_q || !rst_ni || epoch_i == epoch_q + epoch_t'(valid_q && !inv_valid_i));
+
+    // A fill that answers a miss entry allocated since the last operation carries the
+    // epoch counter. Other fills carry any epoch, so the receipt check may refuse them.
+    assume_fill_epoch :
+    assume property (@(posedge clk_i)
+        !calm || !fill_new || (fill_waiters_i & fresh_q) == '0 || fill_epoch_i == epoch_i);
+
+    // The L1 follows the operation from its first cycle to the acknowledgment
+    logic timing_ok;
+
+    assign timing_ok = dut.u_epoch.seen_q == valid_q &&
+        dut.u_epoch.second_q == (phase_q == 4'd1) &&
+        dut.u_epoch.sweep_q == (phase_q >= 4'd2 && int'(phase_q) < AckPhase) &&
+        (!dut.u_epoch.sweep_q || int'(dut.u_epoch.group_q) == int'(phase_q) - 2) &&
+        dut.u_epoch.ack_q == (int'(phase_q) == AckPhase) && phase_q != '0 &&
+        (valid_q ? (int'(phase_q) > AckPhase || !acked_q) : (int'(phase_q) > AckPhase && !acked_q));
+
+    helper_inv_timing :
+    assert property (@(posedge clk_i) !rst_ni || !started_q || timing_ok);
+
+    // The history holds the operations newest first, one epoch apart, the newest one
+    // numbered by the epoch counter once it has left the channel
+    logic history_ok;
+
+    always_comb begin
+      epoch_t top;
+      top = epoch_i + epoch_t'(valid_q && inv_valid_i);
+      history_ok = !dut.u_epoch.history_q[0].valid || dut.u_epoch.history_q[0].op.epoch == top;
+      for (int unsigned index = 1; index < History; index++) begin
+        if (dut.u_epoch.history_q[index].valid && (!dut.u_epoch.history_q[index-1].valid ||
+            dut.u_epoch.history_q[index].op.epoch + 1'b1 != dut.u_epoch.history_q[index-1].op.epoch)) begin
+          history_ok = 1'b0;
+        end
+      end
+    end
+
+    helper_inv_history :
+    assert property (@(posedge clk_i) !rst_ni || !started_q || history_ok);
+
+    // Entries allocated before the channel went quiet count from the same cycle
+    for (genvar entry = 0; entry < Misses; entry++) begin : gen_old_entry
+      helper_old_entry :
+      assert property (@(posedge clk_i)
+          !rst_ni || !entry_busy[entry] || fresh_q[entry] || entry_age_q[entry] == calm_age_q);
+    end
+
+    helper_fresh_fill :
+    assert property (@(posedge clk_i)
+        !rst_ni || !calm || !fill_valid_q || (fill_q.waiters & fresh_q & entry_busy) == '0 ||
+        fill_q.fill.epoch == epoch_i);
+
+    // A refused fill and a stale copy come only early in the quiet time
+    for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_quiet_wait
+      logic [2:0] state;
+      logic stale;
+
+      assign state = wait_state[waiter];
+      assign stale = copy_stale[wait_tlb[waiter]][wait_copy[waiter]];
+
+      helper_fill_late :
+      assert property (@(posedge clk_i)
+          !rst_ni || !calm || state != StateFill || dut.u_resp.accept_q ||
+          int'(calm_age_q) <= EntryBound + 1);
+      helper_stale_copy :
+      assert property (@(posedge clk_i)
+          !rst_ni || !stale || !(state == StateCopy || state == StateFill) ||
+          replay_age_q[waiter] >= calm_age_q);
+      helper_stale_pipe :
+      assert property (@(posedge clk_i)
+          !rst_ni || !stale || state != StatePipe || int'(calm_age_q) <= ReplayBound + 1);
+    end
+
+    // Bound from the later of acceptance and the last operation on the channel
+    alp_core_front_inv_props #(
+        .QuietBound(QuietBound)
+    ) u_inv_props (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(req_valid_i),
+        .req_i      (req),
+        .req_ready_i(req_ready),
+        .rsp_valid_i(rsp_valid),
+        .rsp_i      (rsp),
+        .inv_valid_i(inv_valid_i),
+        .watch_tag_i(WatchTag)
+    );
+
+    // Time left: the quiet time in which old fills and copies may still send the watched
+    // lookup round again, then the phases of a lookup that meets none of them
+    int unsigned quiet_left;
+
+    assign quiet_left = int'(calm_age_q) < QuietStart ?
+        QuietStart - int'(calm_age_q) + ResponseBound - 1 : watch_left;
+
+    helper_quiet_age :
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_inv_props.watch_pending_q ||
+        int'(u_inv_props.watch_age_q) <= int'(calm_age_q));
+    helper_quiet_left :
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_inv_props.watch_pending_q ||
+        (watch_found && int'(u_inv_props.watch_age_q) + quiet_left <= QuietBound - 1));
+
+    // Reach a refused fill, a stale replay and a watched answer after an operation
+    logic stale_replay;
+
+    always_comb begin
+      stale_replay = 1'b0;
+      for (int unsigned port = 0; port < L1Ports; port++) begin
+        if (port_replaying[port] && dut.answer[port].stale) stale_replay = 1'b1;
+      end
+    end
+
+    cover_refused_fill :
+    cover property (@(posedge clk_i) rst_ni && fill_pop[0] && !dut.fill_accept);
+    cover_stale_replay :
+    cover property (@(posedge clk_i) rst_ni && stale_replay);
+    cover_answer_after_inv :
+    cover property (@(posedge clk_i)
+        rst_ni && watch_answered && phase_q != 4'(PhaseLimit) && int'(phase_q) > AckPhase);
+  end
 
   // Reachability of the cases the proofs are about
   logic watch_slow;

@@ -3,6 +3,9 @@ bound
 wide
 matched
 reach
+bound_inv
+matched_inv
+reach_inv
 
 [options]
 bound: mode prove
@@ -13,24 +16,40 @@ matched: mode prove
 matched: depth 2
 reach: mode cover
 reach: depth 14
-timeout 600
+bound_inv: mode prove
+bound_inv: depth 2
+matched_inv: mode prove
+matched_inv: depth 2
+reach_inv: mode cover
+reach_inv: depth 16
+~reach_inv: timeout 600
+reach_inv: timeout 2400
 
 [engines]
 bound: smtbmc bitwuzla
 wide: smtbmc bitwuzla
 matched: smtbmc bitwuzla
 reach: smtbmc yices
+bound_inv: smtbmc bitwuzla
+matched_inv: smtbmc bitwuzla
+reach_inv: smtbmc yices
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
 matched: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=44 -G LinkBound=16
 reach: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G LinkBound=4
 wide: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=8
+bound_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G Invalidations=1
+matched_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G Invalidations=1 -G FillLatency=84 -G LinkBound=16
+reach_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G Invalidations=1 -G LinkBound=4
 prep -top alp_core_front_fv
 flatten
 memory_map
 opt -fast
 reach: chformal -remove -assert
+bound_inv: chformal -remove alp_core_front_fv/*rsp_in_time
+matched_inv: chformal -remove alp_core_front_fv/*rsp_in_time
+reach_inv: chformal -remove -assert
 
 [files]
 ../rtl/alp_pkg.sv
@@ -47,5 +66,6 @@ reach: chformal -remove -assert
 ../rtl/alp_core_front.sv
 alp_fv_pkg.sv
 alp_core_front_props.sv
+alp_core_front_inv_props.sv
 alp_resp_inv.sv
 alp_core_front_fv.sv
