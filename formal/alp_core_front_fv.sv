@@ -221,7 +221,7 @@ module alp_core_front_fv
       .itlb_miss_o     (itlb_miss)
   );
 
-  // Every count below starts again while an operation is on the channel
+  // Restart the phase counts while an operation is on the channel
   logic calm;
   ghost_t calm_age_q;
   logic [Misses-1:0] fresh_q;
@@ -706,7 +706,8 @@ module alp_core_front_fv
   logic fill_sane;
 
   always_comb begin
-    fill_sane = !fill_valid_q || (fill_q.waiters != '0 && (Invalidations || fill_q.fill.epoch == '0));
+    fill_sane = !fill_valid_q ||
+        (fill_q.waiters != '0 && (Invalidations || fill_q.fill.epoch == '0));
     for (int unsigned index = 0; index < Misses; index++) begin
       if (fill_valid_q && fill_q.waiters[index] && entry_store[index] && !store_ready(
               fill_q.fill.entry.vs_perm,
@@ -1087,7 +1088,8 @@ module alp_core_front_fv
         dut.u_epoch.sweep_q == (phase_q >= 4'd2 && int'(phase_q) < AckPhase) &&
         (!dut.u_epoch.sweep_q || int'(dut.u_epoch.group_q) == int'(phase_q) - 2) &&
         dut.u_epoch.ack_q == (int'(phase_q) == AckPhase) && phase_q != '0 &&
-        (valid_q ? (int'(phase_q) > AckPhase || !acked_q) : (int'(phase_q) > AckPhase && !acked_q));
+        (valid_q ? (int'(phase_q) > AckPhase || !acked_q) :
+                   (int'(phase_q) > AckPhase && !acked_q));
 
     helper_inv_timing :
     assert property (@(posedge clk_i) !rst_ni || !started_q || timing_ok);
@@ -1101,8 +1103,10 @@ module alp_core_front_fv
       top = epoch_i + epoch_t'(valid_q && inv_valid_i);
       history_ok = !dut.u_epoch.history_q[0].valid || dut.u_epoch.history_q[0].op.epoch == top;
       for (int unsigned index = 1; index < History; index++) begin
+        epoch_t newer;
+        newer = dut.u_epoch.history_q[index-1].op.epoch;
         if (dut.u_epoch.history_q[index].valid && (!dut.u_epoch.history_q[index-1].valid ||
-            dut.u_epoch.history_q[index].op.epoch + 1'b1 != dut.u_epoch.history_q[index-1].op.epoch)) begin
+            dut.u_epoch.history_q[index].op.epoch + 1'b1 != newer)) begin
           history_ok = 1'b0;
         end
       end

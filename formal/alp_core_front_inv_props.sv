@@ -60,7 +60,9 @@ module alp_core_front_inv_props
       if (watch_answered) watch_pending_q <= 1'b0;
       if (watch_accept) watch_pending_q <= 1'b1;
       if (watch_accept || inv_valid_i) watch_age_q <= '0;
-      else if (watch_pending_q && watch_age_q != age_t'(QuietBound)) watch_age_q <= watch_age_q + 1'b1;
+      else if (watch_pending_q && watch_age_q != age_t'(QuietBound)) begin
+        watch_age_q <= watch_age_q + 1'b1;
+      end
     end
   end
 
