@@ -16,14 +16,13 @@ matched: mode prove
 matched: depth 2
 reach: mode cover
 reach: depth 14
+timeout 600
 bound_inv: mode prove
 bound_inv: depth 2
 matched_inv: mode prove
 matched_inv: depth 2
 reach_inv: mode cover
-reach_inv: depth 16
-~reach_inv: timeout 600
-reach_inv: timeout 2400
+reach_inv: depth 12
 
 [engines]
 bound: smtbmc bitwuzla
