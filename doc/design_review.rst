@@ -59,6 +59,9 @@ test or run that covers the case, or says that none exists yet.
        started, followed through eight later operations).
        The channel and epoch rules that these proofs assume are proved on
        the shootdown controller (``shootdown-channel``).
+       ``core_front-bound_inv`` and ``core_front-matched_inv`` show that the
+       waiters of a refused fill are still answered, within a bound counted
+       from the last cycle with an operation on the channel.
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -227,7 +230,9 @@ test or run that covers the case, or says that none exists yet.
        the same VMID). The proofs ``walk_bound-progress_inv`` and
        ``walk_bound-latency_inv`` show the walker's side of the hold: once no
        further operation arrives, every walk pushes its result within a
-       bound of the last acknowledgment.
+       bound of the last acknowledgment. ``core_front-bound_inv`` shows the
+       same for every lookup of a core, counted from the last cycle with an
+       operation on the channel.
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.

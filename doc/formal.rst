@@ -806,7 +806,8 @@ faults, carries a store fault, has a leaf that refuses the store, or has D
 set in every stage that the miss's regime uses. A store that the leaf
 refuses therefore gets a clean fill and is answered with a page fault, and
 its answer is inside the bound. Other fills may have D clear. Invalidations
-are off, because a refused fill repeats the miss.
+are off, because a refused fill repeats the miss. The tasks with
+invalidations on are described under "Bound with invalidations on" below.
 
 Every store and AMO keeps one privilege, SUM and VS-stage SUM for the whole
 run (free values that do not change). The L1 merges stores that differ only in these,
@@ -998,6 +999,162 @@ held while the receive buffer is full, and a store fill with D clear and no
 fault (steps 7 to 11). With four waiting entries and four
 copies per TLB a fill is not held back in practice, because a waiter alone
 on its port is replayed at once.
+
+Bound with invalidations on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With invalidations on, an operation can refuse the fill of a miss at the
+receipt check, which sends its waiters back to park and their miss out again,
+and it can mark a fill copy stale, so that the replay misses again. Because an
+operation may do this in every round, ``core_front-bound_inv`` and
+``core_front-matched_inv`` count from the later of the acceptance and the
+last cycle in which an operation was on the channel. Every operation resets
+the count, whether it overlaps the lookup or not. The property is
+``rsp_after_inv`` in ``formal/alp_core_front_inv_props.sv``: the watched
+lookup is answered within ``QuietBound`` cycles of that cycle.
+
+The harness is the one of the bound above with the parameter
+``Invalidations`` set. Operations arrive on the channel under its rules:
+one at a time, held until the L1 has acknowledged it, numbered one past the
+epoch counter, which steps in the cycle the operation leaves. Their kind,
+address, ASID, VMID and host-physical range are free, so an operation may
+cover any CAM entry, fill or fill copy. Every ghost count of the phases
+(link, owed fill, miss entry, held fill, park and candidate) starts again
+while an operation is on the channel, so the slice's ``P`` and ``F`` are
+also counted from the later of the pop and that cycle, in the way that
+``slice-link_inv`` and ``slice-bound_inv`` count them. The slice side adds
+one rule:
+
+* A fill loaded while no operation is on the channel that names a miss
+  entry allocated since the last operation left the channel carries the
+  epoch counter. Any other fill carries any epoch, so the receipt check may
+  refuse it.
+
+No proof on the slice side shows this rule. The slice stamps a walk result
+with its applied epoch at its check, refreshes the stamp at every
+acknowledgment of an operation that does not cover the result, and stamps a
+hit with the applied epoch, which is where the rule comes from (read from
+the RTL).
+
+The proof rests on two facts. Every miss entry that was allocated before the
+channel went quiet is filled within ``E`` cycles of that cycle, whether its
+fill is refused or not, and a refused fill names only such entries. A copy
+is marked stale only while an operation is applied, and a waiter that holds
+a stale copy is replayed within ``W`` - 1 cycles. From ``E`` + 2 cycles after
+the last operation on, every fill is therefore accepted and no waiter holds
+a stale copy, and every lookup then in flight is answered within the
+``ResponseBound`` of the proof without invalidations. Hence
+
+``QuietBound`` = ``E`` + 2 + ``ResponseBound``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 12 38
+
+   * - Task
+     - ``P``
+     - ``F``
+     - ``E``
+     - ``QuietBound``
+   * - ``core_front-bound_inv``
+     - 1
+     - 8
+     - 73
+     - 977 cycles
+   * - ``core_front-matched_inv``
+     - 16
+     - 84
+     - 694
+     - 9,050 cycles
+
+``core_front-matched_inv`` takes ``F`` = 84, the fill bound of
+``slice-bound_inv`` counted from the later of the pop and the completion of
+the last operation (derived, see "Bounds under invalidations").
+
+Both are k-inductions of depth 2 (smtbmc with Bitwuzla).
+``core_front-bound_inv`` took 62 s of CPU time and 65 s of wall time, and
+``core_front-matched_inv`` 107 s of CPU time and 310 s of wall time, each
+with one or two other proofs beside it at a load average near 30. The bound of the
+proof above (``rsp_in_time``) is removed from these tasks, because it does
+not hold while operations keep arriving. The other invariants are proved
+again, with these changes and additions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_inv_timing``
+     - the L1's record of the operation on the channel (first cycle, second
+       cycle, sweep group, acknowledgment) follows the cycles since the
+       operation started, and no operation leaves before it is acknowledged
+   * - ``helper_inv_history``
+     - the valid history entries are contiguous from the newest, one epoch
+       apart, and the newest is numbered by the epoch counter once its
+       operation has left the channel, so a fill that carries the counter
+       passes the receipt check while the channel is quiet
+   * - ``helper_old_entry``
+     - a busy miss entry allocated before the channel went quiet has counted
+       exactly the quiet cycles
+   * - ``helper_fresh_fill``
+     - while the channel is quiet, a fill in the buffer that names an entry
+       allocated since it went quiet carries the epoch counter
+   * - ``helper_fill_late``
+     - a waiter of a refused fill (``WAIT_FILL`` without the registered
+       acceptance) occurs only up to ``E`` + 1 quiet cycles
+   * - ``helper_stale_copy``, ``helper_stale_pipe``
+     - a waiter that holds a stale copy has waited in ``WAIT_COPY`` or
+       ``WAIT_FILL`` since before the channel went quiet, or replays within
+       ``W`` cycles of that
+   * - ``helper_unready_holder``, ``helper_unready_start``
+     - while the fill copies of a TLB have been all in use, a waiter of that
+       TLB holds one in ``WAIT_COPY`` or ``WAIT_PIPE``, except in the cycle
+       after the waiters of a refused fill released them, and copies that
+       were free in the cycle before become all in use only when that cycle
+       took a fill
+   * - ``helper_quiet_age``, ``helper_quiet_left``
+     - the watched count never exceeds the quiet cycles, and the count plus
+       the time left is below ``QuietBound``. Up to ``E`` + 2 quiet cycles
+       the time left is the rest of that time plus ``ResponseBound`` - 1, and
+       after it the sum over the phases of the proof above.
+
+``helper_epoch_idle`` is left out, a waiter in ``WAIT_FILL`` no longer needs
+an accepted fill, and the fill in the buffer may carry any epoch.
+
+The cover task ``core_front-reach_inv`` (Yices, 12 steps, ``P`` = 4) reaches a
+watched lookup answered after an operation (step 6) and a refused fill
+(step 8), besides the cases of ``core_front-reach``. A replay that reads a
+stale copy needs three waiters of one port on one fill and an operation
+applied while the last of them waits. A cover of it found no trace up to
+step 14, and step 15 was not decided within 20 minutes, so it is not part
+of the task. That case is exercised only in simulation, where
+``formal_sva_front_inv_fence`` meets one stale replay and 14 refused fills
+over its eight cores (seed 1).
+
+Each task was seen to fail on a fault put into a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - Fault
+     - Task
+     - Result
+   * - the L1 receipt check also refuses a fill as new as an overlapping
+       operation in its history, so a fill that carries the epoch counter is
+       refused again after the last operation
+     - ``core_front-bound_inv``
+     - the induction fails at ``helper_fill_late``
+   * - a waiter of a refused fill goes to ``WAIT_MISS`` on its freed miss
+       entry instead of back to ``WAIT_PARK``
+     - ``core_front-matched_inv``
+     - the induction fails at ``helper_wait_miss``
+
+With the first fault the simulation form also fails, in
+``formal_sva_front_inv_r2``, where lookups after a local fence are never
+answered. ``formal_sva_front_inv_fence`` stops on the testbench's own
+watchdog first, because its fences keep restarting the count.
 
 Memory port responses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1601,6 +1758,20 @@ run alone on a shared machine at a load average near 15. ``walk_store-reach``
 runs the same harness by BMC to 16 cycles. It passes on the design in 414 s
 of CPU time and is not part of ``make formal`` because of that time.
 
+``walk_store-dirty_inv`` runs the same proof with invalidations on, in the
+environment of ``walk_bound-progress_inv`` (see "Walks under
+invalidations"): operations on the channel mark the walks that they may
+touch, and a marked walk restarts from the root with its request. The walk
+bound ``result_in_bound`` is removed from this task, as in
+``walk_bound-progress_inv``, because it does not hold while operations keep
+arriving, and the other helper invariants are proved again. It is a
+k-induction of depth 3 (smtbmc with Bitwuzla) and took 55 s of CPU time and
+65 s of wall time at a load average near 12. With a scratch copy of the RTL
+in which a walk marked as its step leaves P3 restarts with its store flag
+cleared, ``walk_store-dirty_inv`` fails in the induction at
+``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
+copy, because without invalidations no walk restarts.
+
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
 after the leaf decode). ``walk_store-dirty`` then fails in the induction at
@@ -1893,6 +2064,16 @@ discharges it, or says that none does.
        5,474 at ``P`` = 16 and ``F`` = 44).
      - ``core_front-bound``, ``core_front-matched``, without bound
      - steps 3 to 6, stores of one privilege and SUM, invalidations off
+   * - 2a
+     - With invalidations on, every accepted lookup is answered within
+       ``QuietBound`` = ``E`` + 2 + ``ResponseBound`` cycles of the later of
+       its acceptance and the last cycle in which an operation was on the
+       channel (977 cycles at ``P`` = 1 and ``F`` = 8, 9,050 at ``P`` = 16 and
+       ``F`` = 84).
+     - ``core_front-bound_inv``, ``core_front-matched_inv``, without bound
+     - as step 2, with ``P`` and ``F`` counted from that cycle as well
+       (``slice-link_inv`` and ``slice-bound_inv``), and the fill epoch rule
+       of "Bound with invalidations on", which no proof discharges
    * - 3
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
@@ -1943,7 +2124,8 @@ discharges it, or says that none does.
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
        regime uses, for the privilege and SUM of the request.
-     - ``walk_store-dirty``, without bound
+     - ``walk_store-dirty``, and ``walk_store-dirty_inv`` with
+       invalidations on, without bound
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
@@ -1952,14 +2134,40 @@ with fill links that never stall and with invalidations off, except at
 step 4, where the slice's fill bound counts a walk side that answers in two
 cycles. A composed figure for a real walk needs a slice fill bound that
 takes the walk and tag join times as a parameter, and none has been proved.
-Note also that step 4 counts cycles from the pop, while the front end counts
-only cycles in which its fill buffer is free. The two agree only if the
-slice keeps its order when a fill link stalls.
+With invalidations on, the chain closes in the same way counted from the
+last cycle in which an operation was on the channel (steps 2a, 3 and 4),
+except that the fill epoch rule of step 2a is not shown on the slice side.
+The front-end bound counts from the last cycle in which any operation was
+on the channel, not from the last one that overlaps the lookup. A
+non-overlapping operation can still refuse a fill whose epoch has fallen
+more than the history behind, so only this stronger restart is proved.
 
-With invalidations on, the front-end bound has not been proved. The form it
-would take is a bound counted from the acknowledgment of the last operation
-that overlaps the lookup, because a refused fill and a stale copy both send
-the miss again, and an operation can arrive in every round.
+The front end plays its fill link as a receive buffer of one place and
+assumes the following of it in steps 2 and 2a. A slice-side proof with
+stalling fill links joins these steps if it shows the same rules, counting
+the cycles in which that buffer is free:
+
+* A fill is loaded only in a cycle in which the buffer is empty or the
+  front end pops it (a free cycle), and it stays until it is popped.
+* A fill names at least one miss that was popped from the request link and
+  not yet named, all of one page, and no miss is named twice.
+* Every popped miss is named by a fill loaded by the ``F``-th free cycle
+  after its pop. With invalidations on the count starts at the later of the
+  pop and the last cycle in which an operation was on the channel.
+* A fill that names a store miss is ready for the store (step 6).
+* With invalidations on, the fill epoch rule of "Bound with invalidations
+  on".
+
+The front end holds a fill back only while every copy of a TLB that the
+fill names is in use, for at most ``W`` + 1 cycles, or in the first two
+cycles of an operation. Step 4 counts every cycle from the pop, with fill
+links that are always ready, so it does not give the third rule when a link
+stalls. Note that the design's fill link (``alp_link_buf``) holds two fills
+and takes one whenever it has a credit, so it can take a fill while the
+front end holds its head, and a cycle in which the front end pops a full
+link is free but the link has no credit. A proof that counts the link's
+ready cycles therefore does not give the third rule directly, and no proof
+covers the link buffer between the two sides.
 
 Step 2 needs step 3 in the form stated, which is stronger than the credit
 flow of the link. A request link holds two misses and an L1 can have eight
@@ -2048,6 +2256,15 @@ leaves the walk scheduler, with walks restarted by invalidations included.
 The front-end harness parameters have no simulation form, because the
 top-level testbench drives the real slice and crossbar.
 
+The bound with invalidations on runs as ``alp_core_front_rsp_after_inv``
+(``formal/sim/front_inv_sva.f``), bound into every core front end of the
+system testbench, in the fence and stale-fill tests
+(``formal_sva_front_inv_fence`` and ``formal_sva_front_inv_r2``). It follows
+every tag and counts from the later of the acceptance and the last cycle
+with an operation on the channel, against ``ALP_CORE_QUIET_BOUND`` (65,535
+cycles unless set). With the bound set to 3, ``formal_sva_front_inv_fence``
+fails on it, so the check can fail.
+
 Two more checks of the same module follow the invalidation tasks. A walk
 pushes its result within ``ALP_WALK_CALM_BOUND`` cycles (16,383 unless set)
 of the later of its allocation and the last acknowledgment
@@ -2090,8 +2307,11 @@ Not covered by the response and walk proofs
 * The front-end bound takes the slice's pop and fill bounds as parameters.
   The slice proves them only for misses that are never parked, with fill
   links that are always ready and a walk side that answers within two
-  cycles (steps 3 and 4 of the chain). With invalidations on no front-end
-  bound is proved. In simulation the bound is 65,535 cycles.
+  cycles (steps 3 and 4 of the chain). With invalidations on the bound is
+  counted from the last cycle in which any operation was on the channel, so
+  it bounds nothing while operations keep arriving, and it assumes the fill
+  epoch rule of "Bound with invalidations on", which no slice proof shows.
+  In simulation the bounds are 65,535 cycles.
 * The front-end bound and ``slice-dirty`` hold the privilege and SUM of
   every store fixed. The L1 miss entries merge stores that differ in these,
   and the one that the leaf allows can then get a fill with D clear and
@@ -2101,9 +2321,9 @@ Not covered by the response and walk proofs
   set, is not proved. It is checked in simulation by ``slice_store_priv``
   and by the assertions ``alp_l2_miss_merge_store`` and
   ``alp_l2_miss_open_unique``.
-* ``walk_store-dirty`` runs with invalidations off and at most one refused
-  compare a walk. The simulation form covers walks restarted by
-  invalidations.
+* ``walk_store-dirty`` and ``walk_store-dirty_inv`` allow at most one
+  refused compare a walk and keep the result and memory-request ports
+  ready. The simulation form also covers walks restarted by invalidations.
 * The tag engine's pass-through of a walk result's permissions, D bits and
   faults to the slice is read from the RTL and not proved.
 * The pop bound of a request link holds only while no miss is parked or
