@@ -479,14 +479,17 @@ tables as they were when the fence was sent, or newer. A lookup accepted
 before the acknowledgment may return the translation from before or after
 the change. The block may remove more than an operation covers.
 
-Fences do not starve lookups. While fences arrive back to back, a lookup
-that misses is answered within 2 x (8,192 + T\ :sub:`op`) + 4,096 + 64
-cycles of its acceptance, where T\ :sub:`op` is the longest operation in the
-stream (48 cycles for single-page fences, giving 20,640 cycles). The bound
-holds when a walk and its fill take less than 4,096 cycles without an
-operation between them, as an uncached Sv48 over Sv48x4 walk does with an
-80-cycle memory latency. Each fence meanwhile waits at most 4,096 cycles
-beyond the operations ahead of it.
+Fences and tag-policy commands do not starve lookups. While operations
+arrive back to back, from any mix of fence ports and the APB command queue,
+a lookup that misses is answered within 2 x (8,192 + T\ :sub:`op`) + 4,096
++ 64 cycles of its acceptance, where T\ :sub:`op` is the longest operation
+in the stream. T\ :sub:`op` is 48 cycles for single-page fences, giving
+20,640 cycles, and 400 cycles once the stream contains tag-policy commands
+of any range, giving 21,344 cycles. The bound holds when a walk and its fill
+take less than 4,096 cycles without an operation between them, as an
+uncached Sv48 over Sv48x4 walk does with an 80-cycle memory latency. Each
+fence and each command meanwhile waits at most 4,096 cycles beyond the
+operations ahead of it.
 
 Memory port
 -----------
@@ -684,15 +687,15 @@ Requests that meet
      - The load may wait on the store's walk. The store never waits on a
        load's walk, because only a store walk sets D.
    * - Two stores or AMOs to one page with different privilege or SUM,
-       both missing in the L2
-     - Each response follows its own permission check. In the slice the
-       second store shares the first one's walk only when that walk sets D
-       wherever the leaf allows the second store: the same privilege and
-       SUM, or a first store from S-mode with SUM set. SUM is ignored in
-       U-mode and in translations without a VS or single stage. Otherwise
-       each store walks. Stores of one core that meet in its L1 miss
-       entries share one walk whatever their privilege and SUM, so there
-       the second store can be answered with D clear and walk again.
+       both missing
+     - Each response follows its own permission check. The second store
+       shares the first one's L1 miss entry, and its walk in the slice,
+       only when that walk sets D wherever the leaf allows the second
+       store: the same privilege and SUM, or a first store from S-mode with
+       SUM set. SUM is ignored in U-mode and in translations without a VS
+       or single stage. Otherwise the second store sends its own miss on
+       the request link and takes its own walk, so the walk that a store
+       waits on always sets D where the leaf allows that store.
    * - A store or AMO that hits an entry with D = 0
      - Treated as a miss. With Svadu the walk sets D and the new entry
        replaces the old one, so two entries never match one page.
