@@ -1160,6 +1160,13 @@ Each task was seen to fail on a fault put into a scratch copy of the RTL:
        entry instead of back to ``WAIT_PARK``
      - ``core_front-matched_inv``
      - the induction fails at ``helper_wait_miss``
+   * - a fill waits for a free copy in the DTLB even when it names only
+       ITLB misses
+     - ``core_front-link``
+     - the induction fails at ``helper_blocked``
+   * - the receipt check fault of the first row
+     - ``core_front-link_inv``
+     - the induction fails at ``helper_fill_late``
 
 With the first fault the simulation form also fails, in
 ``formal_sva_front_inv_r2``, where lookups after a local fence are never
@@ -2172,12 +2179,36 @@ The front end holds a fill back only while every copy of a TLB that the
 fill names is in use, for at most ``W`` + 1 cycles, or in the first two
 cycles of an operation. Step 4 counts every cycle from the pop, with fill
 links that are always ready, so it does not give the third rule when a link
-stalls. Note that the design's fill link (``alp_link_buf``) holds two fills
-and takes one whenever it has a credit, so it can take a fill while the
-front end holds its head, and a cycle in which the front end pops a full
-link is free but the link has no credit. A proof that counts the link's
-ready cycles therefore does not give the third rule directly, and no proof
-covers the link buffer between the two sides.
+stalls.
+
+The design's fill link (``alp_link_buf``) holds two fills and takes one
+whenever it has a credit, so it can take a fill while the front end holds
+its head, and a cycle in which the front end pops a full link has no credit.
+``core_front-link`` (``P`` = 1, ``F`` = 8) and ``core_front-link_inv`` (the
+same with invalidations on) prove the bound in the form that joins a
+slice-side proof of such a link. Their harness plays the two-place link
+with credits, and it replaces the first and third rules by these:
+
+* The slice pushes a fill onto the link only in a cycle in which the link
+  has a credit (fewer than two fills held), and the front end takes fills
+  from its head in order.
+* Every popped miss is named by a fill pushed by the ``F``-th cycle with a
+  credit after its pop, counted as in the third rule.
+
+A cycle without a credit comes only while both places are full, which ends
+one cycle after the held head is popped, so a missing credit lasts at most
+``B`` + 1 cycles, and a fill in the second place waits at most ``B`` + 1
+cycles for the head. ``E`` becomes (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
+``F`` x (``W`` + 3) + 2 x ``W`` + 3, which is 87 at ``P`` = 1 and ``F`` = 8, and
+the other figures follow from ``E`` as before: a ``ResponseBound`` of 1,070
+cycles for ``core_front-link`` and a ``QuietBound`` of 1,159 cycles for
+``core_front-link_inv``. The helper assertions add that the second place is
+used only behind a held head, that a run of cycles without a credit is no
+longer than the head has been held, and that a fill in the second place
+names at least one miss, is ready for the stores it names and, with
+invalidations on, carries the epoch counter under the same rule as the head.
+Both are k-inductions of depth 2 (smtbmc with Bitwuzla), and took 76 s and
+79 s of CPU time (114 s and 116 s of wall time) beside one other proof.
 
 Step 2 needs step 3 in the form stated, which is stronger than the credit
 flow of the link. A request link holds two misses and an L1 can have eight
@@ -2326,7 +2357,10 @@ Not covered by the response and walk proofs
   counted from the last cycle in which any operation was on the channel, so
   it bounds nothing while operations keep arriving, and it assumes the fill
   epoch rule of "Bound with invalidations on", which no slice proof shows.
-  In simulation the bounds are 65,535 cycles.
+  ``core_front-link`` and ``core_front-link_inv`` take ``F`` in cycles in
+  which the two-place fill link has a credit, the form that a slice proof
+  with stalling fill links would give, but no such slice proof is joined to
+  them yet. In simulation the bounds are 65,535 cycles.
 * ``slice-dirty`` holds the privilege and SUM of every store fixed, so
   step 6 of the chain is discharged only for stores of one privilege and
   SUM, while the front-end bound takes them free. The slice rule that a

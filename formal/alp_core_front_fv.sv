@@ -14,6 +14,7 @@ module alp_core_front_fv
     parameter int unsigned FillLatency = NumTlbs * L1MissPerTlb,
     parameter int unsigned LinkBound = 1,
     parameter bit Invalidations = 1'b0,
+    parameter bit FillLink = 1'b0,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Misses = NumTlbs * L1MissPerTlb
 ) (
@@ -69,7 +70,10 @@ module alp_core_front_fv
   localparam int unsigned SendBound = (Misses - 1) * (StallBound + 1) + StallBound;
   localparam int unsigned PopBound = SendBound + 2 + StallBound + 2 * LinkBound;
   localparam int unsigned BlockBound = WaitEntries + 1;
-  localparam int unsigned EntryBound = PopBound + FillLatency * (BlockBound + 1) + BlockBound;
+  localparam int unsigned StreakBound = FillLink ? BlockBound + 1 : BlockBound;
+  localparam int unsigned HeadWait = FillLink ? BlockBound + 1 : 0;
+  localparam int unsigned FillBound = PopBound + FillLatency * (StreakBound + 1);
+  localparam int unsigned EntryBound = FillBound + HeadWait + BlockBound;
   localparam int unsigned CandBound = EntryBound;
   localparam int unsigned ReplayBound = WaitEntries - 1;
   localparam int unsigned ParkBound = (CandBound + 1) * (WaitEntries - 1) + CandBound;
@@ -385,13 +389,21 @@ module alp_core_front_fv
   ghost_t   [  Misses-1:0] owed_wait_q;
   logic                    fill_valid_q;
   l1_fill_t                fill_q;
+  logic                    fill_next_valid_q;
+  l1_fill_t                fill_next_q;
+  l1_fill_t                fill_in;
   logic                    fill_free;
   logic                    fill_new;
+  logic                    fill_to_head;
   logic                    same_page;
   logic     [PageBits-1:0] fill_page;
 
-  assign fill_free = !fill_valid_q || fill_pop[0];
-  assign fill_new  = fill_free && fill_load_i;
+  // Take a fill while the link has a credit, as the two-place fill link does, or else only
+  // into a receive buffer that is empty or popped in this cycle
+  assign fill_free = FillLink ? !(fill_valid_q && fill_next_valid_q) :
+      (!fill_valid_q || fill_pop[0]);
+  assign fill_new = fill_free && fill_load_i;
+  assign fill_to_head = !FillLink || !fill_valid_q || (fill_pop[0] && !fill_next_valid_q);
 
   always_comb begin
     fill_page = '0;
@@ -408,12 +420,22 @@ module alp_core_front_fv
     if (!rst_ni) begin
       owed_q <= '0;
       fill_valid_q <= 1'b0;
+      fill_next_valid_q <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < Misses; index++) begin
         if (fill_new && fill_waiters_i[index]) owed_q[index] <= 1'b0;
       end
       if (link_pop) owed_q[link_id_q[0]] <= 1'b1;
-      if (fill_free) fill_valid_q <= fill_load_i;
+      if (!FillLink) begin
+        if (fill_free) fill_valid_q <= fill_load_i;
+      end else begin
+        if (fill_pop[0]) begin
+          fill_valid_q <= fill_next_valid_q;
+          fill_next_valid_q <= 1'b0;
+        end
+        if (fill_new && fill_to_head) fill_valid_q <= 1'b1;
+        if (fill_new && !fill_to_head) fill_next_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -445,21 +467,26 @@ module alp_core_front_fv
     end
   end
 
+  // Build the fill from its free bits
+  always_comb begin
+    fill_in = '0;
+    fill_in.waiters = fill_waiters_i;
+    fill_in.fill.entry.size = fill_size_i;
+    fill_in.fill.entry.leaf_size = fill_size_i;
+    fill_in.fill.entry.ppn = ppn_t'(fill_ppn_i);
+    fill_in.fill.entry.global_page = fill_global_i;
+    fill_in.fill.entry.vs_perm = {fill_perms_i[7:4], fill_dirty_i[1]};
+    fill_in.fill.entry.g_perm = {fill_perms_i[3:1], fill_dirty_i[0]};
+    fill_in.fill.fault.kind = fill_fault_i;
+    fill_in.fill.fault.stage = fill_stage_i;
+    fill_in.fill.store_fault.kind = fill_store_fault_i;
+    fill_in.fill.epoch = Invalidations ? fill_epoch_i : '0;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (fill_new) begin
-      fill_q <= '0;
-      fill_q.waiters <= fill_waiters_i;
-      fill_q.fill.entry.size <= fill_size_i;
-      fill_q.fill.entry.leaf_size <= fill_size_i;
-      fill_q.fill.entry.ppn <= ppn_t'(fill_ppn_i);
-      fill_q.fill.entry.global_page <= fill_global_i;
-      fill_q.fill.entry.vs_perm <= {fill_perms_i[7:4], fill_dirty_i[1]};
-      fill_q.fill.entry.g_perm <= {fill_perms_i[3:1], fill_dirty_i[0]};
-      fill_q.fill.fault.kind <= fill_fault_i;
-      fill_q.fill.fault.stage <= fill_stage_i;
-      fill_q.fill.store_fault.kind <= fill_store_fault_i;
-      fill_q.fill.epoch <= Invalidations ? fill_epoch_i : '0;
-    end
+    if (FillLink && fill_pop[0]) fill_q <= fill_next_q;
+    if (fill_new && fill_to_head) fill_q <= fill_in;
+    if (fill_new && !fill_to_head) fill_next_q <= fill_in;
   end
 
   assign fill_valid[0] = fill_valid_q;
@@ -536,6 +563,7 @@ module alp_core_front_fv
   logic        [ Misses-1:0]                entry_allocate;
   logic        [ Misses-1:0]                entry_link;
   logic        [ Misses-1:0]                entry_fill;
+  logic        [ Misses-1:0]                entry_next;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_stale;
   vs_perm_t    [NumTlbs-1:0][CopySlots-1:0] copy_vs_perm;
   g_perm_t     [NumTlbs-1:0][CopySlots-1:0] copy_g_perm;
@@ -598,6 +626,7 @@ module alp_core_front_fv
     assign entry_busy[entry] = entry_state[entry] != '0;
     assign entry_link[entry] = dut.link_valid_q[0] && dut.link_q[0].miss_id == l1_miss_id_t'(entry);
     assign entry_fill[entry] = fill_valid_q && fill_q.waiters[entry];
+    assign entry_next[entry] = fill_next_valid_q && fill_next_q.waiters[entry];
     assign buffered_count[entry] =
         int'(link_count_q != '0 && link_id_q[0] == l1_miss_id_t'(entry)) +
         int'(link_count_q == 2'd2 && link_id_q[1] == l1_miss_id_t'(entry));
@@ -706,28 +735,38 @@ module alp_core_front_fv
   helper_epoch_idle :
   assert property (@(posedge clk_i) !rst_ni || Invalidations || epoch_idle);
 
-  // Fill buffer contents
-  logic fill_sane;
-
-  always_comb begin
-    fill_sane = !fill_valid_q ||
-        (fill_q.waiters != '0 && (Invalidations || fill_q.fill.epoch == '0));
+  // Fill buffer contents: a fill names some miss, and every store miss that it names finds
+  // it ready for the store
+  function automatic logic fill_holds(l1_fill_t held);
+    logic holds;
+    holds = held.waiters != '0 && (Invalidations || held.fill.epoch == '0);
     for (int unsigned index = 0; index < Misses; index++) begin
-      if (fill_valid_q && fill_q.waiters[index] && entry_store[index] && !store_ready(
-              fill_q.fill.entry.vs_perm,
-              fill_q.fill.entry.g_perm,
-              fill_q.fill.fault.kind,
-              fill_q.fill.store_fault.kind,
+      if (held.waiters[index] && entry_store[index] && !store_ready(
+              held.fill.entry.vs_perm,
+              held.fill.entry.g_perm,
+              held.fill.fault.kind,
+              held.fill.store_fault.kind,
               entry_regime[index],
               entry_rights[index]
           )) begin
-        fill_sane = 1'b0;
+        holds = 1'b0;
       end
     end
-  end
+    return holds;
+  endfunction
+
+  logic fill_sane;
+  logic next_sane;
+
+  assign fill_sane = !fill_valid_q || fill_holds(fill_q);
+  assign next_sane = !fill_next_valid_q || fill_holds(fill_next_q);
 
   helper_fill_sane :
   assert property (@(posedge clk_i) !rst_ni || fill_sane);
+
+  // The second place of the fill link holds the same kind of fill
+  helper_next_sane :
+  assert property (@(posedge clk_i) !rst_ni || !FillLink || next_sane);
 
   // The link as a whole: the buffer holds at most two misses and its head leaves in time
   logic link_sane;
@@ -740,6 +779,24 @@ module alp_core_front_fv
   helper_link :
   assert property (@(posedge clk_i) !rst_ni || link_sane);
 
+  // Count the cycles in which the fill link has no credit. The link is full only while its
+  // head is held, and the cycle of the pop is the last one without a credit.
+  ghost_t streak_q;
+  ghost_t streak;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !calm || fill_free) streak_q <= '0;
+    else streak_q <= ghost_step(streak_q);
+  end
+
+  assign streak = FillLink ? streak_q : blocked_age_q;
+
+  helper_link_full :
+  assert property (@(posedge clk_i)
+      !rst_ni || !FillLink ||
+      ((!fill_next_valid_q || fill_valid_q) && (fill_free || streak_q <= blocked_age_q) &&
+       int'(streak_q) <= StreakBound));
+
   // Follow each miss entry from allocation to its fill
   for (genvar entry = 0; entry < Misses; entry++) begin : gen_entry_bound
     logic [2:0] link_distance;
@@ -751,7 +808,7 @@ module alp_core_front_fv
     assign sending = entry_state[entry] == EntrySend;
     assign link_distance = 3'(entry) - dut.gen_link[0].u_send_arb.pointer_q;
     assign places = int'(sending) + int'(entry_link[entry]) + buffered_count[entry] +
-        int'(owed_q[entry]) + int'(entry_fill[entry]);
+        int'(owed_q[entry]) + int'(entry_fill[entry]) + int'(entry_next[entry]);
     assign stall_left = dut.link_valid_q[0] ? StallBound - int'(link_wait_q) : 0;
     assign buffered_in_time = !entry_buffered[entry] ||
         (int'(entry_age_q[entry]) <= SendBound + 2 + StallBound + int'(pushed_age_q[entry]) &&
@@ -779,12 +836,16 @@ module alp_core_front_fv
     assert property (@(posedge clk_i)
         !rst_ni || !owed_q[entry] ||
         (int'(owed_wait_q[entry]) < FillLatency &&
-         int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (BlockBound + 1) + int'(blocked_age_q) &&
+         int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (StreakBound + 1) + int'(streak) &&
          int'(entry_age_q[entry]) <= PopBound + int'(owed_age_q[entry])));
     helper_entry_fill :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_fill[entry] ||
-        int'(entry_age_q[entry]) <= PopBound + FillLatency * (BlockBound + 1) + int'(blocked_age_q));
+        int'(entry_age_q[entry]) <= FillBound + HeadWait + int'(blocked_age_q));
+    helper_entry_next :
+    assert property (@(posedge clk_i)
+        !rst_ni || !entry_next[entry] ||
+        int'(entry_age_q[entry]) <= FillBound + int'(blocked_age_q));
     phase_entry :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_busy[entry] || int'(entry_age_q[entry]) <= EntryBound);
@@ -1121,6 +1182,10 @@ module alp_core_front_fv
     assert property (@(posedge clk_i)
         !rst_ni || !calm || !fill_valid_q || (fill_q.waiters & fresh_q & entry_busy) == '0 ||
         fill_q.fill.epoch == epoch_i);
+    helper_fresh_next :
+    assert property (@(posedge clk_i)
+        !rst_ni || !calm || !fill_next_valid_q ||
+        (fill_next_q.waiters & fresh_q & entry_busy) == '0 || fill_next_q.fill.epoch == epoch_i);
 
     // A refused fill and a stale copy come only early in the quiet time
     for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_quiet_wait

@@ -31,8 +31,10 @@ FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
 
-# Front-end bound and store walk results with invalidations on
-FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv walk_store-dirty_inv
+# Front-end bound with invalidations on and over the two-place fill link, and store walk
+# results with invalidations on
+FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link core_front-link_inv
+FORMAL_PROOFS += walk_store-dirty_inv
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
