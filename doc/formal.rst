@@ -1082,9 +1082,10 @@ a stale copy, and every lookup then in flight is answered within the
 the last operation (derived, see "Bounds under invalidations").
 
 Both are k-inductions of depth 2 (smtbmc with Bitwuzla).
-``core_front-bound_inv`` took 62 s of CPU time and 65 s of wall time, and
-``core_front-matched_inv`` 107 s of CPU time and 310 s of wall time, each
-with one or two other proofs beside it at a load average near 30. The bound of the
+``core_front-bound_inv`` took 84 s of CPU time and 113 s of wall time, and
+``core_front-matched_inv`` 101 s of CPU time and 145 s of wall time, each
+with one other proof beside it on a shared machine at a load average of 15
+to 30. The bound of the
 proof above (``rsp_in_time``) is removed from these tasks, because it does
 not hold while operations keep arriving. The other invariants are proved
 again, with these changes and additions:
@@ -1782,8 +1783,8 @@ touch, and a marked walk restarts from the root with its request. The walk
 bound ``result_in_bound`` is removed from this task, as in
 ``walk_bound-progress_inv``, because it does not hold while operations keep
 arriving, and the other helper invariants are proved again. It is a
-k-induction of depth 3 (smtbmc with Bitwuzla) and took 55 s of CPU time and
-65 s of wall time at a load average near 12. With a scratch copy of the RTL
+k-induction of depth 3 (smtbmc with Bitwuzla) and took 53 s of CPU time and
+85 s of wall time beside one other proof at a load average near 20. With a scratch copy of the RTL
 in which a walk marked as its step leaves P3 restarts with its store flag
 cleared, ``walk_store-dirty_inv`` fails in the induction at
 ``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
@@ -2208,7 +2209,8 @@ longer than the head has been held, and that a fill in the second place
 names at least one miss, is ready for the stores it names and, with
 invalidations on, carries the epoch counter under the same rule as the head.
 Both are k-inductions of depth 2 (smtbmc with Bitwuzla), and took 76 s and
-79 s of CPU time (114 s and 116 s of wall time) beside one other proof.
+79 s of CPU time (114 s and 116 s of wall time) beside one other proof at
+the same load.
 
 Step 2 needs step 3 in the form stated, which is stronger than the credit
 flow of the link. A request link holds two misses and an L1 can have eight
