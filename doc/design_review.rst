@@ -242,7 +242,8 @@ test or run that covers the case, or says that none exists yet.
        starts its own store walk.
      - ``walk_ad`` (stores to a read-only and to a supervisor page leave D
        clear and issue no AtomicCompare), ``sys_s6_cow_store``. The proof
-       ``walk_store-dirty`` (unbounded) shows that every store walk result
+       ``walk_store-dirty`` (unbounded, and ``walk_store-dirty_inv`` with
+       walks restarted by invalidations) shows that every store walk result
        faults, refuses the store or has D set in every stage it uses, and
        ``core_front-bound`` and ``core_front-matched`` show that the refused
        store is answered within the bound, for stores of any privilege and
