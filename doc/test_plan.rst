@@ -746,8 +746,8 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
      - every port of all eight cores sends misses to fresh pages of slice 0
        (of the only slice in ``_c8s1w16d48``) against memory of 250 to 400
        cycles, so that walks hold every miss entry of the slice and misses
-       park, and 12 watched target loads are placed one at a time at the
-       head of a port. Every lookup must match the model, the events must
+       park, and 12 watched target loads (4 with fences) are placed one at a
+       time at the head of a port. Every lookup must match the model, the events must
        show no miss in another slice and at least eight busy walk contexts,
        and each target must be answered within 20,640 cycles of its
        acceptance. The interface specification bounds a parked slice miss
