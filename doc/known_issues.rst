@@ -49,20 +49,20 @@ Features and checks not yet built
        only. ``make formal`` runs ``slice-link_inv`` as an open proof
        (``FORMAL_OPEN`` in ``formal/formal.mk``) that reports its result
        without failing the target.
-   * - Proofs with invalidations off
-     - The front-end bound and the store walk proof run with invalidations
-       off, because a refused fill or a marked walk repeats its work. No
-       front-end bound with invalidations on has been proved. It would have
-       to count from the acknowledgment of the last operation that overlaps
-       the lookup, because an operation can refuse the fill of every round.
-       The slice bound and merge proof also run with invalidations on
-       (``slice-bound_inv``, ``slice-merge_inv``), but the bound counts only
-       from the completion of the last operation, and no bound is proved
-       while overlapping operations keep arriving. The walk bounds
-       are also proved with invalidations on (``walk_bound-progress_inv``,
-       ``walk_bound-latency_inv``), but counted from the acknowledgment of
-       the last operation, so they bound nothing while operations keep
-       arriving.
+   * - Bounds under invalidations count from the last operation
+     - The front-end bound with invalidations on (``core_front-bound_inv``,
+       ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
+       later of the lookup's acceptance and the last cycle in which any
+       operation was on the channel. The slice and walk bounds with
+       invalidations on count from the completion or acknowledgment of the
+       last operation. None of them bounds a lookup while operations keep
+       arriving, which only the interface specification's lookup bound under
+       operation streams covers, in simulation (``sys_walk_op_stream``). The
+       front-end proof assumes that a fill naming a miss entry allocated since
+       the last operation carries the epoch counter, which is read from the
+       slice RTL and not proved. ``walk_store-dirty_inv`` proves the store
+       walk rule with invalidations on. A replay from a stale copy is
+       exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
