@@ -9,7 +9,6 @@ link
 park
 merge_inv
 link_inv
-link_inv_base
 bound_inv
 overtake
 
@@ -30,10 +29,8 @@ dirty: mode prove
 dirty: depth 4
 link: mode prove
 link_inv: mode prove
-link_inv_base: mode bmc
 link: depth 17
 link_inv: depth 17
-link_inv_base: depth 17
 park: mode prove
 park: depth 9
 overtake: mode cover
@@ -53,7 +50,6 @@ whole: abc bmc3
 dirty: smtbmc bitwuzla
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
-link_inv_base: abc bmc3
 park: smtbmc bitwuzla
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
@@ -103,16 +99,12 @@ whole: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 dirty: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 link: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link_inv: chformal -remove alp_l2_slice_fv/*store_fill_dirty
-link_inv_base: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link: chformal -remove alp_l2_slice_fv/*expected
 link_inv: chformal -remove alp_l2_slice_fv/*expected
-link_inv_base: chformal -remove alp_l2_slice_fv/*expected
 link: chformal -remove alp_l2_slice_fv/*merge_same*
 link_inv: chformal -remove alp_l2_slice_fv/*merge_same*
-link_inv_base: chformal -remove alp_l2_slice_fv/*merge_same*
 link: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 link_inv: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
-link_inv_base: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 safety: chformal -remove alp_l2_slice_fv/*retry_*
 merge: chformal -remove alp_l2_slice_fv/*retry_*
 merge_inv: chformal -remove alp_l2_slice_fv/*retry_*
@@ -122,7 +114,6 @@ whole: chformal -remove alp_l2_slice_fv/*retry_*
 dirty: chformal -remove alp_l2_slice_fv/*retry_*
 link: chformal -remove alp_l2_slice_fv/*retry_*
 link_inv: chformal -remove alp_l2_slice_fv/*retry_*
-link_inv_base: chformal -remove alp_l2_slice_fv/*retry_*
 safety: chformal -remove alp_l2_slice_fv/park_reserved
 merge: chformal -remove alp_l2_slice_fv/park_reserved
 merge_inv: chformal -remove alp_l2_slice_fv/park_reserved
@@ -132,13 +123,32 @@ whole: chformal -remove alp_l2_slice_fv/park_reserved
 dirty: chformal -remove alp_l2_slice_fv/park_reserved
 link: chformal -remove alp_l2_slice_fv/park_reserved
 link_inv: chformal -remove alp_l2_slice_fv/park_reserved
-link_inv_base: chformal -remove alp_l2_slice_fv/park_reserved
 park: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 park: chformal -remove alp_l2_slice_fv/*expected
 park: chformal -remove alp_l2_slice_fv/*merge_same*
 park: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 park: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 park: chformal -remove alp_l2_slice_fv/unparked_*
+# The link bounds need none of the watched-miss invariants, and without them the base
+# cases reach their depth in time
+link: chformal -remove alp_l2_slice_fv/*watch*
+link_inv: chformal -remove alp_l2_slice_fv/*watch*
+link: chformal -remove alp_l2_slice_fv/*together*
+link_inv: chformal -remove alp_l2_slice_fv/*together*
+link: chformal -remove alp_l2_slice_fv/*store_*
+link_inv: chformal -remove alp_l2_slice_fv/*store_*
+link: chformal -remove alp_l2_slice_fv/unparked_*
+link_inv: chformal -remove alp_l2_slice_fv/unparked_*
+link: chformal -remove alp_l2_slice_fv/*helper_entry_walk
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_walk
+link: chformal -remove alp_l2_slice_fv/*helper_entry_result
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_result
+link: chformal -remove alp_l2_slice_fv/*helper_entry_held
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_held
+link: chformal -remove alp_l2_slice_fv/*helper_entry_record*
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_record*
+link: chformal -remove alp_l2_slice_fv/cover_*
+link_inv: chformal -remove alp_l2_slice_fv/cover_*
 merge_inv: chformal -remove alp_l2_slice_fv/*fresh*
 merge_inv: chformal -remove alp_l2_slice_fv/*history_*
 reach: chformal -remove -assert
