@@ -1,0 +1,135 @@
+// L2 slice fill-link and walk-time properties
+module alp_l2_slice_link_props
+  import alp_pkg::*;
+#(
+    parameter alp_cfg_t Cfg = AlpDefaultCfg,
+    parameter type miss_req_t = alp_pkg::miss_req_t,
+    parameter type l1_fill_t = alp_pkg::l1_fill_t,
+    parameter type walk_req_t = alp_pkg::walk_req_t,
+    parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
+    parameter int unsigned FillStall = 4096,
+    parameter int unsigned WalkLatency = 4096,
+    parameter int unsigned UnparkedBound = 8192,
+    localparam int unsigned NumCores = Cfg.NumCores,
+    localparam int unsigned Walks = 1 << SliceMissIdWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Request and fill links
+    input logic      req_valid_i [NumCores],
+    input miss_req_t req_i       [NumCores],
+    input logic      req_pop_i   [NumCores],
+    input logic      fill_valid_i[NumCores],
+    input l1_fill_t  fill_i      [NumCores],
+    input logic      fill_ready_i[NumCores],
+
+    // Walk requests and results
+    input logic      walk_valid_i,
+    input walk_req_t walk_i,
+    input logic      walk_ready_i,
+    input logic      result_valid_i,
+    input walk_rsp_t result_i,
+
+    // Misses parked in S4, and the invalidation channel
+    input logic      park_i,
+    input miss_req_t s4_req_i,
+    input logic      inv_valid_i
+);
+
+`ifndef FORMAL
+  typedef logic [31:0] count_t;
+
+  // A fill offered on a link is taken within FillStall cycles
+  for (genvar core = 0; core < NumCores; core++) begin : gen_stall_checks
+    logic   stalled;
+    count_t stall_q;
+
+    assign stalled = fill_valid_i[core] && !fill_ready_i[core];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) stall_q <= '0;
+      else if (!stalled) stall_q <= '0;
+      else if (stall_q != '1) stall_q <= stall_q + 1'b1;
+    end
+
+    alp_l2_slice_fill_stall :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |-> stall_q < FillStall);
+  end
+
+  // The walk side presents some result while any walk is overdue, that is, taken WalkLatency
+  // + 2 or more cycles ago and not yet presented
+  logic [Walks-1:0] overdue;
+
+  for (genvar index = 0; index < Walks; index++) begin : gen_walk_checks
+    logic   owed_q;
+    count_t age_q;
+    logic   taken;
+    logic   presented;
+
+    assign taken = walk_valid_i && walk_ready_i && walk_i.miss_id == slice_miss_id_t'(index);
+    assign presented = result_valid_i && result_i.miss_id == slice_miss_id_t'(index);
+    assign overdue[index] = owed_q && !presented && age_q >= WalkLatency + 2;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_q <= 1'b0;
+        age_q  <= '0;
+      end else begin
+        if (presented) owed_q <= 1'b0;
+        if (taken) owed_q <= 1'b1;
+        if (taken) age_q <= 32'd1;
+        else if (age_q != '1) age_q <= age_q + 1'b1;
+      end
+    end
+  end
+
+  alp_l2_slice_walk_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overdue != '0 |-> result_valid_i);
+
+  // A popped miss that never parks is filled within the bound, counted from the later of its
+  // pop and the last cycle with an operation on the channel
+  for (genvar core = 0; core < NumCores; core++) begin : gen_fill_checks
+    for (genvar miss = 0; miss < L1MissMaskWidth; miss++) begin : gen_miss
+      logic   pending_q;
+      logic   parked_q;
+      count_t age_q;
+      logic   taken;
+      logic   filled;
+      logic   parked;
+
+      assign taken = req_valid_i[core] && req_pop_i[core] &&
+          req_i[core].miss_id == l1_miss_id_t'(miss);
+      assign filled = fill_valid_i[core] && fill_ready_i[core] && fill_i[core].waiters[miss];
+      assign parked = park_i && s4_req_i.core == core_id_t'(core) &&
+          s4_req_i.miss_id == l1_miss_id_t'(miss);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pending_q <= 1'b0;
+          parked_q  <= 1'b0;
+          age_q     <= '0;
+        end else begin
+          if (filled) pending_q <= 1'b0;
+          if (parked) parked_q <= 1'b1;
+          if (taken || inv_valid_i) age_q <= '0;
+          else if (age_q != '1) age_q <= age_q + 1'b1;
+          if (taken) begin
+            pending_q <= 1'b1;
+            parked_q  <= 1'b0;
+          end
+        end
+      end
+
+      alp_l2_slice_unparked_fill_in_time :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pending_q && !parked_q && !parked |-> age_q < UnparkedBound);
+    end
+  end
+`else
+  logic unused_links;
+  assign unused_links = ^{req_valid_i[0], req_pop_i[0], fill_valid_i[0], fill_ready_i[0],
+                          walk_valid_i, walk_ready_i, result_valid_i, park_i, inv_valid_i};
+`endif
+
+endmodule
