@@ -11,6 +11,7 @@ module alp_l2_slice_fv
     parameter int unsigned MissEntries = 2,
     parameter int unsigned SuperEntries = 2,
     parameter int unsigned WalkLatency = 2,
+    parameter int unsigned FillStall = 0,
     parameter int unsigned FillBound = 64,
     parameter bit DirtyFree = 1'b0,
     parameter bit InvOn = 1'b0,
@@ -47,6 +48,9 @@ module alp_l2_slice_fv
     input fault_e               result_store_fault_i,
     input logic                 result_ahead_i,
     input logic                 result_newer_i,
+
+    // Fill links, stalled only when FillStall is set
+    input logic fill_ready_i[NumCores],
 
     // Invalidations, when turned on
     input logic                         inv_load_i,
@@ -200,9 +204,35 @@ module alp_l2_slice_fv
     ctrl.shared_ids = shared_ids_i;
   end
 
-  // Fill links always take a fill
+  // Fill links take an offered fill within FillStall cycles
+  localparam int unsigned StallWidth = $clog2(FillStall + 2);
+
+  logic [StallWidth-1:0] fill_stall[NumCores];
+
   for (genvar core = 0; core < NumCores; core++) begin : gen_fill_ready
-    assign fill_ready[core] = 1'b1;
+    if (FillStall == 0) begin : gen_ready
+      assign fill_ready[core] = 1'b1;
+      assign fill_stall[core] = '0;
+    end else begin : gen_stall
+      logic [StallWidth-1:0] stall_q;
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || !fill_valid[core] || fill_ready[core]) stall_q <= '0;
+        else stall_q <= stall_q + 1'b1;
+      end
+
+      assign fill_ready[core] = fill_ready_i[core];
+      assign fill_stall[core] = stall_q;
+
+      assume_fill_taken :
+      assume property (@(posedge clk_i)
+          !fill_valid[core] || 32'(stall_q) < FillStall || fill_ready_i[core]);
+
+      // Count only while a fill waits
+      helper_fill_stall :
+      assert property (@(posedge clk_i)
+          !rst_ni || (32'(stall_q) <= FillStall && (stall_q == '0 || fill_valid[core])));
+    end
   end
 
   alp_l2_slice #(
@@ -312,7 +342,8 @@ module alp_l2_slice_fv
       if (!rst_ni) begin
         owed_q[core] <= '0;
       end else begin
-        owed_q[core] <= (owed_q[core] & ~(fill_valid[core] ? fill[core].waiters : '0)) |
+        owed_q[core] <= (owed_q[core] &
+                         ~(fill_valid[core] && fill_ready[core] ? fill[core].waiters : '0)) |
             ((req_valid_q[core] && req_pop[core]) ? l1_miss_mask_t'(1) << req_q[core].miss_id : '0);
       end
     end
@@ -717,11 +748,11 @@ module alp_l2_slice_fv
     helper_watch_joined :
     assert property (@(posedge clk_i)
         !rst_ni || !joined ||
-        (32'(joined_index) < MissEntries && at_entry[joined_index] ||
+        (32'(joined_index) < MissEntries && (at_entry[joined_index] ||
          (at_head && u_props.expect_valid_q[watch] &&
           u_props.translation_of(
         head.fill
-    ) == u_props.expect_q[watch])));
+    ) == u_props.expect_q[watch]))));
     helper_watch_page :
     assert property (@(posedge clk_i)
         !rst_ni || !joined || !at_entry[joined_index] ||
@@ -885,12 +916,14 @@ module alp_l2_slice_fv
         dut.u_miss.store_q[dut.u_miss.last_index_q]);
   end
 
-  // Time bounds of the miss entries and the walk fill
+  // Time bounds of the miss entries and the walk fill, which grow by the walk latency and
+  // by three fills drained through a stalled link
 
-  localparam int unsigned HoldBound = 12;
-  localparam int unsigned EntryBound = 40;
+  localparam int unsigned HoldBound = 12 + 3 * FillStall;
+  localparam int unsigned EntryBound = 38 + WalkLatency + 6 * FillStall;
+  localparam int unsigned CountWidth = EntryBound < 200 ? 8 : $clog2(EntryBound + 64);
 
-  typedef logic [7:0] count_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   count_t hold_age_q;
   count_t [MissEntries-1:0] entry_age_q;
@@ -972,8 +1005,8 @@ module alp_l2_slice_fv
             !install_in_s2 && !install_in_s3;
       end
       default: begin
-        hold_steps = hold_age_q <= 8'd5 + state_age && state_age <= 8'd4 && !install_in_s2 &&
-            !install_in_s3;
+        hold_steps = hold_age_q <= 8'd5 + state_age && 32'(state_age) <= 4 + 3 * FillStall &&
+            !install_in_s2 && !install_in_s3;
       end
     endcase
   end
@@ -985,16 +1018,18 @@ module alp_l2_slice_fv
   for (genvar core = 0; core < NumCores; core++) begin : gen_send_bounds
     logic wanted;
     logic [1:0] count;
+    int unsigned drain;
 
     assign wanted = dut.send_want[core];
     assign count  = dut.gen_queue[core].u_queue.count_q;
+    assign drain  = 32'(count) * (FillStall + 1) + 32'(state_age);
 
     send_drain_in_time :
     assert property (@(posedge clk_i)
         !rst_ni || !wanted ||
         ((state_age == '0 || !(s2_lookup && dut.s2_req_q.core == core_id_t'(core))) &&
          (state_age <= 8'd1 || (!(s3_lookup && dut.s3_req_q.core == core_id_t'(core)) &&
-                                  8'(count) + state_age <= 8'd5))));
+                                  drain <= 5 + 3 * FillStall + 32'(fill_stall[core])))));
   end
 
   // Each step of an entry ends in time, waiting at most for the other entry's fill
@@ -1013,13 +1048,14 @@ module alp_l2_slice_fv
         ((!dut.u_miss.pending_q[entry] || age <= 8'd5) &&
          (!(dut.u_miss.walk_valid_q && dut.u_miss.walk_index_q == slice_miss_id_t'(entry)) ||
           age <= 8'd7) &&
-         (!walk_owed_q[entry] || (owed_age_q[entry] <= 8'd3 && age <= 8'd8 + owed_age_q[entry] &&
+         (!walk_owed_q[entry] || (32'(owed_age_q[entry]) <= WalkLatency + 1 &&
+                                  age <= 8'd8 + owed_age_q[entry] &&
                                   32'(walk_age) ==
                                   (32'(owed_age_q[entry]) < WalkLatency ?
                                    32'(owed_age_q[entry]) : WalkLatency))) &&
          (!(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
-          age <= 8'd12 + hold_age_q) &&
-         (!held || age <= 8'd25 + hold_age_q)));
+          32'(age) <= 10 + WalkLatency + 32'(hold_age_q)) &&
+         (!held || 32'(age) <= 23 + WalkLatency + 3 * FillStall + 32'(hold_age_q))));
   end
 
   // A walk sent while no operation is on the channel carries the counter and is never sent
@@ -1130,12 +1166,25 @@ module alp_l2_slice_fv
   end
 
   // A watched miss that never parks is filled within its bound
-  localparam int unsigned UnparkedBound = 3 + EntryBound + 1;
+  localparam int unsigned UnparkedBound = 4 + EntryBound + FillStall;
 
   count_t watch_age_q;
   logic   unparked;
+  logic   [StallWidth-1:0] watch_stall;
 
   assign unparked = !was_parked_q && gen_watch_helpers[0].at_park == '0;
+  assign watch_stall = fill_stall[watch_core_i];
+
+  // Give a queued hit S + 1 cycles for itself and each fill ahead, less the stall so far
+  logic [QueueDepth-2:0] tail_in_time;
+  logic head_in_time;
+
+  assign head_in_time = 32'(watch_age_q) + FillStall + 1 <= 5 + 3 * FillStall + 32'(watch_stall);
+
+  for (genvar slot = 0; slot < QueueDepth - 1; slot++) begin : gen_tail_time
+    assign tail_in_time[slot] = !gen_watch_helpers[0].at_tail[slot] ||
+        32'(watch_age_q) + (slot + 2) * (FillStall + 1) <= 5 + 3 * FillStall + 32'(watch_stall);
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || u_props.watched_taken[0] || inv_valid_q ||
@@ -1155,9 +1204,9 @@ module alp_l2_slice_fv
        (!u_props.joined_q[0] || !gen_watch_helpers[0].at_entry[u_props.joined_index_q[0]] ||
         watch_age_q <= 8'd3 + entry_age_q[u_props.joined_index_q[0]]) &&
        (!u_props.joined_q[0] || !gen_watch_helpers[0].at_head ||
-        32'(watch_age_q) <= UnparkedBound - 1) &&
-       (u_props.joined_q[0] || !(gen_watch_helpers[0].at_head ||
-                                 gen_watch_helpers[0].at_tail != '0) || watch_age_q <= 8'd4)));
+        32'(watch_age_q) + FillStall <= UnparkedBound - 1 + 32'(watch_stall)) &&
+       (u_props.joined_q[0] || ((!gen_watch_helpers[0].at_head || head_in_time) &&
+                                tail_in_time == '1))));
 
   unparked_fill_in_time :
   assert property (@(posedge clk_i)

@@ -28,6 +28,9 @@ FORMAL_PROOFS += walk_store-dirty
 FORMAL_PROOFS += slice-park slice-merge_inv slice-link_inv slice-bound_inv
 FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
+# Slice fill bound with stalled fill links and with the walk bound as walk time
+FORMAL_PROOFS += slice-bound_stall slice-bound_walk2 slice-bound_walk15
+
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
 

@@ -11,6 +11,7 @@ merge_inv
 link_inv
 bound_inv
 overtake
+bound_stall bound_walk2 bound_walk15: bound
 
 [options]
 safety: mode prove
@@ -58,7 +59,9 @@ reach: smtbmc yices
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
-output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on)
+chain = {"bound_stall": " -G FillStall=6", "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
+         "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
+output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
 --pycode-end--
 prep -top alp_l2_slice_fv
 flatten
