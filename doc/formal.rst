@@ -1625,11 +1625,15 @@ The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
 entries and two superpage entries. It follows a watched pair of misses (any
 cores, any L1 miss entries, different from each other). Each request-link
 buffer holds one miss, and an L1 sends a miss entry again only after its
-fill. The walk side takes a walk request within two cycles, answers it once,
-within two cycles, with a result for the page and context that was walked,
-with D set in both stages and with any size, permissions, fault and low
-physical page bits. The fill links are always ready, shared IDs are on or
-off for the whole run, and invalidations are off. In ``slice-dirty`` the D
+fill. The walk side takes a walk request within two cycles and answers it
+once, with a result for the page and context that was walked, with D set in
+both stages and with any size, permissions, fault and low physical page
+bits. It presents the result within ``W`` + 2 cycles of taking the request,
+or later only while its result port holds another result that the slice has
+not taken (``WalkLatency``, ``W`` = 2 unless a task sets it). The fill links
+are always ready unless a task sets ``FillStall`` (``S``), and then each
+link takes an offered fill within ``S`` cycles. Shared IDs are on or off for
+the whole run, and invalidations are off. In ``slice-dirty`` the D
 bits and the store fault of a result are free as well, except that a result
 of a store walk must fault, carry a store fault, refuse the store, or have
 D set in every stage that its regime uses.
@@ -1677,7 +1681,7 @@ not drawn.
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
-     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
+     - k-induction (Bitwuzla), k = 17, unbounded, 95 s
    * - ``slice-park``
      - The invariants of the parked queue below. Once the queue offers its
        head for a retry, the head is popped within 8 cycles.
@@ -1697,24 +1701,35 @@ not drawn.
    * - ``slice-link_inv``
      - ``slice-link`` with invalidations on, counted while no miss is parked
        or being retried and no operation is on the channel.
-     - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
-       step passes in 532 s, but the base case does not get past step 14
-       within the limit of 900 s. ``slice-link_inv_base`` checks the base
-       case to 17 cycles by BMC (ABC ``bmc3``) in 286 to 373 s, so the two
-       runs together complete the induction. ABC ``pdr`` did not finish
-       within 900 s. ``make formal`` runs ``slice-link_inv`` as an open
-       proof, which reports its result without failing the target.
+     - k-induction (Bitwuzla), k = 17, unbounded, 118 s
+   * - ``slice-bound_stall``
+     - The three bounds of ``slice-bound`` with fill links that hold an
+       offered fill for up to 6 cycles (see "Stalled fill links and walk
+       time").
+     - k-induction (Bitwuzla), unbounded, 113 s
+   * - ``slice-bound_walk2``, ``slice-bound_walk15``
+     - The same with a walk side that presents its result within the walk
+       bound of 2,279 or 3,813 cycles plus two.
+     - k-induction (Bitwuzla), unbounded, 168 s and 148 s
 
-All slice tasks were run again on the current design with two of them in
-parallel, at a load average of about 30 on eight cores. The new tasks took
-the times in the table. The older ones took 108 s (``slice-safety``), 103 s
-(``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
-607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
-the five minutes that a proof of ``make formal`` should take.
+All slice tasks of ``make formal`` were run again on the current design
+with two of them in parallel, at a load average of 35 to 43 on eight cores.
+Their wall times were 81 s (``slice-safety``), 85 s (``slice-merge``), 89 s
+(``slice-bound``), 99 s (``slice-dirty``), 95 s (``slice-link``), 134 s
+(``slice-park``), 61 s (``slice-merge_inv``), 69 s (``slice-bound_inv``),
+118 s (``slice-link_inv``), and for the tasks with stalled fill links the
+times in the table. The cover tasks were not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
 ``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
-k = 9, because their wait counters have no helper invariant. The induction rests
+k = 9, because their wait counters have no helper invariant. The two link
+tasks leave out the invariants of the watched misses and the unparked-miss
+bounds, which the pop bound does not need. With them the base case of
+``slice-link_inv`` did not reach 17 cycles within 900 s, neither with
+Bitwuzla (step 14, while the inductive step passed in 532 s) nor with Yices
+(step 15, with the inductive step unfinished), and ABC ``pdr`` did not
+finish either. Without them the model is smaller, and both link tasks end
+within about two minutes. The induction rests
 on helper invariants that place each watched miss in exactly one of the
 stages, the parked queue, the waiter masks of the valid entries (less the
 cores that the walk fill has already answered) and the fill queues while it
@@ -1766,7 +1781,8 @@ can fail:
    * - lookups of core 1 wait while miss entry 0 is valid, with the link
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
-       passes the same check to 13 cycles
+       passes the same check to 13 cycles. With the bound of 16 cycles,
+       ``slice-link`` fails in the induction at ``link_pop_in_time``.
    * - a parked miss is retried only when no link offers a lookup
      - ``slice-park`` fails in the induction at ``retry_pop_in_time``
    * - the receipt check also drops a result as new as the newest history
@@ -1779,6 +1795,12 @@ can fail:
        and ``helper_entry_open``
    * - lookups of core 1 wait while the slice history holds an operation
      - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
+   * - the walk fill places its answer in the fill queue only in a cycle in
+       which the fill link is ready
+     - ``slice-bound_stall``, ``slice-bound_walk2`` and
+       ``slice-bound_walk15`` fail in the induction at
+       ``hold_steps_in_time`` (their base cases of 4 cycles pass). With
+       links that are always ready the fault has no effect.
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -1864,6 +1886,113 @@ carries the epoch counter in the walk register, at the walk side, in the
 result register and in the walk fill, and that a dropped result recorded
 for an entry still covers the entry's page.
 
+Stalled fill links and walk time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bounds of ``slice-bound`` grow with the time that the walk side takes to
+answer and with stalls on the fill links. The harness takes both as
+parameters (``W`` and ``S`` in "Slice fills"), and the bounds and the helper
+invariants that carry them are written as functions of the two:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Bound
+     - Cycles
+     - Where the terms come from
+   * - walk fill holds a result (``hold_in_time``)
+     - 12 + 3 x ``S``
+     - the walk fill places its answer only in an empty fill queue, and a
+       queue of three fills drains in 3 x (``S`` + 1) cycles
+   * - miss entry, allocation to free (``entry_in_time``)
+     - 38 + ``W`` + 6 x ``S``
+     - the walk, the wait for the walk fill while it holds the other
+       entry's result, and the entry's own hold
+   * - miss that is never parked, pop to fill (``unparked_fill_in_time``)
+     - 42 + ``W`` + 7 x ``S``
+     - three cycles to S4, the entry bound, and up to ``S`` cycles for the
+       link to take the fill
+
+At ``W`` = 2 and ``S`` = 0 these are the 12, 40 and 44 cycles of
+``slice-bound``. The helper invariants that change count the cycles left
+before a queued fill leaves as ``S`` + 1 for each fill ahead of it and its
+own, less the cycles for which the link has already held the head back.
+This applies to the drain of a core's queue while the walk fill waits to
+send to it, and to the place of a watched hit in its queue. The step bounds
+of a miss entry grow by ``W``. A k-induction proves a bound only at the
+parameters it runs with, so the formulas are proved at the points below and
+not for other values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 26 12 24
+
+   * - Task
+     - ``S``
+     - ``W``
+     - Hold, entry and fill bounds
+     - Depth
+     - Time
+   * - ``slice-bound``
+     - 0
+     - 2
+     - 12, 40, 44
+     - k = 4
+     - see "Slice fills"
+   * - ``slice-bound_stall``
+     - 6
+     - 2
+     - 30, 76, 86
+     - k = 4
+     - 113 s
+   * - ``slice-bound_walk2``
+     - 6
+     - 2,279
+     - 30, 2,353, 2,363
+     - k = 4
+     - 168 s
+   * - ``slice-bound_walk15``
+     - 6
+     - 3,813
+     - 30, 3,887, 3,897
+     - k = 4
+     - 148 s
+
+The times are wall times with one other proof beside each, at a load
+average of 35 to 43 on eight cores. The cover task ``slice-stall_reach``
+(``S`` = 6, Yices, 24 cycles, 53 s, not part of ``make formal``) reaches a
+watched miss whose fill the link took after holding it back for all six
+cycles, at step 19, so the stall rule leaves such runs in the proofs.
+
+The slice bound counts every cycle from the pop, and the front-end harness
+counts only the cycles in which its fill buffer can take a fill. The
+``F``-th of those cycles is never earlier than the ``F``-th cycle after the
+pop, so the figures above can serve as the front end's ``F`` as they are.
+The slice's fill-link ready is the credit of the link buffer at the
+core, which comes back in the cycle after the front end takes a fill. The
+front-end proofs hold a fill in the buffer for at most ``B`` = 5 cycles with
+four waiting entries, so ``S`` = ``B`` + 1 = 6 covers the link. This last
+step is reasoning. Neither harness contains the link buffer.
+
+``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
+scheduler pushes the result of a request within 2,279 cycles of taking it at
+``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
+``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
+side are not discharged by them. The tag engine lies between the push and
+the slice's result port, and its time is not proved, so the two cycles in
+``W`` + 2 cover it only if it takes no longer. The slice harness takes a walk
+request within two cycles, while ``refusal_in_bound`` allows a refusal of up
+to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
+assume a result port that is always ready, and the slice takes one result at
+a time.
+
+The link pop bound of ``slice-link`` is not proved with stalled fill links.
+A stalled link keeps its fill queue full, and a full queue holds the lookups
+of its core in S1, so the pop bound grows with ``S``. Its k-induction needs a
+depth above the bound, because the link wait counter has no helper
+invariant, and it already takes k = 17 at ``S`` = 0.
+
 Chain from a lookup to its answer
 ---------------------------------
 
@@ -1897,19 +2026,27 @@ discharges it, or says that none does.
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
-       always ready. ``slice-park`` proves that a parked miss offered for a
-       retry is popped within 8 cycles, but while a miss is parked nothing
-       bounds the pop. With invalidations on, the same form counted only
-       while no operation is on the channel holds by the inductive step of
-       ``slice-link_inv`` and the base case of ``slice-link_inv_base``.
+       always ready. With fill links that stall it is not proved.
+       ``slice-park`` proves that a parked miss offered for a retry is
+       popped within 8 cycles, but while a miss is parked nothing bounds
+       the pop. With invalidations on, ``slice-link_inv`` proves the
+       same form counted only while no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
-     - ``slice-bound`` gives ``F`` = 44 cycles from the pop
-     - only for a miss that is never parked, with fill links always ready,
-       and with a walk side that answers every walk request within two
-       cycles. Neither the parked case, nor a stalled fill link, nor the
-       time of a real walk (step 7) is discharged. With invalidations on,
+     - ``slice-bound`` gives ``F`` = 44 cycles from the pop. With fill
+       links that hold an offered fill for up to ``S`` cycles and a walk
+       side that presents its result within ``W`` + 2 cycles,
+       ``slice-bound_stall``, ``slice-bound_walk2`` and
+       ``slice-bound_walk15`` give ``F`` = 42 + ``W`` + 7 x ``S`` (2,363
+       cycles at ``S`` = 6 and ``W`` = 2,279, 3,897 at ``W`` = 3,813).
+     - only for a miss that is never parked. ``S`` = 6 is the front end's
+       held-fill bound plus one, by reasoning (see "Stalled fill links and
+       walk time"). ``W`` is the walk scheduler's bound of step 7, but the
+       tag engine's time after the push, a refused walk request (the
+       harness takes every request within two cycles) and the always-ready
+       result port of the walk proofs are not discharged. With
+       invalidations on, and with ``S`` = 0 and ``W`` = 2,
        ``slice-bound_inv`` proves the same figures counted from the latest
        of the pop, the completion of the last operation and the last
        re-walk of the miss's entry (84 cycles from the later of the pop and
@@ -1948,13 +2085,16 @@ discharges it, or says that none does.
        again in the same run
 
 The chain closes for a lookup whose misses are never parked in the slice,
-with fill links that never stall and with invalidations off, except at
-step 4, where the slice's fill bound counts a walk side that answers in two
-cycles. A composed figure for a real walk needs a slice fill bound that
-takes the walk and tag join times as a parameter, and none has been proved.
-Note also that step 4 counts cycles from the pop, while the front end counts
-only cycles in which its fill buffer is free. The two agree only if the
-slice keeps its order when a fill link stalls.
+with fill links that never stall and with invalidations off. Step 4 takes
+the walk time and the fill-link stalls as parameters, and with ``W`` from
+step 7 it gives ``F`` = 2,363 cycles at ``N`` = 2 and 3,897 at ``N`` = 15.
+Step 4 counts every cycle from the pop, so its figure also bounds the
+cycles in which the front end's fill buffer is free, which is what step 2
+counts. Three assumptions of the slice's walk side stay open: the tag
+engine's time from the walk scheduler's push to the slice's result port, a
+refused walk request, and the result port that the walk proofs keep ready.
+Step 3 is proved only for fill links that never stall, and the front-end
+bound has not been run at these values of ``F``.
 
 With invalidations on, the front-end bound has not been proved. The form it
 would take is a bound counted from the acknowledgment of the last operation
@@ -2020,6 +2160,46 @@ results are dropped by the receipt check. These checks were seen to fail:
 to 3, and on ``alp_l2_slice_fresh_not_rewalked`` with a scratch copy of the
 RTL whose receipt check also drops a result as new as the newest history
 entry.
+
+The rules of the slice harness on fill-link stalls and walk time, and the
+fill bound of a miss that is never parked, run in simulation from
+``formal/alp_l2_slice_link_props.sv``. Their bounds are 65,535 cycles unless
+a define sets them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Assertion
+     - Check
+   * - ``alp_l2_slice_fill_stall``
+     - a fill offered on a fill link is taken within
+       ``ALP_SLICE_FILL_STALL`` cycles (``S``)
+   * - ``alp_l2_slice_walk_answer``
+     - the result port presents a result in every cycle in which a walk
+       that was taken ``ALP_SLICE_WALK_LATENCY`` + 2 or more cycles ago
+       (``W`` + 2) has not had its result presented
+   * - ``alp_l2_slice_unparked_fill_in_time``
+     - a popped miss that is never parked is filled within
+       ``ALP_SLICE_UNPARKED_BOUND`` cycles of the later of its pop and the
+       last cycle with an operation on the channel
+
+``formal/sim/slice_link_sva.f`` binds the module into the slice testbench,
+where ``formal_sva_slice_link_random``, ``formal_sva_slice_link_credit`` and
+``formal_sva_slice_link_park`` run it with the default bounds. Those tests
+hold fill links back and answer walks late on purpose, so they run the
+checks without a tight figure. ``formal/sim/top_link_sva.f`` binds it into
+the top-level testbench, where the crossbar, the core front ends, the walk
+scheduler and the tag engine drive the slice. There
+``formal_sva_top_link_random`` and ``formal_sva_top_link_merges`` run with
+``S`` = 6 and ``W`` = 2,279, so they check that the slice's neighbours keep
+the rules of ``slice-bound_walk2`` in those tests, and
+``formal_sva_top_link_random`` also checks the fill bound of 2,363 cycles
+that the task proves. The checks were seen to fail: the slice credit test
+fails on ``alp_l2_slice_fill_stall`` with ``ALP_SLICE_FILL_STALL`` set to 2,
+and the top-level random test fails on ``alp_l2_slice_walk_answer`` and
+``alp_l2_slice_unparked_fill_in_time`` with the walk time set to 20 and the
+fill bound to 30 cycles.
 
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
@@ -2088,9 +2268,11 @@ Not covered by the response and walk proofs
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.
-  The slice proves them only for misses that are never parked, with fill
-  links that are always ready and a walk side that answers within two
-  cycles (steps 3 and 4 of the chain). With invalidations on no front-end
+  The slice proves them only for misses that are never parked (steps 3 and
+  4 of the chain). The fill bound takes fill-link stalls and the walk time
+  as parameters, but the pop bound holds only for fill links that are
+  always ready, and the slice's walk side takes every request within two
+  cycles. With invalidations on no front-end
   bound is proved. In simulation the bound is 65,535 cycles.
 * The front-end bound and ``slice-dirty`` hold the privilege and SUM of
   every store fixed. The L1 miss entries merge stores that differ in these,
@@ -2107,8 +2289,8 @@ Not covered by the response and walk proofs
 * The tag engine's pass-through of a walk result's permissions, D bits and
   faults to the slice is read from the RTL and not proved.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready. Its form with invalidations
-  on is proved in two runs, because its task in ``make formal`` times out.
+  retried, with fill links that are always ready, and with invalidations on
+  only while no operation is on the channel.
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side
@@ -2117,6 +2299,7 @@ Not covered by the response and walk proofs
 * The slice bound covers misses that are never parked. A parked miss has
   no proved bound, and a miss popped later can pass it (see "Parked
   misses").
-* The slice proofs run at two miss entries, eight park slots and a walk
-  side that answers within two cycles. The figures of 40 and 44 cycles are
-  not proved as functions of the entry count or the walk latency.
+* The slice proofs run at two miss entries and eight park slots. The entry
+  and fill bounds are written as functions of the walk time and the
+  fill-link stalls, but are proved only at the four settings of "Stalled
+  fill links and walk time", and not as functions of the entry count.

@@ -1208,6 +1208,13 @@ module alp_l2_slice_fv
        (u_props.joined_q[0] || ((!gen_watch_helpers[0].at_head || head_in_time) &&
                                 tail_in_time == '1))));
 
+  // Reachability of a watched fill that its link held back for the whole stall
+  if (FillStall > 0) begin : gen_stall_cover
+    cover_stalled_fill :
+    cover property (@(posedge clk_i)
+        rst_ni && u_props.watched_filled[0] && 32'(watch_stall) == FillStall);
+  end
+
   unparked_fill_in_time :
   assert property (@(posedge clk_i)
       !rst_ni || !u_props.watch_pending_q[0] || !unparked || 32'(watch_age_q) < UnparkedBound);

@@ -12,6 +12,7 @@ link_inv
 bound_inv
 overtake
 bound_stall bound_walk2 bound_walk15: bound
+stall_reach
 
 [options]
 safety: mode prove
@@ -37,6 +38,8 @@ park: depth 9
 overtake: mode cover
 overtake: depth 22
 reach: mode cover
+stall_reach: mode cover
+stall_reach: depth 24
 reach: depth 20
 ~link: timeout 900
 link: timeout 1500
@@ -54,12 +57,14 @@ link_inv: smtbmc bitwuzla
 park: smtbmc bitwuzla
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
+stall_reach: smtbmc yices
 
 [script]
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
-chain = {"bound_stall": " -G FillStall=6", "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
+chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
+         "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
          "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
 output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
 --pycode-end--
@@ -160,6 +165,11 @@ overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
 reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
+stall_reach: chformal -remove -assert
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
 
 [files]
 ../rtl/alp_pkg.sv
