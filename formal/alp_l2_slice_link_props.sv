@@ -37,7 +37,6 @@ module alp_l2_slice_link_props
     input logic      inv_valid_i
 );
 
-`ifndef FORMAL
   typedef logic [31:0] count_t;
 
   // A fill offered on a link is taken within FillStall cycles
@@ -126,10 +125,5 @@ module alp_l2_slice_link_props
           pending_q && !parked_q && !parked |-> age_q < UnparkedBound);
     end
   end
-`else
-  logic unused_links;
-  assign unused_links = ^{req_valid_i[0], req_pop_i[0], fill_valid_i[0], fill_ready_i[0],
-                          walk_valid_i, walk_ready_i, result_valid_i, park_i, inv_valid_i};
-`endif
 
 endmodule
