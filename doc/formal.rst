@@ -1711,6 +1711,10 @@ not drawn.
      - The same with a walk side that presents its result within the walk
        bound of 2,279 or 3,813 cycles plus two.
      - k-induction (Bitwuzla), unbounded, 168 s and 148 s
+   * - ``slice-link_stall``
+     - ``slice-link`` with fill links that hold an offered fill for up to 6
+       cycles. The miss is popped within 34 cycles.
+     - k-induction (Bitwuzla), k = 35, unbounded, LINKSTALL_TIME
 
 All slice tasks of ``make formal`` were run again on the current design
 with two of them in parallel, at a load average of 35 to 43 on eight cores.
@@ -1987,11 +1991,14 @@ to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
 assume a result port that is always ready, and the slice takes one result at
 a time.
 
-The link pop bound of ``slice-link`` is not proved with stalled fill links.
-A stalled link keeps its fill queue full, and a full queue holds the lookups
-of its core in S1, so the pop bound grows with ``S``. Its k-induction needs a
-depth above the bound, because the link wait counter has no helper
-invariant, and it already takes k = 17 at ``S`` = 0.
+A stalled link keeps its fill queue full, and a full queue holds the
+lookups of its core in S1, so the pop bound of a request link grows by the
+drain of a full queue to 16 + 3 x ``S`` cycles. ``slice-link_stall`` proves
+it at ``S`` = 6 (34 cycles), which is not shown to be the least bound. The
+link wait counter has no helper invariant, so the task runs to a depth
+above the bound (k = 35), and its base case takes most of its time. At
+``S`` = 6 the inductive step fails with a bound of 16 cycles at k = 17 and
+with 34 cycles at k = 20.
 
 Chain from a lookup to its answer
 ---------------------------------
@@ -2026,7 +2033,8 @@ discharges it, or says that none does.
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
-       always ready. With fill links that stall it is not proved.
+       always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
+       that hold an offered fill for up to 6 cycles.
        ``slice-park`` proves that a parked miss offered for a retry is
        popped within 8 cycles, but while a miss is parked nothing bounds
        the pop. With invalidations on, ``slice-link_inv`` proves the
@@ -2085,16 +2093,16 @@ discharges it, or says that none does.
        again in the same run
 
 The chain closes for a lookup whose misses are never parked in the slice,
-with fill links that never stall and with invalidations off. Step 4 takes
-the walk time and the fill-link stalls as parameters, and with ``W`` from
-step 7 it gives ``F`` = 2,363 cycles at ``N`` = 2 and 3,897 at ``N`` = 15.
-Step 4 counts every cycle from the pop, so its figure also bounds the
-cycles in which the front end's fill buffer is free, which is what step 2
-counts. Three assumptions of the slice's walk side stay open: the tag
-engine's time from the walk scheduler's push to the slice's result port, a
-refused walk request, and the result port that the walk proofs keep ready.
-Step 3 is proved only for fill links that never stall, and the front-end
-bound has not been run at these values of ``F``.
+with invalidations off. Steps 3 and 4 hold with fill links that stall for
+up to 6 cycles, and step 4 takes the walk time as a parameter. With ``W``
+from step 7 they give ``P`` = 34 and ``F`` = 2,363 cycles at ``N`` = 2, or
+3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its figure
+also bounds the cycles in which the front end's fill buffer is free, which
+is what step 2 counts. Three assumptions of the slice's walk side stay open:
+the tag engine's time from the walk scheduler's push to the slice's result
+port, a refused walk request, and the result port that the walk proofs keep
+ready. The front-end bound has not been run at these values of ``P`` and
+``F``.
 
 With invalidations on, the front-end bound has not been proved. The form it
 would take is a bound counted from the acknowledgment of the last operation
@@ -2188,14 +2196,15 @@ a define sets them.
 where ``formal_sva_slice_link_random``, ``formal_sva_slice_link_credit`` and
 ``formal_sva_slice_link_park`` run it with the default bounds. Those tests
 hold fill links back and answer walks late on purpose, so they run the
-checks without a tight figure. ``formal/sim/top_link_sva.f`` binds it into
-the top-level testbench, where the crossbar, the core front ends, the walk
-scheduler and the tag engine drive the slice. There
-``formal_sva_top_link_random`` and ``formal_sva_top_link_merges`` run with
-``S`` = 6 and ``W`` = 2,279, so they check that the slice's neighbours keep
-the rules of ``slice-bound_walk2`` in those tests, and
+checks without a tight figure. ``formal/sim/top_link_sva.f`` binds it and
+the slice property module into the top-level testbench, where the crossbar,
+the core front ends, the walk scheduler and the tag engine drive the slice.
+There ``formal_sva_top_link_random`` and ``formal_sva_top_link_merges`` run
+with ``S`` = 6 and ``W`` = 2,279, so they check that the slice's neighbours
+keep the rules of ``slice-bound_walk2`` in those tests.
 ``formal_sva_top_link_random`` also checks the fill bound of 2,363 cycles
-that the task proves. The checks were seen to fail: the slice credit test
+and the pop bound of 34 cycles (``alp_l2_slice_link_pop_in_time``) that
+``slice-bound_walk2`` and ``slice-link_stall`` prove. The checks were seen to fail: the slice credit test
 fails on ``alp_l2_slice_fill_stall`` with ``ALP_SLICE_FILL_STALL`` set to 2,
 and the top-level random test fails on ``alp_l2_slice_walk_answer`` and
 ``alp_l2_slice_unparked_fill_in_time`` with the walk time set to 20 and the
@@ -2269,10 +2278,9 @@ Not covered by the response and walk proofs
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.
   The slice proves them only for misses that are never parked (steps 3 and
-  4 of the chain). The fill bound takes fill-link stalls and the walk time
-  as parameters, but the pop bound holds only for fill links that are
-  always ready, and the slice's walk side takes every request within two
-  cycles. With invalidations on no front-end
+  4 of the chain). Both are proved with fill links that stall for up to 6
+  cycles, and the fill bound also with the walk bound as walk time, but the
+  slice's walk side takes every request within two cycles. With invalidations on no front-end
   bound is proved. In simulation the bound is 65,535 cycles.
 * The front-end bound and ``slice-dirty`` hold the privilege and SUM of
   every store fixed. The L1 miss entries merge stores that differ in these,
@@ -2289,8 +2297,9 @@ Not covered by the response and walk proofs
 * The tag engine's pass-through of a walk result's permissions, D bits and
   faults to the slice is read from the RTL and not proved.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready, and with invalidations on
-  only while no operation is on the channel.
+  retried, and with invalidations on only while no operation is on the
+  channel. With stalled fill links it is proved at a stall of 6 cycles
+  only.
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side

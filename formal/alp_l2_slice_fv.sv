@@ -1129,8 +1129,8 @@ module alp_l2_slice_fv
   end
 
   // A miss waiting on its link is popped in time while no miss is parked and no operation
-  // is on the channel
-  localparam int unsigned LinkBound = 16;
+  // is on the channel. A stalled link adds the drain of a full fill queue.
+  localparam int unsigned LinkBound = 16 + 3 * FillStall;
 
   logic parked;
 

@@ -29,7 +29,7 @@ FORMAL_PROOFS += slice-park slice-merge_inv slice-link_inv slice-bound_inv
 FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv48x4
 
 # Slice fill bound with stalled fill links and with the walk bound as walk time
-FORMAL_PROOFS += slice-bound_stall slice-bound_walk2 slice-bound_walk15
+FORMAL_PROOFS += slice-bound_stall slice-bound_walk2 slice-bound_walk15 slice-link_stall
 
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
@@ -40,9 +40,10 @@ FORMAL_OPEN :=
 
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
-FORMAL_LONGEST := slice-link l2_way-clear slice-link_inv slice-bound_inv slice-park \
-  slice-merge_inv walk_bound-stall_inv slice-dirty core_front-bound core_front-matched \
-  slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety walk_bound-latency
+FORMAL_LONGEST := slice-link_stall slice-link l2_way-clear slice-link_inv slice-bound_inv \
+  slice-park slice-merge_inv walk_bound-stall_inv slice-dirty core_front-bound \
+  core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
+  walk_bound-latency
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
   $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
 

@@ -12,6 +12,7 @@ link_inv
 bound_inv
 overtake
 bound_stall bound_walk2 bound_walk15: bound
+link_stall: link
 stall_reach
 
 [options]
@@ -31,7 +32,9 @@ dirty: mode prove
 dirty: depth 4
 link: mode prove
 link_inv: mode prove
-link: depth 17
+--pycode-begin--
+if "link" in tags: output("depth %d" % (35 if task == "link_stall" else 17))
+--pycode-end--
 link_inv: depth 17
 park: mode prove
 park: depth 9
@@ -64,6 +67,7 @@ stall_reach: smtbmc yices
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
 chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
+         "link_stall": " -G FillStall=6",
          "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
          "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
 output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
