@@ -1724,7 +1724,7 @@ not drawn.
    * - ``slice-link_stall``
      - ``slice-link`` with fill links that hold an offered fill for up to 6
        cycles. The miss is popped within 34 cycles.
-     - k-induction (Bitwuzla), k = 35, unbounded, LINKSTALL_TIME
+     - k-induction (Bitwuzla), k = 35, unbounded, 649 to 810 s
 
 All slice tasks of ``make formal`` were run again on the current design
 with two of them in parallel, at a load average of 35 to 43 on eight cores.
@@ -1811,10 +1811,11 @@ can fail:
      - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
    * - the walk fill places its answer in the fill queue only in a cycle in
        which the fill link is ready
-     - ``slice-bound_stall``, ``slice-bound_walk2`` and
-       ``slice-bound_walk15`` fail in the induction at
-       ``hold_steps_in_time`` (their base cases of 4 cycles pass). With
-       links that are always ready the fault has no effect.
+     - ``slice-bound_stall``, ``slice-bound_walk2``,
+       ``slice-bound_walk15`` and ``slice-link_stall`` fail in the
+       induction at ``hold_steps_in_time`` (the base cases of the first
+       three, 4 cycles deep, pass). With links that are always ready the
+       fault has no effect.
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -2006,9 +2007,9 @@ lookups of its core in S1, so the pop bound of a request link grows by the
 drain of a full queue to 16 + 3 x ``S`` cycles. ``slice-link_stall`` proves
 it at ``S`` = 6 (34 cycles), which is not shown to be the least bound. The
 link wait counter has no helper invariant, so the task runs to a depth
-above the bound (k = 35), and its base case takes most of its time. At
-``S`` = 6 the inductive step fails with a bound of 16 cycles at k = 17 and
-with 34 cycles at k = 20.
+above the bound (k = 35). Its base case takes most of its 649 to 810 s, so
+``make formal`` starts it first. At ``S`` = 6 the inductive step fails with
+a bound of 16 cycles at k = 17 and with 34 cycles at k = 20.
 
 Chain from a lookup to its answer
 ---------------------------------
@@ -2295,8 +2296,9 @@ Not covered by the response and walk proofs
   The slice proves them only for misses that are never parked (steps 3 and
   4 of the chain). Both are proved with fill links that stall for up to 6
   cycles, and the fill bound also with the walk bound as walk time, but the
-  slice's walk side takes every request within two cycles. With invalidations on no front-end
-  bound is proved. In simulation the bound is 65,535 cycles.
+  slice's walk side takes every request within two cycles. With
+  invalidations on no front-end bound is proved. In simulation the bound is
+  65,535 cycles.
 * ``slice-dirty`` holds the privilege and SUM of every store fixed, so
   step 6 of the chain is discharged only for stores of one privilege and
   SUM, while the front-end bound takes them free. The slice rule that a
@@ -2317,8 +2319,8 @@ Not covered by the response and walk proofs
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side
-  of the harness answers within two cycles whatever the operations do, so
-  the restarts of the walk scheduler are not part of these bounds.
+  of the harness answers within ``W`` + 2 = 4 cycles whatever the operations
+  do, so the restarts of the walk scheduler are not part of these bounds.
 * The slice bound covers misses that are never parked. A parked miss has
   no proved bound, and a miss popped later can pass it (see "Parked
   misses").
