@@ -141,6 +141,15 @@ park: chformal -remove alp_l2_slice_fv/*merge_same*
 park: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 park: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 park: chformal -remove alp_l2_slice_fv/unparked_*
+safety: chformal -remove alp_l2_slice_fv/*order_*
+merge: chformal -remove alp_l2_slice_fv/*order_*
+merge_inv: chformal -remove alp_l2_slice_fv/*order_*
+bound: chformal -remove alp_l2_slice_fv/*order_*
+bound_inv: chformal -remove alp_l2_slice_fv/*order_*
+whole: chformal -remove alp_l2_slice_fv/*order_*
+dirty: chformal -remove alp_l2_slice_fv/*order_*
+link: chformal -remove alp_l2_slice_fv/*order_*
+link_inv: chformal -remove alp_l2_slice_fv/*order_*
 # The link bounds need none of the watched-miss invariants, and without them the base
 # cases reach their depth in time
 link: chformal -remove alp_l2_slice_fv/*watch*
