@@ -1728,23 +1728,18 @@ not drawn.
    * - ``slice-link_stall``
      - ``slice-link`` with fill links that hold an offered fill for up to 6
        cycles. The miss is popped within 34 cycles.
-     - k-induction (Bitwuzla), k = 35, unbounded, 649 to 810 s
+     - k-induction (Bitwuzla), k = 35, unbounded, 442 to 810 s
 
-All slice tasks of ``make formal`` were run again on the current design
-with two of them in parallel, at a load average of 35 to 43 on eight cores.
-Their wall times were 81 s (``slice-safety``), 85 s (``slice-merge``), 89 s
-(``slice-bound``), 99 s (``slice-dirty``), 95 s (``slice-link``), 134 s
-(``slice-park``), 61 s (``slice-merge_inv``), 69 s (``slice-bound_inv``),
-118 s (``slice-link_inv``), and for the tasks with stalled fill links the
-times in the table. The cover tasks were not run again.
-
-With the parked queue in its present form the slice tasks were run again,
-two at a time on a machine shared with other work, and passed in 109 s
-(``slice-safety``), 155 s (``slice-merge``), 210 s (``slice-bound``), 74 s
-(``slice-dirty``), 841 s (``slice-link``), 86 to 220 s (``slice-park``), 54 s
-(``slice-merge_inv``), 97 s (``slice-bound_inv``) and 300 s
-(``slice-link_inv_base``). ``slice-link_inv``, ``slice-whole`` and
-``slice-reach`` were not run again.
+All slice tasks of ``make formal`` were run again on the present design,
+with the parked queue in its present form, two at a time at a load average
+of 13 to 24 on eight cores. Their wall times were 52 s (``slice-safety``),
+46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``), 39 s
+(``slice-link``), 131 s (``slice-park``), 64 s (``slice-merge_inv``), 74 s
+(``slice-bound_inv``), 73 s (``slice-link_inv``), 114 s
+(``slice-bound_stall``), 71 s (``slice-bound_walk2``), 68 s
+(``slice-bound_walk15``) and 442 s (``slice-link_stall``). The times in the
+table above were taken at higher loads. ``slice-whole`` and the cover tasks
+were not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
 ``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
@@ -2045,7 +2040,7 @@ lookups of its core in S1, so the pop bound of a request link grows by the
 drain of a full queue to 16 + 3 x ``S`` cycles. ``slice-link_stall`` proves
 it at ``S`` = 6 (34 cycles), which is not shown to be the least bound. The
 link wait counter has no helper invariant, so the task runs to a depth
-above the bound (k = 35). Its base case takes most of its 649 to 810 s, so
+above the bound (k = 35). Its base case takes most of its 442 to 810 s, so
 ``make formal`` starts it first. At ``S`` = 6 the inductive step fails with
 a bound of 16 cycles at k = 17 and with 34 cycles at k = 20.
 
