@@ -1816,11 +1816,15 @@ The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
 entries and two superpage entries. It follows a watched pair of misses (any
 cores, any L1 miss entries, different from each other). Each request-link
 buffer holds one miss, and an L1 sends a miss entry again only after its
-fill. The walk side takes a walk request within two cycles, answers it once,
-within two cycles, with a result for the page and context that was walked,
-with D set in both stages and with any size, permissions, fault and low
-physical page bits. The fill links are always ready, shared IDs are on or
-off for the whole run, and invalidations are off. In ``slice-dirty`` the D
+fill. The walk side takes a walk request within two cycles and answers it
+once, with a result for the page and context that was walked, with D set in
+both stages and with any size, permissions, fault and low physical page
+bits. It presents the result within ``W`` + 2 cycles of taking the request,
+or later only while its result port holds another result that the slice has
+not taken (``WalkLatency``, ``W`` = 2 unless a task sets it). The fill links
+are always ready unless a task sets ``FillStall`` (``S``), and then each
+link takes an offered fill within ``S`` cycles. Shared IDs are on or off for
+the whole run, and invalidations are off. In ``slice-dirty`` the D
 bits and the store fault of a result are free as well, except that a result
 of a store walk must fault, carry a store fault, refuse the store, or have
 D set in every stage that its regime uses.
@@ -1868,7 +1872,7 @@ not drawn.
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
-     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
+     - k-induction (Bitwuzla), k = 17, unbounded, 95 s
    * - ``slice-park``
      - The invariants and order of the parked queue below. The head is
        popped within 52 cycles, a parked miss is never passed by a miss
@@ -1890,32 +1894,42 @@ not drawn.
    * - ``slice-link_inv``
      - ``slice-link`` with invalidations on, counted while no miss is parked
        or being retried and no operation is on the channel.
-     - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
-       step passes in 532 s, but the base case does not get past step 14
-       within the limit of 900 s. ``slice-link_inv_base`` checks the base
-       case to 17 cycles by BMC (ABC ``bmc3``) in 286 to 373 s, so the two
-       runs together complete the induction. ABC ``pdr`` did not finish
-       within 900 s. ``make formal`` runs ``slice-link_inv`` as an open
-       proof, which reports its result without failing the target.
+     - k-induction (Bitwuzla), k = 17, unbounded, 118 s
+   * - ``slice-bound_stall``
+     - The three bounds of ``slice-bound`` with fill links that hold an
+       offered fill for up to 6 cycles (see "Stalled fill links and walk
+       time").
+     - k-induction (Bitwuzla), unbounded, 113 s
+   * - ``slice-bound_walk2``, ``slice-bound_walk15``
+     - The same with a walk side that presents its result within the walk
+       bound of 2,279 or 3,813 cycles plus two.
+     - k-induction (Bitwuzla), unbounded, 168 s and 148 s
+   * - ``slice-link_stall``
+     - ``slice-link`` with fill links that hold an offered fill for up to 6
+       cycles. The miss is popped within 34 cycles.
+     - k-induction (Bitwuzla), k = 35, unbounded, 442 to 810 s
 
-All slice tasks were run again on the current design with two of them in
-parallel, at a load average of about 30 on eight cores. The new tasks took
-the times in the table. The older ones took 108 s (``slice-safety``), 103 s
-(``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
-607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
-the five minutes that a proof of ``make formal`` should take.
-
-With the parked queue in its present form the slice tasks were run again,
-two at a time on a machine shared with other work, and passed in 109 s
-(``slice-safety``), 155 s (``slice-merge``), 210 s (``slice-bound``), 74 s
-(``slice-dirty``), 841 s (``slice-link``), 86 to 220 s (``slice-park``), 54 s
-(``slice-merge_inv``), 97 s (``slice-bound_inv``) and 300 s
-(``slice-link_inv_base``). ``slice-link_inv``, ``slice-whole`` and
-``slice-reach`` were not run again.
+All slice tasks of ``make formal`` were run again on the present design,
+with the parked queue in its present form, two at a time at a load average
+of 13 to 24 on eight cores. Their wall times were 52 s (``slice-safety``),
+46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``), 39 s
+(``slice-link``), 131 s (``slice-park``), 64 s (``slice-merge_inv``), 74 s
+(``slice-bound_inv``), 73 s (``slice-link_inv``), 114 s
+(``slice-bound_stall``), 71 s (``slice-bound_walk2``), 68 s
+(``slice-bound_walk15``) and 442 s (``slice-link_stall``). The times in the
+table above were taken at higher loads. ``slice-whole`` and the cover tasks
+were not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
 ``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
-k = 9, because their wait counters have no helper invariant. The induction rests
+k = 9, because their wait counters have no helper invariant. The two link
+tasks leave out the invariants of the watched misses and the unparked-miss
+bounds, which the pop bound does not need. With them the base case of
+``slice-link_inv`` did not reach 17 cycles within 900 s, neither with
+Bitwuzla (step 14, while the inductive step passed in 532 s) nor with Yices
+(step 15, with the inductive step unfinished), and ABC ``pdr`` did not
+finish either. Without them the model is smaller, and both link tasks end
+within about two minutes. The induction rests
 on helper invariants that place each watched miss in exactly one of the
 stages, the parked queue, the waiter masks of the valid entries (less the
 cores that the walk fill has already answered) and the fill queues while it
@@ -1967,7 +1981,8 @@ can fail:
    * - lookups of core 1 wait while miss entry 0 is valid, with the link
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
-       passes the same check to 13 cycles
+       passes the same check to 13 cycles. With the bound of 16 cycles,
+       ``slice-link`` fails in the induction at ``link_pop_in_time``.
    * - a parked miss is retried only when no link offers a lookup
      - ``slice-park`` fails in the induction at ``retry_pop_in_time``
    * - a new miss allocates while more entries are free than misses are
@@ -1992,6 +2007,13 @@ can fail:
        and ``helper_entry_open``
    * - lookups of core 1 wait while the slice history holds an operation
      - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
+   * - the walk fill places its answer in the fill queue only in a cycle in
+       which the fill link is ready
+     - ``slice-bound_stall``, ``slice-bound_walk2``,
+       ``slice-bound_walk15`` and ``slice-link_stall`` fail in the
+       induction at ``hold_steps_in_time`` (the base cases of the first
+       three, 4 cycles deep, pass). With links that are always ready the
+       fault has no effect.
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -2091,6 +2113,116 @@ carries the epoch counter in the walk register, at the walk side, in the
 result register and in the walk fill, and that a dropped result recorded
 for an entry still covers the entry's page.
 
+Stalled fill links and walk time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bounds of ``slice-bound`` grow with the time that the walk side takes to
+answer and with stalls on the fill links. The harness takes both as
+parameters (``W`` and ``S`` in "Slice fills"), and the bounds and the helper
+invariants that carry them are written as functions of the two:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Bound
+     - Cycles
+     - Where the terms come from
+   * - walk fill holds a result (``hold_in_time``)
+     - 12 + 3 x ``S``
+     - the walk fill places its answer only in an empty fill queue, and a
+       queue of three fills drains in 3 x (``S`` + 1) cycles
+   * - miss entry, allocation to free (``entry_in_time``)
+     - 38 + ``W`` + 6 x ``S``
+     - the walk, the wait for the walk fill while it holds the other
+       entry's result, and the entry's own hold
+   * - miss that is never parked, pop to fill (``unparked_fill_in_time``)
+     - 42 + ``W`` + 7 x ``S``
+     - three cycles to S4, the entry bound, and up to ``S`` cycles for the
+       link to take the fill
+
+At ``W`` = 2 and ``S`` = 0 these are the 12, 40 and 44 cycles of
+``slice-bound``. The helper invariants that change count the cycles left
+before a queued fill leaves as ``S`` + 1 for each fill ahead of it and its
+own, less the cycles for which the link has already held the head back.
+This applies to the drain of a core's queue while the walk fill waits to
+send to it, and to the place of a watched hit in its queue. The step bounds
+of a miss entry grow by ``W``. A k-induction proves a bound only at the
+parameters it runs with, so the formulas are proved at the points below and
+not for other values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 26 12 24
+
+   * - Task
+     - ``S``
+     - ``W``
+     - Hold, entry and fill bounds
+     - Depth
+     - Time
+   * - ``slice-bound``
+     - 0
+     - 2
+     - 12, 40, 44
+     - k = 4
+     - see "Slice fills"
+   * - ``slice-bound_stall``
+     - 6
+     - 2
+     - 30, 76, 86
+     - k = 4
+     - 113 s
+   * - ``slice-bound_walk2``
+     - 6
+     - 2,279
+     - 30, 2,353, 2,363
+     - k = 4
+     - 168 s
+   * - ``slice-bound_walk15``
+     - 6
+     - 3,813
+     - 30, 3,887, 3,897
+     - k = 4
+     - 148 s
+
+The times are wall times with one other proof beside each, at a load
+average of 35 to 43 on eight cores. The cover task ``slice-stall_reach``
+(``S`` = 6, Yices, 24 cycles, 53 s, not part of ``make formal``) reaches a
+watched miss whose fill the link took after holding it back for all six
+cycles, at step 19, so the stall rule leaves such runs in the proofs.
+
+The slice bound counts every cycle from the pop, and the front-end harness
+counts only the cycles in which its fill buffer can take a fill. The
+``F``-th of those cycles is never earlier than the ``F``-th cycle after the
+pop, so the figures above can serve as the front end's ``F`` as they are.
+The slice's fill-link ready is the credit of the link buffer at the
+core, which comes back in the cycle after the front end takes a fill. The
+front-end proofs hold a fill in the buffer for at most ``B`` = 5 cycles with
+four waiting entries, so ``S`` = ``B`` + 1 = 6 covers the link. This last
+step is reasoning. Neither harness contains the link buffer.
+
+``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
+scheduler pushes the result of a request within 2,279 cycles of taking it at
+``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
+``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
+side are not discharged by them. The tag engine lies between the push and
+the slice's result port, and its time is not proved, so the two cycles in
+``W`` + 2 cover it only if it takes no longer. The slice harness takes a walk
+request within two cycles, while ``refusal_in_bound`` allows a refusal of up
+to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
+assume a result port that is always ready, and the slice takes one result at
+a time.
+
+A stalled link keeps its fill queue full, and a full queue holds the
+lookups of its core in S1, so the pop bound of a request link grows by the
+drain of a full queue to 16 + 3 x ``S`` cycles. ``slice-link_stall`` proves
+it at ``S`` = 6 (34 cycles), which is not shown to be the least bound. The
+link wait counter has no helper invariant, so the task runs to a depth
+above the bound (k = 35). Its base case takes most of its 442 to 810 s, so
+``make formal`` starts it first. At ``S`` = 6 the inductive step fails with
+a bound of 16 cycles at k = 17 and with 34 cycles at k = 20.
+
 Chain from a lookup to its answer
 ---------------------------------
 
@@ -2134,26 +2266,39 @@ discharges it, or says that none does.
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
-       always ready. ``slice-park`` proves that a parked miss offered for a
-       retry is popped within 8 cycles, but while a miss is parked nothing
-       bounds the pop. With invalidations on, the same form counted only
-       while no operation is on the channel holds by the inductive step of
-       ``slice-link_inv`` and the base case of ``slice-link_inv_base``.
+       always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
+       that hold an offered fill for up to 6 cycles.
+       ``slice-park`` proves that a parked miss offered for a retry is
+       popped within 8 cycles, but while a miss is parked nothing bounds
+       the pop. With invalidations on, ``slice-link_inv`` proves the
+       same form counted only while no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
-     - ``slice-bound`` gives ``F`` = 44 cycles from the pop
-     - only for a miss that is never parked, with fill links always ready,
-       and with a walk side that answers every walk request within two
-       cycles. ``slice-park`` proves ``F`` = 463 cycles from the pop for
-       every miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with
-       the entry bound E = 40 (see "Parked misses"). Neither a stalled fill
-       link nor the time of a real walk (step 7) is discharged. With
-       invalidations on, ``slice-bound_inv`` proves the figures of a miss
-       that is never parked counted from the latest of the pop, the
-       completion of the last operation and the last re-walk of the miss's
-       entry (84 cycles from the later of the pop and the completion,
-       derived). A parked miss has no proved bound with invalidations on.
+     - ``slice-bound`` gives ``F`` = 44 cycles from the pop. With fill
+       links that hold an offered fill for up to ``S`` cycles and a walk
+       side that presents its result within ``W`` + 2 cycles,
+       ``slice-bound_stall``, ``slice-bound_walk2`` and
+       ``slice-bound_walk15`` give ``F`` = 42 + ``W`` + 7 x ``S`` (2,363
+       cycles at ``S`` = 6 and ``W`` = 2,279, 3,897 at ``W`` = 3,813).
+       ``slice-park`` proves ``F`` = 463 cycles from the pop for every
+       miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with the
+       entry bound E = 40 (see "Parked misses").
+     - The figures of ``slice-bound`` and its stall and walk variants are
+       for a miss that is never parked. ``S`` = 6 is the front end's
+       held-fill bound plus one, by reasoning (see "Stalled fill links and
+       walk time"). ``W`` is the walk scheduler's bound of step 7, but the
+       tag engine's time after the push, a refused walk request (the
+       harness takes every request within two cycles) and the always-ready
+       result port of the walk proofs are not discharged. The bound of
+       ``slice-park`` holds only with fill links that are always ready and
+       a walk side that answers within ``W`` + 2 = 4 cycles. With
+       invalidations on, and with ``S`` = 0 and ``W`` = 2,
+       ``slice-bound_inv`` proves the figures of a miss that is never
+       parked counted from the latest of the pop, the completion of the
+       last operation and the last re-walk of the miss's entry (84 cycles
+       from the later of the pop and the completion, derived). A parked
+       miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -2187,21 +2332,29 @@ discharges it, or says that none does.
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
-Step 4 covers parked misses as well, with ``F`` = 463, but step 2 was
-run with ``F`` = 44 only, and step 3 holds only while no miss is parked.
-The chain therefore closes for a lookup whose misses are never parked in
-the slice, with fill links that never stall and with invalidations off,
-except at step 4, where the slice's fill bound counts a walk side that
-answers in two cycles. A composed figure for a real walk needs a slice
-fill bound that takes the walk and tag join times as a parameter, and none
-has been proved.
+Step 4 covers parked misses as well, with ``F`` = 463, but only with fill
+links that never stall and a walk side that answers in ``W`` + 2 = 4
+cycles. Step 3 holds only while no miss is parked, and step 2 was run with
+``F`` = 44 only. The chain therefore closes for a lookup whose misses are
+never parked in the slice. Steps 3 and 4 hold with fill links that stall
+for up to 6 cycles, and step 4 takes the walk time as a parameter. With
+``W`` from step 7 they give ``P`` = 34 and ``F`` = 2,363 cycles at ``N`` =
+2, or 3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its
+figure also bounds the cycles in which the front end's fill buffer is free,
+which is what step 2 counts. Three assumptions of the slice's walk side stay
+open: the tag engine's time from the walk scheduler's push to the slice's
+result port, a refused walk request, and the result port that the walk
+proofs keep ready. The front-end bound has not been run at these values of
+``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4),
-except that the fill epoch rule of step 2a is not shown on the slice side.
-The front-end bound counts from the last cycle in which any operation was
-on the channel, not from the last one that overlaps the lookup. A
-non-overlapping operation can still refuse a fill whose epoch has fallen
-more than the history behind, so only this stronger restart is proved.
+except that the fill epoch rule of step 2a is not shown on the slice side,
+and the slice tasks with stalled links and long walks run with
+invalidations off. The front-end bound counts from the last cycle in which
+any operation was on the channel, not from the last one that overlaps the
+lookup. A non-overlapping operation can still refuse a fill whose epoch has
+fallen more than the history behind, so only this stronger restart is
+proved.
 
 The front end plays its fill link as a receive buffer of one place and
 assumes the following of it in steps 2 and 2a. A slice-side proof with
@@ -2334,6 +2487,47 @@ offers a retry while as many entries are free as retries are in flight,
 and the random test on ``alp_l2_slice_park_reserved`` with a copy that lets
 a new miss allocate while a retry is in flight.
 
+The rules of the slice harness on fill-link stalls and walk time, and the
+fill bound of a miss that is never parked, run in simulation from
+``formal/alp_l2_slice_link_props.sv``. Their bounds are 65,535 cycles unless
+a define sets them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Assertion
+     - Check
+   * - ``alp_l2_slice_fill_stall``
+     - a fill offered on a fill link is taken within
+       ``ALP_SLICE_FILL_STALL`` cycles (``S``)
+   * - ``alp_l2_slice_walk_answer``
+     - the result port presents a result in every cycle in which a walk
+       that was taken ``ALP_SLICE_WALK_LATENCY`` + 2 or more cycles ago
+       (``W`` + 2) has not had its result presented
+   * - ``alp_l2_slice_unparked_fill_in_time``
+     - a popped miss that is never parked is filled within
+       ``ALP_SLICE_UNPARKED_BOUND`` cycles of the later of its pop and the
+       last cycle with an operation on the channel
+
+``formal/sim/slice_link_sva.f`` binds the module into the slice testbench,
+where ``formal_sva_slice_link_random``, ``formal_sva_slice_link_credit`` and
+``formal_sva_slice_link_park`` run it with the default bounds. Those tests
+hold fill links back and answer walks late on purpose, so they run the
+checks without a tight figure. ``formal/sim/top_link_sva.f`` binds it and
+the slice property module into the top-level testbench, where the crossbar,
+the core front ends, the walk scheduler and the tag engine drive the slice.
+There ``formal_sva_top_link_random`` and ``formal_sva_top_link_merges`` run
+with ``S`` = 6 and ``W`` = 2,279, so they check that the slice's neighbours
+keep the rules of ``slice-bound_walk2`` in those tests.
+``formal_sva_top_link_random`` also checks the fill bound of 2,363 cycles
+and the pop bound of 34 cycles (``alp_l2_slice_link_pop_in_time``) that
+``slice-bound_walk2`` and ``slice-link_stall`` prove. The checks were seen to fail: the slice credit test
+fails on ``alp_l2_slice_fill_stall`` with ``ALP_SLICE_FILL_STALL`` set to 2,
+and the top-level random test fails on ``alp_l2_slice_walk_answer`` and
+``alp_l2_slice_unparked_fill_in_time`` with the walk time set to 20 and the
+fill bound to 30 cycles.
+
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
 top-level tests run. In simulation it checks that a result comes only for a
@@ -2410,12 +2604,14 @@ Not covered by the response and walk proofs
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.
-  The slice proves them only for misses that are never parked, with fill
-  links that are always ready and a walk side that answers within two
-  cycles (steps 3 and 4 of the chain). With invalidations on the bound is
-  counted from the last cycle in which any operation was on the channel, so
-  it bounds nothing while operations keep arriving, and it assumes the fill
-  epoch rule of "Bound with invalidations on", which no slice proof shows.
+  The slice proves them only for misses that are never parked (steps 3 and
+  4 of the chain). Both are proved with fill links that stall for up to 6
+  cycles, and the fill bound also with the walk bound as walk time, but the
+  slice's walk side takes every request within two cycles. With
+  invalidations on the front-end bound is counted from the last cycle in
+  which any operation was on the channel, so it bounds nothing while
+  operations keep arriving, and it assumes the fill epoch rule of "Bound
+  with invalidations on", which no slice proof shows.
   ``core_front-link`` and ``core_front-link_inv`` take ``F`` in cycles in
   which the two-place fill link has a credit, the form that a slice proof
   with stalling fill links would give, but no such slice proof is joined to
@@ -2434,17 +2630,22 @@ Not covered by the response and walk proofs
 * The tag engine's pass-through of a walk result's permissions, D bits and
   faults to the slice is read from the RTL and not proved.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready. Its form with invalidations
-  on is proved in two runs, because its task in ``make formal`` times out.
+  retried, and with invalidations on only while no operation is on the
+  channel. With stalled fill links it is proved at a stall of 6 cycles
+  only.
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side
-  of the harness answers within two cycles whatever the operations do, so
-  the restarts of the walk scheduler are not part of these bounds.
+  of the harness answers within ``W`` + 2 = 4 cycles whatever the operations
+  do, so the restarts of the walk scheduler are not part of these bounds.
 * The slice bound of a parked miss (463 cycles) is proved with
-  invalidations off only. With invalidations on, only misses that are never
-  parked have a bound.
-* The slice proofs run at two miss entries, eight park slots and a walk
-  side that answers within two cycles. The figures of 40, 44, 52 and 463
-  cycles are not proved as functions of the entry count or the walk
-  latency.
+  invalidations off, fill links that are always ready and a walk side that
+  answers within ``W`` + 2 = 4 cycles only. With invalidations on, only
+  misses that are never parked have a bound.
+* The slice proofs run at two miss entries and eight park slots. The entry,
+  fill and link bounds of misses that are never parked are written as
+  functions of the walk time and the fill-link stalls, but are proved only
+  at the settings of "Stalled fill links and walk time". The figures of 52
+  and 463 cycles of the parked queue are not proved as functions of the
+  walk time or the stalls, and no figure is proved as a function of the
+  entry count.

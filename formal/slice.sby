@@ -9,9 +9,11 @@ link
 park
 merge_inv
 link_inv
-link_inv_base
 bound_inv
 overtake
+bound_stall bound_walk2 bound_walk15: bound
+link_stall: link
+stall_reach
 
 [options]
 safety: mode prove
@@ -30,15 +32,17 @@ dirty: mode prove
 dirty: depth 4
 link: mode prove
 link_inv: mode prove
-link_inv_base: mode bmc
-link: depth 17
+--pycode-begin--
+if "link" in tags: output("depth %d" % (35 if task == "link_stall" else 17))
+--pycode-end--
 link_inv: depth 17
-link_inv_base: depth 17
 park: mode prove
 park: depth 9
 overtake: mode cover
 overtake: depth 22
 reach: mode cover
+stall_reach: mode cover
+stall_reach: depth 24
 reach: depth 20
 ~link: timeout 900
 link: timeout 1500
@@ -53,16 +57,20 @@ whole: abc bmc3
 dirty: smtbmc bitwuzla
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
-link_inv_base: abc bmc3
 park: smtbmc bitwuzla
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
+stall_reach: smtbmc yices
 
 [script]
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
-output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on)
+chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
+         "link_stall": " -G FillStall=6",
+         "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
+         "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
+output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
 --pycode-end--
 prep -top alp_l2_slice_fv
 flatten
@@ -103,16 +111,12 @@ whole: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 dirty: chformal -remove alp_l2_slice_fv/*link_pop_in_time
 link: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link_inv: chformal -remove alp_l2_slice_fv/*store_fill_dirty
-link_inv_base: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 link: chformal -remove alp_l2_slice_fv/*expected
 link_inv: chformal -remove alp_l2_slice_fv/*expected
-link_inv_base: chformal -remove alp_l2_slice_fv/*expected
 link: chformal -remove alp_l2_slice_fv/*merge_same*
 link_inv: chformal -remove alp_l2_slice_fv/*merge_same*
-link_inv_base: chformal -remove alp_l2_slice_fv/*merge_same*
 link: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 link_inv: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
-link_inv_base: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
 safety: chformal -remove alp_l2_slice_fv/*retry_*
 merge: chformal -remove alp_l2_slice_fv/*retry_*
 merge_inv: chformal -remove alp_l2_slice_fv/*retry_*
@@ -122,7 +126,6 @@ whole: chformal -remove alp_l2_slice_fv/*retry_*
 dirty: chformal -remove alp_l2_slice_fv/*retry_*
 link: chformal -remove alp_l2_slice_fv/*retry_*
 link_inv: chformal -remove alp_l2_slice_fv/*retry_*
-link_inv_base: chformal -remove alp_l2_slice_fv/*retry_*
 safety: chformal -remove alp_l2_slice_fv/park_reserved
 merge: chformal -remove alp_l2_slice_fv/park_reserved
 merge_inv: chformal -remove alp_l2_slice_fv/park_reserved
@@ -132,7 +135,6 @@ whole: chformal -remove alp_l2_slice_fv/park_reserved
 dirty: chformal -remove alp_l2_slice_fv/park_reserved
 link: chformal -remove alp_l2_slice_fv/park_reserved
 link_inv: chformal -remove alp_l2_slice_fv/park_reserved
-link_inv_base: chformal -remove alp_l2_slice_fv/park_reserved
 park: chformal -remove alp_l2_slice_fv/*store_fill_dirty
 park: chformal -remove alp_l2_slice_fv/*expected
 park: chformal -remove alp_l2_slice_fv/*merge_same*
@@ -148,7 +150,26 @@ whole: chformal -remove alp_l2_slice_fv/*order_*
 dirty: chformal -remove alp_l2_slice_fv/*order_*
 link: chformal -remove alp_l2_slice_fv/*order_*
 link_inv: chformal -remove alp_l2_slice_fv/*order_*
-link_inv_base: chformal -remove alp_l2_slice_fv/*order_*
+# The link bounds need none of the watched-miss invariants, and without them the base
+# cases reach their depth in time
+link: chformal -remove alp_l2_slice_fv/*watch*
+link_inv: chformal -remove alp_l2_slice_fv/*watch*
+link: chformal -remove alp_l2_slice_fv/*together*
+link_inv: chformal -remove alp_l2_slice_fv/*together*
+link: chformal -remove alp_l2_slice_fv/*store_*
+link_inv: chformal -remove alp_l2_slice_fv/*store_*
+link: chformal -remove alp_l2_slice_fv/unparked_*
+link_inv: chformal -remove alp_l2_slice_fv/unparked_*
+link: chformal -remove alp_l2_slice_fv/*helper_entry_walk
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_walk
+link: chformal -remove alp_l2_slice_fv/*helper_entry_result
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_result
+link: chformal -remove alp_l2_slice_fv/*helper_entry_held
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_held
+link: chformal -remove alp_l2_slice_fv/*helper_entry_record*
+link_inv: chformal -remove alp_l2_slice_fv/*helper_entry_record*
+link: chformal -remove alp_l2_slice_fv/cover_*
+link_inv: chformal -remove alp_l2_slice_fv/cover_*
 merge_inv: chformal -remove alp_l2_slice_fv/*fresh*
 merge_inv: chformal -remove alp_l2_slice_fv/*history_*
 reach: chformal -remove -assert
@@ -157,6 +178,11 @@ overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
 reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
+stall_reach: chformal -remove -assert
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
+stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
 
 [files]
 ../rtl/alp_pkg.sv
