@@ -21,34 +21,29 @@ Features and checks not yet built
        between units and one clock tree across them have not been laid out.
        The routed netlists are compared with the RTL by ``make equiv``, and
        the gate-level test (``make gls``) runs on a synthesized netlist.
-   * - Slice miss bound for parked misses, and the front-end bound's slice side
+   * - Proof chain from a lookup to its answer
      - ``slice-bound`` proves that a slice miss that is never parked is
-       filled within 44 cycles of its pop, and ``slice-link`` that the head
-       of a request link is popped within 16 cycles while no miss is parked
-       or retried. A parked miss has no proved bound, and nothing bounds the
-       pop while a miss is parked. ``slice-park`` proves the order invariant
-       of the parked queue and that an offered retry is popped within 8
-       cycles, but a retried miss that is parked again can be passed by later
-       misses (see the weakness below), so the queue order gives no bound.
-       The front-end bound (``core_front-bound``, ``core_front-matched``)
-       takes the pop bound and the fill bound as
-       parameters and store fills in the form that ``slice-dirty`` proves,
-       whose own assumption on store walk results ``walk_store-dirty`` now
-       proves. The chain is still open in three places: the parked case,
-       fill links that stall (the slice proofs keep them ready, the front
-       end counts only cycles in which its fill buffer is free), and the
-       walk time, because the slice's fill bound counts a walk side that
-       answers within two cycles. The tag engine's pass-through of
-       permissions, D bits and faults is read from the RTL, not proved.
-   * - ``slice-link_inv`` times out
-     - The link pop bound with invalidations on does not finish in
-       ``make formal``. Its inductive step passes at k = 17 in 532 s, but the
-       base case does not get past step 14 within the limit of 900 s. The
-       base case is checked apart by ``slice-link_inv_base`` (BMC to 17
-       cycles, 286 s, in ``make formal``), so the bound holds by two runs
-       only. ``make formal`` runs ``slice-link_inv`` as an open proof
-       (``FORMAL_OPEN`` in ``formal/formal.mk``) that reports its result
-       without failing the target.
+       filled within 44 cycles of its pop, and ``slice-park`` that every
+       miss, parked or not, is filled within 463 cycles, both with a walk
+       side that answers in two cycles and fill links that never stall.
+       ``slice-link`` proves that the head of a request link is popped within
+       16 cycles while no miss is parked or retried. ``slice-bound_stall``,
+       ``slice-bound_walk2`` and ``slice-bound_walk15`` prove 42 + W + 7 x S
+       cycles for a miss that is never parked, with fill links that stall
+       for up to S = 6 cycles and a walk time W of 2, 2,279 or 3,813 cycles,
+       and ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
+       front-end bound takes these as parameters and was run at P = 1, F = 8
+       and P = 16, F = 44 only. The chain is still open in these places: the
+       pop while a miss is parked, the parked bound with stalled links or
+       long walks, S = 6 (which follows from the front end's held-fill bound
+       by reasoning only), the tag engine's time, a refused walk request
+       (which the slice harness takes within two cycles, while
+       ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
+       result port. ``slice-dirty`` holds the privilege and SUM of every
+       store fixed, while ``core_front-bound`` and ``core_front-matched``
+       take them free, so the store step holds only for stores of one
+       privilege and SUM. The tag engine's pass-through of permissions, D
+       bits and faults is read from the RTL, not proved.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
