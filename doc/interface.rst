@@ -479,14 +479,17 @@ tables as they were when the fence was sent, or newer. A lookup accepted
 before the acknowledgment may return the translation from before or after
 the change. The block may remove more than an operation covers.
 
-Fences do not starve lookups. While fences arrive back to back, a lookup
-that misses is answered within 2 x (8,192 + T\ :sub:`op`) + 4,096 + 64
-cycles of its acceptance, where T\ :sub:`op` is the longest operation in the
-stream (48 cycles for single-page fences, giving 20,640 cycles). The bound
-holds when a walk and its fill take less than 4,096 cycles without an
-operation between them, as an uncached Sv48 over Sv48x4 walk does with an
-80-cycle memory latency. Each fence meanwhile waits at most 4,096 cycles
-beyond the operations ahead of it.
+Fences and tag-policy commands do not starve lookups. While operations
+arrive back to back, from any mix of fence ports and the APB command queue,
+a lookup that misses is answered within 2 x (8,192 + T\ :sub:`op`) + 4,096
++ 64 cycles of its acceptance, where T\ :sub:`op` is the longest operation
+in the stream. T\ :sub:`op` is 48 cycles for single-page fences, giving
+20,640 cycles, and 400 cycles once the stream contains tag-policy commands
+of any range, giving 21,344 cycles. The bound holds when a walk and its fill
+take less than 4,096 cycles without an operation between them, as an
+uncached Sv48 over Sv48x4 walk does with an 80-cycle memory latency. Each
+fence and each command meanwhile waits at most 4,096 cycles beyond the
+operations ahead of it.
 
 Memory port
 -----------
