@@ -53,8 +53,14 @@ module alp_walk_sched
   localparam int unsigned ResultCountWidth = $clog2(ResultQueueDepth + 1);
   localparam int unsigned RestartCountWidth = $clog2(StarvingRestarts + 1);
 
+  // Grants a ready context may lose before it goes ahead of older contexts. At one less than
+  // the context count, no other context can win twice while it waits ahead.
+  localparam int unsigned GrantPasses = (Walkers > 1) ? Walkers - 1 : 1;
+  localparam int unsigned PassCountWidth = $clog2(GrantPasses + 1);
+
   typedef logic [ContextWidth-1:0] context_t;
   typedef logic [RestartCountWidth-1:0] restart_count_t;
+  typedef logic [PassCountWidth-1:0] pass_count_t;
 
   // Contexts
   walk_ctx_t                             ctx_q                  [Walkers];
@@ -69,6 +75,9 @@ module alp_walk_sched
   logic           [         Walkers-1:0] in_pipe_q;
   logic           [         Walkers-1:0] leaving;
   logic           [         Walkers-1:0] grant;
+  logic           [         Walkers-1:0] age_request;
+  pass_count_t                           passes_q               [Walkers];
+  logic           [         Walkers-1:0] overdue;
   logic                                  active_q;
   restart_count_t                        restarts_q             [Walkers];
   logic                                  starving;
@@ -294,6 +303,33 @@ module alp_walk_sched
   assign credits_ok = int'(mem_count) + in_flight < int'(MemQueueDepth) &&
       int'(result_count) + in_flight < int'(ResultQueueDepth);
 
+  // Count the grants each waiting context loses to another
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) passes_q[walker] <= '0;
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!step_ready[walker] || grant[walker]) begin
+          passes_q[walker] <= '0;
+        end else if (age_request != '0 && passes_q[walker] != pass_count_t'(GrantPasses)) begin
+          passes_q[walker] <= passes_q[walker] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Overdue contexts alone compete, oldest first. A context that waits stays ready, so an
+  // overdue one always requests and the grant is never withheld.
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      overdue[walker] = passes_q[walker] == pass_count_t'(GrantPasses);
+    end
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      age_request[walker] = step_ready[walker] && credits_ok && !inv_busy &&
+          (overdue[walker] || overdue == '0);
+    end
+  end
+
   alp_walk_age #(
       .Cfg    (Cfg),
       .Entries(Walkers)
@@ -302,7 +338,7 @@ module alp_walk_sched
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc_valid),
       .alloc_index_i(alloc_index),
-      .request_i    (step_ready & {Walkers{credits_ok && !inv_busy}}),
+      .request_i    (age_request),
       .grant_o      (grant)
   );
 
@@ -768,6 +804,13 @@ module alp_walk_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) p3_valid_q |-> phase_steps(
       ctx_q[p3_index_q].phase
   ));
+
+  alp_walk_sched_overdue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (overdue & ~step_ready) == '0);
+
+  alp_walk_sched_overdue_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      overdue != '0 && step_grant |-> (grant & overdue) != '0);
 
   alp_walk_sched_step_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -487,6 +487,48 @@ module tb;
     end
   end
 
+  // Step grant waits. A ready context loses at most 2 x (Walkers - 1) grants. Every cycle of its
+  // wait is a lost grant, a cycle without step credits, or an operation cycle, and an operation
+  // applies for at most four cycles, so the wait is at most five cycles per lost or blocked cycle
+  // plus four.
+  localparam int unsigned LostGrantBound = 2 * (Walkers - 1);
+
+  int unsigned grant_wait[Walkers];
+  int unsigned grant_lost[Walkers];
+  int unsigned grant_blocked[Walkers];
+  int unsigned max_grant_wait;
+  int unsigned max_grant_lost;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        grant_wait[walker] = 0;
+        grant_lost[walker] = 0;
+        grant_blocked[walker] = 0;
+      end
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (dut_walk.step_ready[walker] && !dut_walk.grant[walker]) begin
+          grant_wait[walker]++;
+          if (dut_walk.grant != '0) grant_lost[walker]++;
+          else if (!dut_walk.inv_busy && !dut_walk.credits_ok) grant_blocked[walker]++;
+        end else begin
+          if (grant_lost[walker] > LostGrantBound)
+            fail($sformatf("context %0d lost %0d step grants in one wait", walker,
+                           grant_lost[walker]));
+          if (grant_wait[walker] > 5 * (grant_lost[walker] + grant_blocked[walker]) + 4)
+            fail($sformatf("context %0d waited %0d cycles for %0d lost and %0d blocked grants",
+                           walker, grant_wait[walker], grant_lost[walker], grant_blocked[walker]));
+          if (grant_wait[walker] > max_grant_wait) max_grant_wait = grant_wait[walker];
+          if (grant_lost[walker] > max_grant_lost) max_grant_lost = grant_lost[walker];
+          grant_wait[walker] = 0;
+          grant_lost[walker] = 0;
+          grant_blocked[walker] = 0;
+        end
+      end
+    end
+  end
+
   // Start an invalidation and wait for its completion
   task automatic run_op(inv_t op);
     @(negedge clk);
@@ -620,6 +662,8 @@ module tb;
     $display("summary: longest walk %0d cycles, most busy contexts %0d, longest ack %0d cycles",
              max_latency, max_busy, max_ack_cycles);
     $display("summary: %0d guest-walk reads beyond the model's list", extra_reads);
+    $display("summary: longest step grant wait %0d cycles, most grants lost in one wait %0d",
+             max_grant_wait, max_grant_lost);
     if (board.sent != walks_done + walks_dropped)
       fail($sformatf("%0d walks never answered", board.sent - walks_done - walks_dropped));
     if (board.model_errors != 0)

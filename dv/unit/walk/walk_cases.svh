@@ -1080,6 +1080,7 @@ task automatic run_test(string test);
       two_stage_cases(AtpSv48, AtpSv48);
     end
     "walk_starving": starving_cases();
+    "walk_grant_ops": grant_ops_cases();
     "walk_gvma_leaf": gvma_leaf_cases();
     "walk_cache_fill": cache_fill_cases();
     "walk_terapage": terapage_cases();

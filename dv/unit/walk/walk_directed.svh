@@ -88,6 +88,144 @@ task automatic starving_cases();
   default_knobs();
 endtask
 
+// Operation stream state
+localparam int unsigned StreamOps = 100;
+bit stream_stop;
+int unsigned stream_ops;
+int unsigned stream_starving;
+
+// Run operations back to back, each one cycle after the last acknowledgment, until told to stop.
+// Marking restarts the walks of one ASID with each one. The count is capped because the epoch
+// checks of the testbench compare within half the 8-bit epoch range.
+task automatic op_stream(inv_t op, bit mark, asid_t asid, bit hold_on_starving);
+  int unsigned held;
+  stream_ops = 0;
+  stream_starving = 0;
+  while (!stream_stop && stream_ops < StreamOps) begin
+    // Hold the next operation while the flag is up, as the shootdown controller does
+    held = 0;
+    while (hold_on_starving && walk_starving && held < 4096) begin
+      @(negedge clk);
+      held++;
+      stream_starving++;
+    end
+
+    @(negedge clk);
+    if (mark) board.mark_restart(asid);
+    op_next = op;
+    op_next.epoch = epoch_t'((inv_valid ? inv.epoch : epoch) + 1);
+    op_request = 1'b1;
+    while (op_request) begin
+      @(negedge clk);
+      if (walk_starving) stream_starving++;
+    end
+    stream_ops++;
+  end
+  while (inv_valid) begin
+    @(negedge clk);
+    if (walk_starving) stream_starving++;
+  end
+endtask
+
+// Wait until at most the given number of walks are open or the stream ends, then stop it
+task automatic stream_until(string phase, int unsigned leave_open, bit required);
+  while (open_walks() > leave_open && stream_ops < StreamOps) @(negedge clk);
+  if (required && open_walks() > leave_open)
+    fail($sformatf("%s: %0d walks still open after %0d operations", phase, open_walks(),
+                   stream_ops));
+  stream_stop = 1'b1;
+  while (inv_valid || op_request) @(negedge clk);
+  $display("    %0d operations, starving flag high %0d cycles", stream_ops, stream_starving);
+  $display("    longest step grant wait %0d cycles, most grants lost in one wait %0d",
+           max_grant_wait, max_grant_lost);
+endtask
+
+// Step grants under operations at the highest rate, with and without restarts of the oldest walk
+task automatic grant_ops_cases();
+  alp_pt_builder space;
+  alp_pt_builder victim_space;
+  asid_t asid;
+  asid_t victim_asid;
+  asid_t unused_asid;
+  xlate_ctx_t ctx;
+  xlate_ctx_t victim_ctx;
+  vaddr_t base = 64'h0000_0040_0000_0000;
+  vaddr_t victim_va = 64'h0000_0000_7654_3000;
+  vaddr_t pages[$];
+  inv_t op;
+  int unsigned waited;
+  localparam int unsigned Walks = 48;
+  localparam int unsigned Younger = 6;
+
+  space = new_space(AtpSv48, asid);
+  victim_space = new_space(AtpSv48, victim_asid);
+  void'(new_space(AtpSv48, unused_asid));
+  ctx = ctx_single(AtpSv48, space.root(), asid);
+  victim_ctx = ctx_single(AtpSv48, victim_space.root(), victim_asid);
+  for (int unsigned index = 0; index < Walks; index++) begin
+    pages.push_back(base + vaddr_t'(index) * 64'h4000_0000 + vaddr_t'(index) * 64'h20_1000);
+    space.map(pages[index], data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+  end
+  victim_space.map(victim_va, data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+
+  // Fast memory and ready ports keep the older walks ready in every free cycle
+  axi_knobs.latency_min = 2;
+  axi_knobs.latency_max = 6;
+  axi_knobs.ar_ready_percent = 100;
+  axi_knobs.aw_ready_percent = 100;
+  axi_knobs.w_ready_percent = 100;
+  axi_knobs.rsp_percent = 100;
+  chk_knobs.latency_min = 1;
+  chk_knobs.latency_max = 1;
+  chk_knobs.ready_percent = 100;
+  walk_valid_percent = 100;
+  result_ready_percent = 100;
+
+  // Operations that mark no walk, so no walk restarts and the starving flag stays low
+  $display("  %0d walks under back-to-back fences of an unused ASID", Walks);
+  max_grant_wait = 0;
+  max_grant_lost = 0;
+  op = '0;
+  op.op = INV_SFENCE_VMA;
+  op.global_op = 1'b1;
+  op.asid_valid = 1'b1;
+  op.asid = unused_asid;
+  stream_stop = 1'b0;
+  fork
+    op_stream(op, 1'b0, asid, 1'b1);
+  join_none
+  foreach (pages[index]) send_walk($sformatf("walk %0d", index), ctx, pages[index], ACC_LOAD);
+  stream_until("unmarked", 0, 1'b0);
+  wait fork;
+  if (stream_ops < StreamOps) fail($sformatf("only %0d operations ran beside the walks", stream_ops));
+  if (stream_starving != 0) fail("starving flag raised with no walk marked");
+  wait_idle("unmarked");
+
+  // Operations that restart the oldest walk every time, with no hold for its starving flag
+  $display("  %0d walks behind a walk that every fence restarts", Younger);
+  max_grant_wait = 0;
+  max_grant_lost = 0;
+  op.asid = victim_asid;
+  stream_stop = 1'b0;
+  fork
+    op_stream(op, 1'b1, victim_asid, 1'b0);
+  join_none
+  send_walk("victim", victim_ctx, victim_va, ACC_LOAD);
+  waited = 0;
+  while (busy == '0 && waited < 100) begin
+    @(negedge clk);
+    waited++;
+  end
+  for (int unsigned index = 0; index < Younger; index++) begin
+    send_walk($sformatf("younger %0d", index), ctx, pages[index], ACC_LOAD);
+  end
+  stream_until("marked", 1, 1'b1);
+  wait fork;
+  if (stream_starving == 0) fail("starving flag never raised for the restarted walk");
+  wait_idle("marked");
+  default_knobs();
+endtask
+
 // An HFENCE.GVMA drops the cached G-stage leaves of guest page-table pages
 task automatic gvma_leaf_cases();
   for (int variant = 0; variant < 2; variant++) begin
