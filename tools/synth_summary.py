@@ -18,6 +18,7 @@ NOTE_GATING = re.compile(
     r"\[SEQ-011\] module (\S+): (\d+) clock gates for (\d+) bits, of which (\d+) keep a multiplexer"
 )
 GATE_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(ICG\S+)")
+GATED_PREFIX = "behind the clock gate "
 BIT_INDEX = re.compile(r"\[\d+\](?=(\$|/|$))")
 
 
@@ -56,22 +57,38 @@ def read_unit(unit_dir):
             raise ParseError(f"{unit}: loose-clock note not understood")
         headroom = loose.group(1)
 
-    # Count the gated flops from the gating notes, one per module, and require
-    # their gates to be the clock gates of the cell report
+    # Read the gating notes, one per module
     gating_lines = [line for line in log.splitlines() if "[SEQ-011]" in line]
     if not gating_lines:
         raise ParseError(f"{unit}: no clock gating note in synth.log")
-    gates = 0
-    gated = 0
+    noted_gates = 0
+    noted_gated = 0
     for line in gating_lines:
         match = NOTE_GATING.search(line)
         if not match:
             raise ParseError(f"{unit}: clock gating note not understood: {line.strip()}")
-        gates += int(match.group(2))
-        gated += int(match.group(3))
+        noted_gates += int(match.group(2))
+        noted_gated += int(match.group(3))
+
+    # Count the gated flops and their gates from the register record. The notes are written
+    # before duplicate registers merge, so a gate whose registers all merged into others is
+    # noted but never built. Require the kept gates to be the clock gates of the cell report.
+    gate_of = {}
+    for line in (unit_dir / "registers.tsv").read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        columns = line.split("\t")
+        if len(columns) != 6:
+            raise ParseError(f"{unit}: register record line not understood: {line.strip()}")
+        if columns[1] == "kept" and columns[5].startswith(GATED_PREFIX):
+            gate_of[columns[0]] = columns[5][len(GATED_PREFIX):]
+    gates = len(set(gate_of.values()))
+    gated = len(gate_of)
+    if gates > noted_gates or gated > noted_gated:
+        raise ParseError(f"{unit}: {gates} clock gates kept but {noted_gates} noted")
     gate_cells = sum(int(match.group(1)) for match in map(GATE_CELL.match, cells.splitlines()) if match)
     if gate_cells != gates:
-        raise ParseError(f"{unit}: {gates} clock gates noted but {gate_cells} in cells.txt")
+        raise ParseError(f"{unit}: {gates} clock gates kept but {gate_cells} in cells.txt")
 
     # Take the timing and size from the ideal-clock report
     row = {
