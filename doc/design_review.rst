@@ -227,7 +227,11 @@ test or run that covers the case, or says that none exists yet.
        the same VMID). The proofs ``walk_bound-progress_inv`` and
        ``walk_bound-latency_inv`` show the walker's side of the hold: once no
        further operation arrives, every walk pushes its result within a
-       bound of the last acknowledgment.
+       bound of the last acknowledgment. Operations that only delay a walk
+       never raise the flag. For those the step grant bounds the wait of
+       every ready walk (``walk_grant_ops`` streams fences at the highest
+       rate that mark no walk or restart the oldest one, and
+       ``walk_bound-grant_inv`` proves the bound in every cycle).
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.

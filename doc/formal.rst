@@ -1214,6 +1214,12 @@ These helper invariants are proved with it:
    * - ``helper_refusal``
      - a request is refused only while every busy context took its walk
        before the refusal began, and never in the cycle after reset
+   * - ``helper_grant_split``
+     - (``walk_bound-grant_inv`` only) the wait of a ready context is its
+       lost grants plus its cycles without credits plus its operation
+       cycles, the operation cycles are at most four for each of the
+       others plus the current operation's run, which matches the drain
+       registers, and the scheduler's lost-grant count matches
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1251,9 +1257,10 @@ An invalidation marks every busy walk that it may touch. A marked walk
 restarts from the root when its step leaves P3 or its outstanding access
 returns, and the data of that access is dropped. While the operation is
 applied, from its first cycle to its acknowledgment, the scheduler grants
-no step and takes no walk into a context. A walk can therefore be delayed
-without limit by a stream of operations, and each one that marks it costs
-a whole walk.
+no step and takes no walk into a context. Each operation that marks a walk
+costs it the whole walk, so a stream of such operations can delay it
+without limit. A walk that the operations do not mark loses only step
+grants, whose wait is bounded (see "Grant wait under operations").
 
 The tasks ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` run
 the same property module with the invalidation channel free under the
@@ -1337,8 +1344,66 @@ one cycle in which the other context takes the grant. The memory queue
 cannot, because a context that is ready to step has no access queued. For
 the result queue the proof shows it, but the reason was not worked out by
 hand. With the bound set to 0 the base case fails, so the task can fail.
-Counted in every cycle, the wait is not bounded, because of the operations
-(see "Not covered by the response and walk proofs").
+
+Grant wait under operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation holds the step grant for four cycles, from its first cycle to
+its acknowledgment, and under the channel rules the next one may start after
+a single free cycle. Age order alone then let an older context that was
+ready again by every free cycle take all of them, so a younger context could
+wait without limit. The scheduler now makes a context overdue once it has
+lost ``NumWalkers`` - 1 grants, and only overdue contexts compete while one
+is (see the microarchitecture document, "Step pipeline").
+
+``walk_bound-grant_inv`` counts the grant wait in every cycle, operation
+cycles included (``ALP_WALK_PROOF_EVERY_CYCLE``), with the invalidation
+channel free under the channel rules, so operations arrive at the highest
+rate and may mark either context or none. It proves two properties without
+depth limit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Statement
+   * - ``grant_in_bound``
+     - a context that is ready to step waits at most 9 cycles for its grant,
+       counted in every cycle
+   * - ``lost_in_bound``
+     - while it waits, a context loses at most 2 x (``NumWalkers`` - 1)
+       grants to other contexts (2 at the proof size)
+
+The result and memory-request ports are always ready in this task. The
+time budgets of the other walk bounds are left out as in
+``walk_bound-stall_inv``, and ``result_once`` and ``accesses_in_bound``
+are proved with it. The induction has depth 12 and one more invariant,
+``helper_grant_split``. It splits the wait of every ready context into the
+grants it lost, the cycles without step credits outside an operation and the
+operation cycles, and it ties the operation cycles to the drain registers of
+the invalidation logic. Each lost or blocked cycle then follows at most four
+operation cycles, and the wait of a ready context is at most five cycles for
+each one plus four. The same invariant ties the scheduler's own count of
+lost grants (``passes_q``) to the count of the property module. With two
+contexts a context loses at most one grant, because the other context can
+only become overdue by losing a grant to it, and with the ports ready a
+ready context always has its step credits, so the wait is 4 + 1 + 4 cycles.
+The same induction with ports that stall for up to two cycles, with the
+further invariant that a ready context then never lacks step credits, fails
+on ``helper_grant_split`` (base case passed), so with stalled ports the
+9-cycle bound is proved by BMC to 20 cycles only (``walk_sched-safety``).
+
+The figure for ``W`` contexts follows by reasoning and is checked in
+simulation. A context that has lost ``W`` - 1 grants is overdue, and while
+it is, no other context can be granted twice, because that one would have
+to lose ``W`` - 1 grants in between to other overdue contexts, one of which
+would then win twice within a shorter span. A context therefore loses at
+most 2 x (``W`` - 1) grants, and with the step credits available it waits
+at most 5 x 2 x (``W`` - 1) + 4 cycles, which is 154 cycles at the default
+sixteen contexts. The walk unit testbench checks both figures for every
+wait in every walk test, counting the cycles without credits as a further
+five cycles each.
 
 Environment
 ~~~~~~~~~~~
@@ -1420,6 +1485,12 @@ Results
      - unbounded
      - 221 s
      - 272 s
+   * - ``walk_bound-grant_inv`` (``N`` = 2, operations at the highest
+       rate, wait counted in every cycle, k = 12)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 183 s
+     - 224 s
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average of 20 to 30. Earlier runs of the first two,
@@ -1458,6 +1529,11 @@ a scratch copy of the RTL:
        on ``accesses_in_bound`` and ``helper_access_budget``. The former
        BMC setting of ``walk_sched-sv39x4`` (abc ``bmc3``, narrowed
        requests, no helpers) fails ``context_in_time`` itself at step 61
+   * - age order alone for the step grant (overdue contexts not preferred)
+     - ``walk_bound-grant_inv`` fails in the induction on
+       ``grant_in_bound`` and ``helper_segment_budget`` (its base case, 12
+       cycles from reset, passes), and ``walk_sched-safety`` fails
+       ``step_in_time`` at step 16
    * - the result-queue credit check counts the queue as two entries deep
      - ``walk_bound-stall_inv`` fails in the induction on
        ``grant_in_bound`` and ``helper_segment_budget`` (its base case, 12
@@ -2056,10 +2132,15 @@ of the later of its allocation and the last acknowledgment
 or of the last acknowledgment (``alp_walk_bound_refusal``). Both use the
 counts of the proofs. The first fails in ``walk_inv`` with a bound of 8,
 and the second in ``formal_sva_top_random`` with a bound of 2, so both can
-fail. With the defaults all seven walk and top-level tests of
+fail. With the defaults all eight walk and top-level tests of
 ``formal/sim/tests.list`` that bind the module pass. The grant bound of
 ``walk_bound-stall_inv`` runs as the grant check above, which counts every
-cycle and so also the cycles in which an operation is applied.
+cycle and so also the cycles in which an operation is applied. The lost
+grant bound of ``walk_bound-grant_inv`` runs as ``alp_walk_bound_lost``
+with its figure for the build's contexts (30 for sixteen), among others in
+``formal_sva_walk_grant_ops``, which streams fences at the highest rate. On
+a scratch copy of the scheduler with age order alone it fails there, where
+a context lost up to 96 grants in one wait.
 
 Not covered by the response and walk proofs
 -------------------------------------------
@@ -2068,21 +2149,15 @@ Not covered by the response and walk proofs
   result and memory-request ports are always ready. With invalidations on
   they count from the acknowledgment of the last operation, so they bound
   nothing while operations keep arriving.
-* The unbounded grant bound of one cycle holds for two contexts, with the
-  ports ready (``walk_bound-progress``) or stalled for up to two cycles
-  (``walk_bound-stall_inv``), counted from the last acknowledgment. The
-  other walk bounds are not proved with stalled ports. The grant bound of
-  ``walk_sched-safety`` (14 cycles, counted in every cycle) is proved to a
-  depth of 20 cycles only, and it does not hold beyond. The same task run by BMC to 28 cycles fails ``step_in_time`` at
-  step 20. Under the channel rules an operation may follow the last one's
-  acknowledgment with a single free cycle between them, and in the trace
-  three operations come that way. The older walk takes the grant in both
-  free cycles, so the younger one waits 14 cycles. If every operation also
-  marks the older walk, it restarts in P3 and is ready again by each free
-  cycle, and the younger walk is never granted (found by reasoning, not
-  run). At the top level the scheduler's starving flag should stop this
-  after four restarts, because the shootdown controller then holds the
-  next operation until the walk has filled, but no proof covers that.
+* The grant bounds hold for two contexts. Counted from the last
+  acknowledgment the wait is one cycle, with the ports ready
+  (``walk_bound-progress``) or stalled for up to two cycles
+  (``walk_bound-stall_inv``). Counted in every cycle under operations at
+  the highest rate it is 9 cycles, proved without depth limit with the
+  ports ready (``walk_bound-grant_inv``) and to a depth of 20 cycles with
+  stalled ports (``walk_sched-safety``). The figures for more contexts are
+  reasoning, checked in simulation. The other walk bounds are not proved
+  with stalled ports.
 * The wait of a refused walk request is proved for one slice and two
   contexts only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula

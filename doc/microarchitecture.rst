@@ -522,6 +522,20 @@ Contexts ready for a step compete through an age matrix, oldest allocation
 first. One step enters the pipeline per cycle, and a context is never in the
 pipeline twice.
 
+Age order alone can keep a younger context waiting while operations stream
+in. An operation holds the grant for four cycles, and the next one may start
+after a single free cycle, so an older context that is ready again in every
+free cycle would take each of them. Each context therefore counts the grants
+that it loses to others while it waits (``passes_q``). At
+``NumWalkers`` - 1 lost grants the context is overdue, and while any context
+is overdue only the overdue ones compete, still oldest first. A waiting
+context stays ready until it is granted, so the grant is never withheld and
+the number of steps per cycle does not change. The count clears when the
+context is granted. No other context can win twice while a context is
+overdue, so a ready context loses at most 2 x (``NumWalkers`` - 1) grants
+(30 at the default size). The mask is formed from flops, so the grant path
+gains only one gate input in front of the age matrix.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
@@ -529,9 +543,9 @@ pipeline twice.
    * - Stage
      - Work
    * - grant
-     - The age matrix picks the oldest ready context, when both output
-       queues have room for all steps in flight and no operation is being
-       applied.
+     - The age matrix picks the oldest ready context, or the oldest overdue
+       one, when both output queues have room for all steps in flight and no
+       operation is being applied.
    * - P1
      - The walk caches compare all entries. The PTE checks, the range checks
        and the AtomicCompare result are computed.
@@ -814,6 +828,10 @@ the walk, the tag join, the slice install and the L1 fill complete without a
 drop. An uncached Sv48x4 walk at 80-cycle memory latency fits in that limit
 with margin. The count restarts with each operation, and a later operation
 is held again.
+
+Operations that mark no walk never raise ``walk_starving``. They only delay
+the steps of the walks in flight, and the overdue rule of the step grant
+bounds that delay, so the walks finish without a hold.
 
 A fill that the L1 refuses sends its waiters back to park, and their miss
 comes back in a new entry. The TLB keeps the oldest age of the refused

@@ -356,6 +356,11 @@ L2 slice
 Walk subsystem
 ~~~~~~~~~~~~~~
 
+In every walk test the testbench checks each step grant wait: a ready
+context loses at most 2 x (contexts - 1) grants to others, and waits at
+most five cycles for each lost grant or cycle without step credits, plus
+four.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -381,6 +386,12 @@ Walk subsystem
    * - ``walk_starving``
      - a walk restarted four times by overlapping fences raises
        ``walk_starving`` until it completes
+   * - ``walk_grant_ops``
+     - fences back to back, one free cycle after each acknowledgment, first
+       over 48 walks that no fence marks (``walk_starving`` stays low), then
+       over six walks behind an older one that every fence restarts, with no
+       hold for its starving flag. The younger walks must complete while the
+       fences keep coming
    * - ``walk_gvma_leaf``
      - an HFENCE.GVMA drops the cached G-stage leaves of guest page-table
        pages
@@ -1547,11 +1558,19 @@ a machine shared at a load average near 30.
    * - a walk context is allocated only when idle, a context has at most
        one memory access outstanding, a memory answer finds its context
        waiting, a walk result answers an accepted walk, and a context ready
-       to step is granted within 14 cycles
+       to step waits at most 9 cycles for its grant, counted in every cycle
+       with stalled ports
      - ``walk_sched-safety``
      - BMC
      - 20 cycles
-     - 107 s
+     - 112 s
+   * - a context ready to step waits at most 9 cycles for its grant and
+       loses at most two grants, counted in every cycle with operations at
+       the highest rate
+     - ``walk_bound-grant_inv``
+     - k-induction
+     - unbounded
+     - 224 s
 
 The bound proof uses a reduced memory port (two sources per requester, two
 AXI IDs, a check queue of two and one atomic slot), because its counting
@@ -1592,10 +1611,10 @@ The following properties have no proof yet:
   fill per miss, the merged-miss fills and the bound on a miss that is not
   parked are proved),
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
-* the walk scheduler's grant bound in every cycle beyond 20 cycles with
-  invalidations (it fails at 21, and is proved only counted from the last
-  acknowledgment), the whole-walk bounds with stalled ports, and the walk
-  bounds at memory latencies other than 2 and 15 cycles,
+* the walk scheduler's grant bound in every cycle with stalled ports
+  beyond 20 cycles (without stalls it is proved without depth limit), the
+  whole-walk bounds with stalled ports, and the walk bounds at memory
+  latencies other than 2 and 15 cycles,
 * every core lookup answered within a bound while invalidations run, and
   the steps of the chain from a lookup to its answer that no proof
   discharges (the formal proofs document lists them under "Chain from a

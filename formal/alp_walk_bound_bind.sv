@@ -23,6 +23,9 @@
 `ifndef ALP_WALK_PROOF_STALLS
 `define ALP_WALK_PROOF_STALLS 0
 `endif
+`ifndef ALP_WALK_PROOF_EVERY_CYCLE
+`define ALP_WALK_PROOF_EVERY_CYCLE 0
+`endif
 
 bind alp_walk_sched alp_walk_bound_props #(
     .Cfg          (Cfg),
@@ -33,7 +36,8 @@ bind alp_walk_sched alp_walk_bound_props #(
     .RefusalBound (`ALP_WALK_REFUSAL_BOUND),
     .Invalidations(`ALP_WALK_PROOF_INVALIDATIONS),
     .SingleWalk   (`ALP_WALK_PROOF_SINGLE),
-    .Stalls       (`ALP_WALK_PROOF_STALLS)
+    .Stalls       (`ALP_WALK_PROOF_STALLS),
+    .EveryCycle   (`ALP_WALK_PROOF_EVERY_CYCLE)
 ) u_walk_bound_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

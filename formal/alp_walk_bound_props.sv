@@ -18,6 +18,8 @@ module alp_walk_bound_props
     parameter bit Invalidations = 1'b0,
     parameter bit SingleWalk = 1'b0,
     parameter bit Stalls = 1'b0,
+    // Count the grant wait in every cycle, operation cycles included
+    parameter bit EveryCycle = 1'b0,
     localparam int unsigned Walkers = Cfg.NumWalkers,
     localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
@@ -422,7 +424,8 @@ module alp_walk_bound_props
   hold_t                  hold_q       [Walkers];
 
   // An invalidation holds back grants and intake until its acknowledgment, so every count below
-  // starts again in each cycle of one and the bounds count from the end of the last
+  // starts again in each cycle of one and the bounds count from the end of the last, except the
+  // grant wait when it is counted in every cycle
   hold_t                  since_calm_q [Walkers];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,7 +439,9 @@ module alp_walk_bound_props
       end
     end else begin
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        if (!step_ready_i[walker] || grant_i[walker] || inv_busy_i) wait_q[walker] <= '0;
+        if (!step_ready_i[walker] || grant_i[walker] || (inv_busy_i && !EveryCycle)) begin
+          wait_q[walker] <= '0;
+        end
         else if (wait_q[walker] != '1) wait_q[walker] <= wait_q[walker] + wait_t'(1);
 
         if (take[walker] || answer[walker] || restart[walker]) begin
@@ -476,7 +481,50 @@ module alp_walk_bound_props
     end
   end
 
+  // Per waiting context: grants lost to other contexts, cycles without step credits outside
+  // operations, and operation cycles, with the length of the operation run so far
+  localparam int unsigned LostBound = 2 * (Walkers - 1);
+  localparam int unsigned SplitWidth = 8;
+
+  typedef logic [SplitWidth-1:0] split_t;
+
+  logic   credits_ok;
+  split_t lost_q   [Walkers];
+  split_t blocked_q[Walkers];
+  split_t busy_q   [Walkers];
+  split_t run_q;
+
+  assign credits_ok = alp_walk_sched.credits_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        lost_q[walker] <= '0;
+        blocked_q[walker] <= '0;
+        busy_q[walker] <= '0;
+      end
+    end else begin
+      if (!inv_busy_i) run_q <= '0;
+      else if (run_q != '1) run_q <= run_q + split_t'(1);
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!step_ready_i[walker] || grant_i[walker]) begin
+          lost_q[walker] <= '0;
+          blocked_q[walker] <= '0;
+          busy_q[walker] <= '0;
+        end else if (grant_i != '0) begin
+          if (lost_q[walker] != '1) lost_q[walker] <= lost_q[walker] + split_t'(1);
+        end else if (inv_busy_i) begin
+          if (busy_q[walker] != '1) busy_q[walker] <= busy_q[walker] + split_t'(1);
+        end else if (!credits_ok && blocked_q[walker] != '1) begin
+          blocked_q[walker] <= blocked_q[walker] + split_t'(1);
+        end
+      end
+    end
+  end
+
   // Conditions checked every cycle
+  logic [Walkers-1:0] lost_in_time;
   logic [Walkers-1:0] within_accesses;
   logic [Walkers-1:0] grant_in_time;
   logic [Walkers-1:0] segment_in_time;
@@ -502,6 +550,7 @@ module alp_walk_bound_props
       within_accesses[walker] = idle[walker] || accesses_q[walker] <=
           walk_accesses(ctx_i[walker]) + refusals_q[walker] * refusal_accesses(ctx_i[walker]);
       grant_in_time[walker] = wait_q[walker] <= wait_t'(GrantBound);
+      lost_in_time[walker] = lost_q[walker] <= split_t'(LostBound);
       segment_in_time[walker] = !segment_q[walker] ||
           cost_t'(segment_age_q[walker]) <= segment_limit(ctx_i[walker]);
       last_in_time[walker] = !finish[walker] ||
@@ -837,6 +886,54 @@ module alp_walk_bound_props
     end
   end
 
+  // Grant wait split into lost, blocked and operation cycles. An operation holds grants for
+  // exactly four cycles, from its first cycle to its acknowledgment, so each lost or blocked
+  // cycle follows at most four operation cycles. The scheduler's own count of lost grants
+  // follows the lost count up to its mark.
+  logic grant_split_ok;
+
+  always_comb begin
+    automatic int unsigned stage = 0;
+    grant_split_ok = run_q <= split_t'(4);
+    if (alp_walk_sched.inv_drain_q[0]) stage = 1;
+    if (alp_walk_sched.inv_drain_q[1]) stage = 2;
+    if (alp_walk_sched.inv_ack_q) stage = 3;
+    if (int'(alp_walk_sched.inv_drain_q[0]) + int'(alp_walk_sched.inv_drain_q[1]) +
+        int'(alp_walk_sched.inv_ack_q) > 1) begin
+      grant_split_ok = 1'b0;
+    end
+    if (inv_busy_i && (alp_walk_sched.inv_seen_q ? (stage == 0 || int'(run_q) != stage) :
+                       (stage != 0 || run_q != '0))) begin
+      grant_split_ok = 1'b0;
+    end
+    if (!inv_busy_i && stage != 0) grant_split_ok = 1'b0;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (int'(alp_walk_sched.passes_q[walker]) !=
+          ((int'(lost_q[walker]) < Walkers - 1) ? int'(lost_q[walker]) : Walkers - 1)) begin
+        grant_split_ok = 1'b0;
+      end
+      if (step_ready_i[walker] &&
+          (int'(wait_q[walker]) != int'(busy_q[walker]) + int'(lost_q[walker]) +
+           int'(blocked_q[walker]) ||
+           int'(busy_q[walker]) > 4 * (int'(lost_q[walker]) + int'(blocked_q[walker])) +
+           int'(run_q))) begin
+        grant_split_ok = 1'b0;
+      end
+      if (!step_ready_i[walker] &&
+          (wait_q[walker] != '0 || lost_q[walker] != '0 || blocked_q[walker] != '0 ||
+           busy_q[walker] != '0)) begin
+        grant_split_ok = 1'b0;
+      end
+    end
+  end
+
+  if (EveryCycle) begin : gen_every_cycle
+    helper_grant_split :
+    assert property (@(posedge clk_i) !rst_ni || grant_split_ok);
+    lost_in_bound :
+    assert property (@(posedge clk_i) !rst_ni || lost_in_time == '1);
+  end
+
   helper_pipeline :
   assert property (@(posedge clk_i) !rst_ni || pipe_ok);
   helper_memory_queue :
@@ -924,6 +1021,11 @@ module alp_walk_bound_props
     ) + refusals_q[walker] * refusal_accesses(
         ctx_i[walker]
     ));
+
+    // A waiting context loses at most 2 x (contexts - 1) grants to others
+    alp_walk_bound_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        step_ready_i[walker] |-> lost_q[walker] <= split_t'(LostBound));
 
     // A context ready to step is granted within the bound
     alp_walk_bound_grant :

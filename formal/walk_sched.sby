@@ -18,7 +18,7 @@ safety: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 
 [script]
-safety: read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=14 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
+safety: read_slang -D FORMAL -D ALP_WALK_STEP_WAIT_BOUND=10 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
 sv39: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=1 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
 sv48: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=64 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=2 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
 sv39x4: read_slang -D FORMAL -D ALP_WALK_HOLD_LINK -D ALP_WALK_PROOF_SINGLE=1 -D ALP_WALK_GRANT_BOUND=0 -D ALP_WALK_CONTEXT_BOUND=56 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_sched_props.sv alp_walk_sched_bind.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=3 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G SingleWalk=1
