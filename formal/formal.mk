@@ -30,6 +30,7 @@ FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv
 
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
+FORMAL_PROOFS += walk_bound-grant_inv
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
@@ -38,8 +39,9 @@ FORMAL_OPEN := slice-link_inv
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
 FORMAL_LONGEST := slice-link l2_way-clear slice-link_inv_base slice-bound_inv slice-park \
-  slice-merge_inv walk_bound-stall_inv slice-dirty core_front-bound core_front-matched \
-  slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety walk_bound-latency
+  slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv slice-dirty core_front-bound \
+  core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
+  walk_bound-latency
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
   $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
 
