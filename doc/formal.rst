@@ -1489,8 +1489,8 @@ Results
        rate, wait counted in every cycle, k = 12)
      - k-induction (Bitwuzla)
      - unbounded
-     - 183 s
-     - 224 s
+     - 187 s
+     - 291 s
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average of 20 to 30. Earlier runs of the first two,

@@ -1570,7 +1570,7 @@ a machine shared at a load average near 30.
      - ``walk_bound-grant_inv``
      - k-induction
      - unbounded
-     - 224 s
+     - 187 s
 
 The bound proof uses a reduced memory port (two sources per requester, two
 AXI IDs, a check queue of two and one atomic slot), because its counting
