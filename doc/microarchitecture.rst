@@ -533,8 +533,9 @@ context stays ready until it is granted, so the grant is never withheld and
 the number of steps per cycle does not change. The count clears when the
 context is granted. No other context can win twice while a context is
 overdue, so a ready context loses at most 2 x (``NumWalkers`` - 1) grants
-(30 at the default size). The mask is formed from flops, so the grant path
-gains only one gate input in front of the age matrix.
+(30 at the default size). The mask depends only on the counts in flops, so
+it settles early in the cycle and adds one input to the request gate in front
+of the age matrix.
 
 .. list-table::
    :header-rows: 1
