@@ -1386,8 +1386,9 @@ the invalidation logic. Each lost or blocked cycle then follows at most four
 operation cycles, and the wait of a ready context is at most five cycles for
 each one plus four. The same invariant ties the scheduler's own count of
 lost grants (``passes_q``) to the count of the property module. With two
-contexts a context loses at most one grant, because the other context can
-only become overdue by losing a grant to it, and with the ports ready a
+contexts a context loses at most one grant (by reasoning, because the other
+context can only become overdue by losing a grant to it), and with the ports
+ready a
 ready context always has its step credits, so the wait is 4 + 1 + 4 cycles.
 The same induction with ports that stall for up to two cycles, with the
 further invariant that a ready context then never lacks step credits, fails
