@@ -1352,9 +1352,17 @@ An operation holds the step grant for four cycles, from its first cycle to
 its acknowledgment, and under the channel rules the next one may start after
 a single free cycle. Age order alone then let an older context that was
 ready again by every free cycle take all of them, so a younger context could
-wait without limit. The scheduler now makes a context overdue once it has
-lost ``NumWalkers`` - 1 grants, and only overdue contexts compete while one
-is (see the microarchitecture document, "Step pipeline").
+wait without limit. The walk's starving flag does not end this, because
+operations that mark no walk never raise it. On a scratch copy of the
+scheduler with age order alone, ``walk_grant_ops`` left a context waiting
+309 cycles (61 lost grants) under 100 fences that marked no walk, with the
+flag low throughout. Fences that restarted the oldest walk raised the flag
+after four restarts, and only the hold of the shootdown controller, which
+the test models, then let the younger walks through (longest wait 20
+cycles). Without the hold they were not granted at all. The scheduler now
+makes a context overdue once it has lost ``NumWalkers`` - 1 grants, and only
+overdue contexts compete while one is (see the microarchitecture document,
+"Step pipeline").
 
 ``walk_bound-grant_inv`` counts the grant wait in every cycle, operation
 cycles included (``ALP_WALK_PROOF_EVERY_CYCLE``), with the invalidation
