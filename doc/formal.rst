@@ -1357,9 +1357,9 @@ operations that mark no walk never raise it. On a scratch copy of the
 scheduler with age order alone, ``walk_grant_ops`` left a context waiting
 309 cycles (61 lost grants) under 100 fences that marked no walk, with the
 flag low throughout. Fences that restarted the oldest walk raised the flag
-after four restarts, and only the hold of the shootdown controller, which
-the test models, then let the younger walks through (longest wait 20
-cycles). Without the hold they were not granted at all. The scheduler now
+after four restarts. With the hold of the shootdown controller modelled in
+a variant of the test, the younger walks then went through (longest wait 20
+cycles), and without it they were not granted at all. The scheduler now
 makes a context overdue once it has lost ``NumWalkers`` - 1 grants, and only
 overdue contexts compete while one is (see the microarchitecture document,
 "Step pipeline").
