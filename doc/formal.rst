@@ -1402,6 +1402,8 @@ The same induction with ports that stall for up to two cycles, with the
 further invariant that a ready context then never lacks step credits, fails
 on ``helper_grant_split`` (base case passed), so with stalled ports the
 9-cycle bound is proved by BMC to 20 cycles only (``walk_sched-safety``).
+The same task with its depth raised to 28 found no failure up to step 23
+and then reached its 3,000-second limit in step 24, so it did not pass.
 
 The figure for ``W`` contexts follows by reasoning and is checked in
 simulation. A context that has lost ``W`` - 1 grants is overdue, and while
