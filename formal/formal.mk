@@ -33,6 +33,7 @@ FORMAL_PROOFS += slice-bound_stall slice-bound_walk2 slice-bound_walk15 slice-li
 
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
+FORMAL_PROOFS += walk_bound-grant_inv
 
 # Front-end bound with invalidations on and over the two-place fill link, and store walk
 # results with invalidations on
@@ -46,7 +47,7 @@ FORMAL_OPEN :=
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
 FORMAL_LONGEST := slice-link_stall slice-link l2_way-clear slice-link_inv slice-bound_inv \
-  slice-park slice-merge_inv walk_bound-stall_inv slice-dirty core_front-bound \
+  slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
