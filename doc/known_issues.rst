@@ -63,8 +63,10 @@ Features and checks not yet built
        cycles, with the result and memory-request ports always ready. With
        ready stalls only the step grant bound is proved without a depth
        limit, and counted from the last acknowledgment
-       (``walk_bound-stall_inv``). Counted in every cycle it is proved to 20
-       cycles only (``walk_sched-safety``) and fails at 21. The wait of a
+       (``walk_bound-stall_inv``). Counted in every cycle under operations at
+       the highest rate, the 9-cycle grant bound is proved without a depth
+       limit with ready ports (``walk_bound-grant_inv``), and with stalled
+       ports to 20 cycles only (``walk_sched-safety``). The wait of a
        refused walk request for a free context is proved for one slice and
        two contexts only.
    * - Bounded proofs
@@ -276,16 +278,6 @@ Weaknesses
      - The message model uses absolute epochs with at most five operations,
        and its liveness check has no fairness assumption. The pipeline model
        has one core and one operation.
-   * - A younger walk can be held off the step pipeline by operations
-     - An operation may follow the last one's acknowledgment after a single
-       free cycle, and the oldest ready walk takes the grant in every free
-       cycle. A BMC run of the ``walk_sched-safety`` setting to 28 cycles
-       shows a younger walk waiting 14 cycles, beyond the bound that the task
-       proves to 20 cycles. If each operation also marks the oldest walk, it
-       restarts in P3 and the younger walk is never granted (reasoning only).
-       The walk's starving flag makes the shootdown controller hold
-       operations after four restarts, which should end this at the top
-       level, but no proof or test covers it.
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
@@ -331,8 +323,9 @@ Weaknesses
        operation until its fill arrives, so a fence can wait up to 4,096
        cycles beyond the operations ahead of it. The interface
        specification gives both figures. ``sys_s5_gvma_stream`` asserts the
-       20,640-cycle lookup bound under a stream of single-page fences, and
-       ``l1_starving`` checks the flag at the L1. The mark is above the
+       20,640-cycle lookup bound under a stream of single-page fences,
+       ``sys_walk_op_stream`` the 21,344-cycle bound under fences and
+       tag-policy commands, and ``l1_starving`` checks the flag at the L1. The mark is above the
        longest miss wait seen under the walk benchmark, not derived from a
        worst case.
    * - Hold buffers on unit ports
