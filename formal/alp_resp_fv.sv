@@ -66,6 +66,7 @@ module alp_resp_fv
   logic [CopySlots-1:0] copy_busy [NumTlbs];
   logic         hit          [L1Ports];
   logic         miss         [L1Ports];
+  logic         starving;
 
   alp_resp #(
       .Cfg(FvCfg)
@@ -97,7 +98,8 @@ module alp_resp_fv
       .fill_copy_i    (fill_copy_i),
       .copy_busy_o    (copy_busy),
       .hit_o          (hit),
-      .miss_o         (miss)
+      .miss_o         (miss),
+      .starving_o     (starving)
   );
 
   alp_core_front_props #(

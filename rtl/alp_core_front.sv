@@ -55,7 +55,7 @@ module alp_core_front
     output logic       itlb_hit_o,
     output logic       itlb_miss_o,
 
-    // A miss entry of either TLB has waited StarveWaitCycles
+    // A miss entry of either TLB, or a waiting lookup, has waited StarveWaitCycles
     output logic starving_o
 );
 
@@ -109,6 +109,7 @@ module alp_core_front
   // Invalidation state
   logic inv_hold;
   logic [NumTlbs-1:0] tlb_starving;
+  logic waiter_starving;
   logic inv_cancel;
   logic inv_apply;
   logic inv_sweep;
@@ -190,7 +191,8 @@ module alp_core_front
       .fill_copy_i(fill_copy),
       .copy_busy_o(copy_busy),
       .hit_o(hit_event),
-      .miss_o(miss_event)
+      .miss_o(miss_event),
+      .starving_o(waiter_starving)
   );
 
   // Data TLB
@@ -504,7 +506,7 @@ module alp_core_front
   // Register the starving flag for the shootdown controller
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) starving_o <= 1'b0;
-    else starving_o <= tlb_starving != '0;
+    else starving_o <= tlb_starving != '0 || waiter_starving;
   end
 
 `ifndef SYNTHESIS

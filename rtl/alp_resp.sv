@@ -52,7 +52,10 @@ module alp_resp
 
     // Events
     output logic hit_o [L1Ports],
-    output logic miss_o[L1Ports]
+    output logic miss_o[L1Ports],
+
+    // A waiter has waited StarveWaitCycles for its fill
+    output logic starving_o
 );
 
   localparam int unsigned Waits = Cfg.RespWaitEntries;
@@ -65,6 +68,8 @@ module alp_resp
 
   typedef logic [WaitIndexWidth-1:0] wait_index_t;
   typedef logic [WaitCountWidth-1:0] wait_count_t;
+  typedef logic [MissAgeWidth-1:0] wait_age_t;
+  localparam wait_age_t AgeLimit = wait_age_t'(StarveWaitCycles);
 
   typedef enum logic [2:0] {
     WAIT_FREE,
@@ -86,6 +91,8 @@ module alp_resp
 
   wait_state_e state_q[Waits];
   wait_state_e state_d[Waits];
+  wait_age_t age_q[Waits];
+  logic [Waits-1:0] starving;
   logic accept_q;
   waiter_t waiter_q[Waits];
   waiter_t waiter_d[Waits];
@@ -498,6 +505,36 @@ module alp_resp
     for (int unsigned index = 0; index < Waits; index++) begin
       waiter_q[index] <= waiter_d[index];
     end
+  end
+
+  // Count the cycles each waiter spends before its answer, up to the starving mark
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < Waits; index++) age_q[index] <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Waits; index++) begin
+        if (state_q[index] == WAIT_FREE) begin
+          age_q[index] <= '0;
+        end else if (age_q[index] != AgeLimit) begin
+          age_q[index] <= age_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flag a waiter still without its fill at the mark. A miss parked behind busy miss entries
+  // ages here before any entry of its own does, so the entry ages alone would miss it.
+  always_comb begin
+    for (int unsigned index = 0; index < Waits; index++) begin
+      starving[index] = age_q[index] == AgeLimit &&
+          (state_q[index] == WAIT_PARK || state_q[index] == WAIT_CAND ||
+           state_q[index] == WAIT_MISS || state_q[index] == WAIT_FILL);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) starving_o <= 1'b0;
+    else starving_o <= starving != '0;
   end
 
   // Copies still referenced by a waiter
