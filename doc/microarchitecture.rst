@@ -193,6 +193,19 @@ cycle after the last such entry is answered. Under the walk benchmark
 walk queue, and the mark is placed well above that, so only a miss that
 fences keep from filling raises the flag.
 
+A lookup that misses while all four miss entries of its TLB are busy waits
+parked in the waiting buffer, where no miss entry counts for it. Each waiting
+entry of the response unit therefore counts its own cycles from the miss in
+stage 2, up to the same mark, and the count clears only when the entry is
+freed. The front end's ``starving`` output is also raised while a waiting
+entry at the mark is parked, a candidate, on a miss or taking its fill, so a
+lookup that fences keep waiting for a miss entry is covered as well. A
+refused fill keeps the waiting entry and its count. Unlike a miss entry, a
+waiting entry can pass the mark without fences: under the walk benchmark a
+lookup waited up to 12,414 cycles. An operation that arrives then is held
+for at most ``StarveHoldCycles``, which the fence figures of the interface
+specification already allow.
+
 The waiting buffer holds the requests that are not answered in stage 2. A
 waiting request, a miss entry and a request-link register keep the
 translation state in packed form. Of ``satp`` and ``vsatp`` only the root in
@@ -812,8 +825,8 @@ busy context has restarted four times. A walk that completes can still lose
 its fill, because the next operation then overlaps it on its way to the
 slice or the L1 and the receipt check drops it. The controller's starving
 input is therefore the OR of ``walk_starving`` and the ``starving`` output of
-every core front end, and it stays high until the L1 miss entry that waited
-too long has its fill. While it is high, the controller holds the next
+every core front end, and it stays high until the L1 miss entry or waiting
+lookup that waited too long has its fill. While it is high, the controller holds the next
 operation until the flag drops or 4,096 cycles (``StarveHoldCycles``) have
 passed, so that stalled memory cannot block invalidations. During the hold
 the walk, the tag join, the slice install and the L1 fill complete without a
