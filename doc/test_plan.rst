@@ -232,7 +232,9 @@ interface specification, which it evaluates from the leaf's U check.
      - a miss whose fill takes 300 cycles longer than 8,192 raises
        ``starving_o`` within 8 cycles of the mark and drops it within 4
        cycles of the answer, and a miss answered 100 cycles before the mark
-       never raises it
+       never raises it. A fifth load parked behind four busy miss entries,
+       each answered 3,000 cycles before the mark, raises it within 8 cycles
+       of the mark counted from the load's acceptance
    * - ``merge``
      - lookups to one page share one miss per TLB
    * - ``miss_exhaust``

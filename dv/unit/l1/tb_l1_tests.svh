@@ -1033,6 +1033,7 @@
     longint sent;
     longint raised;
     longint answered;
+    int parked_tag;
     errors = error_count;
     $display("tb_l1: starving");
     va = small_page(92);
@@ -1068,6 +1069,35 @@
       tick();
     end
     expect_true(raised < 0, "starving stays low for a miss below the threshold");
+    drain("starving below the threshold");
+
+    // Park a fifth miss behind four busy miss entries. Each entry waits below the mark, so
+    // only the parked lookup's own wait can raise the flag.
+    $display("tb_l1:   a miss parked behind four busy miss entries");
+    do_reset(2);
+    slice_min_delay = StarveMark - 3000;
+    slice_max_delay = StarveMark - 3000;
+    for (int page = 0; page < L1MissPerTlb; page++) begin
+      issue(0, plain_job(CtxSv39, small_page(80 + page), ACC_LOAD, PRIV_S));
+    end
+    issue(0, plain_job(CtxSv39, small_page(80 + L1MissPerTlb), ACC_LOAD, PRIV_S));
+    parked_tag = int'(port_queue[0][$].req.tag);
+    while (!outstanding.exists(parked_tag)) tick();
+    sent = outstanding[parked_tag].accepted;
+    raised = -1;
+    while (in_flight() != 0 && cycle - sent < 2 * StarveMark) begin
+      if (starving && raised < 0) raised = cycle;
+      tick();
+    end
+    answered = cycle;
+    $display("tb_l1:   parked miss accepted at %0d, starving from %0d, all answered at %0d", sent,
+             raised, answered);
+    expect_true(in_flight() == 0, "parked miss answered");
+    expect_true(raised >= sent + StarveMark - 8 && raised <= sent + StarveMark + 8,
+                "starving raised one threshold after the parked miss was accepted");
+    expect_true(answered > raised, "starving raised before the parked miss is answered");
+    repeat (4) tick();
+    expect_true(!starving, "starving dropped once the parked miss is answered");
     slice_normal();
     drain("starving");
     report("starving", errors);
