@@ -76,6 +76,8 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--test", required=True)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw from one pool only, to keep the table's control share")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -87,6 +89,8 @@ def main():
             pools[kind].append((name, number, text, ops))
 
     control_count = (args.count + 1) // 2
+    if args.kind:
+        control_count = args.count if args.kind == "control" else 0
     picks = shuf_pick(pools["control"], min(control_count, len(pools["control"])), args.seed)
     picks = [("control",) + p for p in picks]
     data_picks = shuf_pick(pools["data"], min(args.count - len(picks), len(pools["data"])), args.seed + 1)
