@@ -366,9 +366,11 @@ Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
-each applied only to a copy of the tree. Rows M21 and M22 left the table
-because their lines are gone (the walk-cache install was registered, and the
-level-3 leaf fault was removed for 512 GiB pages), and M31 and M32 were drawn
-in their place. M23 is waived as equivalent, with its reason in the table: it
-reads one entry past the end of an array, which changes nothing that can be
-observed.
+each applied only to a copy of the tree. Rows M05, M21 and M22 left the table
+because their lines are gone (the L1 store merge now applies the store-class
+rule, the walk-cache install was registered, and the level-3 leaf fault was
+removed for 512 GiB pages). M31 and M32 were drawn in place of M21 and M22,
+and M33 in place of M05, from the data lines of the L1 files, so that the
+table keeps 16 control and 14 data rows. M23 is waived as equivalent, with
+its reason in the table: it reads one entry past the end of an array, which
+changes nothing that can be observed.
