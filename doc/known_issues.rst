@@ -319,15 +319,25 @@ Weaknesses
        The reset checks skip that edge, and the slice and shootdown
        testbenches pulse their first reset.
    * - Fences wait behind a starving miss
-     - An L1 miss entry that has waited 8,192 cycles holds the next shootdown
-       operation until its fill arrives, so a fence can wait up to 4,096
-       cycles beyond the operations ahead of it. The interface
-       specification gives both figures. ``sys_s5_gvma_stream`` asserts the
-       20,640-cycle lookup bound under a stream of single-page fences,
+     - An L1 miss entry, or a waiting lookup, that has waited 8,192 cycles
+       holds the next shootdown operation until its fill arrives, so a fence
+       can wait up to 4,096 cycles beyond the operations ahead of it. The
+       interface specification gives both figures. Under the walk benchmark
+       a waiting lookup can pass the mark without fences (12,414 cycles
+       seen). ``sys_s5_gvma_stream`` and ``sys_park_stream_fences`` assert
+       the 20,640-cycle lookup bound under a stream of single-page fences,
        ``sys_walk_op_stream`` the 21,344-cycle bound under fences and
-       tag-policy commands, and ``l1_starving`` checks the flag at the L1. The mark is above the
-       longest miss wait seen under the walk benchmark, not derived from a
-       worst case.
+       tag-policy commands, and ``l1_starving`` checks the flag for a miss
+       entry and for a lookup parked behind busy miss entries. The mark is
+       above the longest miss wait seen under the walk benchmark, not
+       derived from a worst case.
+   * - Fence-stream bound for lookups that wait for a miss entry
+     - After the mark, a lookup that is queued in the L1 waiting buffer and
+       in the slice's parked queue may span several holds, with one
+       operation between each. The interface figure is not derived for that
+       wait. ``sys_park_stream_fences`` meets it with at most 14,707 cycles
+       over three seeds, where it saw 44,538 before waiting lookups counted
+       towards the mark.
    * - Hold buffers on unit ports
      - The minimum port delays of the layout constraints count from the ideal
        clock edge, so the flow pads every input that ends at a flop by the
