@@ -53,8 +53,10 @@ for lib in $EQUIV_LIBS; do
 done
 box_args=()
 for macro in $macros; do box_args+=(--blackbox "$macro"); done
+define_args=()
+for define in ${EQUIV_DEFINES:-}; do define_args+=(-D "$define"); done
 root=$(cd "$(dirname "$file_list")/.." && pwd)
-if ! (cd "$root" && gatesyn ref --top "$unit" "${lib_args[@]}" "${box_args[@]}" \
+if ! (cd "$root" && gatesyn ref --top "$unit" "${lib_args[@]}" "${box_args[@]}" "${define_args[@]}" \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" -I rtl -f "$file_list") \
   >"$work/ref.log" 2>&1; then
   echo "equiv: FAIL $unit: the reference was not written"
