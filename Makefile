@@ -102,18 +102,31 @@ synth:
 	  cat $(SYNTH_DIR)/summary.txt; \
 	  exit $$status
 
+# Whole top at the smallest tested configuration, synthesized and laid out like
+# a unit. The gate-level wrapper packs the core ports of alp_top, and
+# GLS_DEFINES set its configuration. Synthesis takes relative paths of a list
+# from the folder above the list, so the list holds absolute ones.
+PNR_TOP = alp_gls_top
+TOP_LIST = $(SYNTH_DIR)/$(PNR_TOP).f
+TOP_SOURCES = $(TOP_DIR)/dv/gls/alp_gls_pkg.sv $(TOP_DIR)/dv/gls/alp_gls_top.sv
+write_top_list = sed 's|^|$(TOP_DIR)/|' $(RTL_LIST) >$(1) && printf '%s\n' $(TOP_SOURCES) >>$(1)
+UNIT_IS_TOP = $(filter $(PNR_TOP),$(UNIT))
+UNIT_LIST = $(if $(UNIT_IS_TOP),$(TOP_LIST),$(RTL_LIST))
+UNIT_DEFINES = $(if $(UNIT_IS_TOP),$(GLS_DEFINES)) $(SYNTH_DEFINES)
+
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name the module with UNIT="; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME is not set"; exit 1; }
+	$(if $(UNIT_IS_TOP),mkdir -p $(SYNTH_DIR) && $(call write_top_list,$(TOP_LIST)))
 	cd $(TOP_DIR) && \
-	  $(SYNTH_ENV) $(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/alp_unit.sdc $(RTL_LIST) synth $(SYNTH_DEFINES) && \
+	  $(SYNTH_ENV) $(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/alp_unit.sdc $(UNIT_LIST) synth $(UNIT_DEFINES) && \
 	  $(SYNTH_SUMMARY) --out $(SYNTH_DIR)/$(UNIT)/summary.txt --paths 10 $(SYNTH_DIR)/$(UNIT) && \
 	  cat $(SYNTH_DIR)/$(UNIT)/summary.txt
 
-# Layout of each unit from its synthesis netlist
+# Layout of each unit, and of the small top, from its synthesis netlist
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_UNITS ?= alp_ctrl alp_inv_net alp_mem_port alp_shootdown alp_tag_engine alp_xbar alp_l2_slice \
-  alp_walk_sched alp_core_front
+  alp_walk_sched alp_core_front $(PNR_TOP)
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 5400
 LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -122,9 +135,10 @@ LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Clear the old layout of a unit first, so that a unit whose synthesis fails has no results
 # to report. Synthesize a unit again only when its netlist is missing or older than its
 # sources. The second flow call names the copied netlist with -o so that the flow does not
-# copy it again and redo every stage.
+# copy it again and redo every stage. The small top also reports its worst paths between
+# units.
 pnr:
-	@echo "pnr: $(words $(PNR_UNITS)) units, one at a time"
+	@echo "pnr: $(words $(PNR_UNITS)) layouts, one at a time"
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYNTH_DIR) $(PNR_DIR)
 	@cd $(TOP_DIR) && status=0; \
@@ -133,7 +147,9 @@ pnr:
 	    work=$(PNR_DIR)/$$unit; \
 	    results=$$work/results/asap7/$$unit/base; \
 	    rm -rf $$work; \
-	    if [ ! -f $$netlist ] || [ -n "$$(find rtl syn/alp_unit.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then \
+	    sources="rtl syn/alp_unit.sdc tools/synth.tcl"; \
+	    [ $$unit = $(PNR_TOP) ] && sources="$$sources dv/gls"; \
+	    if [ ! -f $$netlist ] || [ -n "$$(find $$sources -newer $$netlist -print -quit)" ]; then \
 	      $(MAKE) --no-print-directory synth-unit UNIT=$$unit > $(SYNTH_DIR)/$$unit.log 2>&1 || \
 	        { echo "pnr: $$unit synthesis failed, see $(SYNTH_DIR)/$$unit.log"; status=1; continue; }; \
 	    fi; \
@@ -146,6 +162,11 @@ pnr:
 	      > $$work/flow.log 2>&1 || \
 	      { echo "pnr: $$unit flow failed"; tail -5 $$work/flow.log; status=1; }; \
 	    echo "pnr: $$unit ended after $$(($$(date +%s) - start)) s" | tee -a $$work/flow.log; \
+	    if [ $$unit = $(PNR_TOP) ] && [ -f $$results/6_final.odb ]; then \
+	      ( cd $$work && $$flow run RUN_SCRIPT=$(TOP_DIR)/syn/layout/unit_paths.tcl RUN_LOG_NAME_STEM=unit_paths ) \
+	        > $$work/unit_paths.log 2>&1 || \
+	        { echo "pnr: $$unit paths between units not reported, see $$work/unit_paths.log"; status=1; }; \
+	    fi; \
 	  done; \
 	  python3 syn/layout/layout_report.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || \
 	    status=1; \
@@ -156,7 +177,7 @@ pnr:
 # the unit. The hints are those of the synthesis run that the layout started
 # from. Set EQUIV_NETLIST=$(SYNTH_DIR)/%/%.v to prove synthesized netlists.
 EQUIV_DIR = $(BUILD_DIR)/equiv
-EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS))
+EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS) $(PNR_TOP))
 EQUIV_NETLIST ?= $(PNR_DIR)/%/results/asap7/%/base/6_final.v
 EQUIV_HINTS ?= $(dir $(PNR_DIR))synth/%/hints
 
@@ -168,8 +189,12 @@ equiv:
 	  for unit in $(EQUIV_UNITS); do \
 	    netlist=$$(echo '$(EQUIV_NETLIST)' | sed "s/%/$$unit/g"); \
 	    hints=$$(echo '$(EQUIV_HINTS)' | sed "s/%/$$unit/g"); \
-	    EQUIV_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" $(EQUIV) $$unit $$netlist $(EQUIV_DIR)/$$unit \
-	      $(RTL_LIST) $$hints >$(EQUIV_DIR)/$$unit.txt 2>&1 || status=1; \
+	    list=$(RTL_LIST); defines=; \
+	    if [ $$unit = $(PNR_TOP) ]; then \
+	      list=$(EQUIV_DIR)/$$unit.f; defines="$(GLS_DEFINES)"; $(call write_top_list,$$list); \
+	    fi; \
+	    EQUIV_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" EQUIV_DEFINES="$$defines" $(EQUIV) $$unit $$netlist \
+	      $(EQUIV_DIR)/$$unit $$list $$hints >$(EQUIV_DIR)/$$unit.txt 2>&1 || status=1; \
 	    cat $(EQUIV_DIR)/$$unit.txt; \
 	    grep -E '^equiv: (PASS|FAIL)' $(EQUIV_DIR)/$$unit.txt >>$(EQUIV_DIR)/summary.txt || \
 	      { echo "equiv: FAIL $$unit: no verdict" >>$(EQUIV_DIR)/summary.txt; status=1; }; \
@@ -192,9 +217,7 @@ gls:
 	@echo "gls: $(words $(GLS_TESTS)) tests on the RTL and on the netlist ($(GLS_DEFINES))"
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(GLS_DIR)
-	sed 's|^|$(TOP_DIR)/|' $(RTL_LIST) >$(GLS_DIR)/synth.f
-	echo $(TOP_DIR)/dv/gls/alp_gls_pkg.sv >>$(GLS_DIR)/synth.f
-	echo $(TOP_DIR)/dv/gls/alp_gls_top.sv >>$(GLS_DIR)/synth.f
+	$(call write_top_list,$(GLS_DIR)/synth.f)
 	@cd $(TOP_DIR) && for entry in $(GLS_TESTS); do \
 	  set -- $$(echo $$entry | tr ':' ' '); name=$$1; seed=$$2; shift 2; \
 	  echo "gls: $$name on the RTL through the wrapper"; \

@@ -1,8 +1,8 @@
 # Alappuzha-TLB unit layout settings
 
 # Unit and netlist
-# The caller names the unit (LAYOUT_UNIT) and its synthesis netlist
-# (LAYOUT_NETLIST). The flow's own synthesis only copies that netlist.
+# The caller names the unit or the small top (LAYOUT_UNIT) and its synthesis
+# netlist (LAYOUT_NETLIST). The flow's own synthesis only copies that netlist.
 LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
@@ -28,7 +28,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*DC*
 
 # RAM macros
-RAM_UNITS = alp_l2_slice alp_walk_sched
+# The small top holds the macros of its slice and walk scheduler.
+RAM_UNITS = alp_l2_slice alp_walk_sched alp_gls_top
 ifneq ($(filter $(LAYOUT_UNIT),$(RAM_UNITS)),)
   export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
   export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
