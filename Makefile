@@ -164,7 +164,7 @@ pnr:
 	    echo "pnr: $$unit ended after $$(($$(date +%s) - start)) s" | tee -a $$work/flow.log; \
 	    if [ $$unit = $(PNR_TOP) ] && [ -f $$results/6_final.odb ]; then \
 	      ( cd $$work && $$flow run RUN_SCRIPT=$(TOP_DIR)/syn/layout/unit_paths.tcl RUN_LOG_NAME_STEM=unit_paths ) \
-	        > $$work/unit_paths.log 2>&1 || \
+	        > $$work/unit_paths.log 2>&1 && grep '^unit paths: ' $$work/unit_paths.log || \
 	        { echo "pnr: $$unit paths between units not reported, see $$work/unit_paths.log"; status=1; }; \
 	    fi; \
 	  done; \

@@ -108,10 +108,16 @@ foreach {delay scene label} {max WC setup min BC hold} {
     lappend rows [concat $key $value]
   }
   puts $report "# $label at $scene: from to slack_ps startpoint endpoint"
+  set shown 0
   foreach row [lsort -real -index 2 $rows] {
     lassign $row from to slack first last
-    puts $report [format "%-6s %-14s %-14s %9s %s %s" $label $from $to \
+    set line [format "%-6s %-14s %-14s %9s %s %s" $label $from $to \
       [sta::format_time $slack 1] $first $last]
+    puts $report $line
+    if { $shown < 3 && $from ne "port" && $to ne "port" } {
+      puts "unit paths: $line"
+      incr shown
+    }
   }
   puts "unit paths: $label at $scene, [llength $rows] pairs of units"
 }
