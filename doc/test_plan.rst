@@ -1261,7 +1261,8 @@ neighbours. A unit passes when all of the following hold after routing:
 - setup slack at the slow corner (WC) and hold slack at the fast corner (BC)
   are zero or more, with the clock at 2,604 ps,
 - every port but the clock has both a minimum and a maximum delay in the
-  routed constraints.
+  routed constraints, each counted from the clock pin of the earliest or the
+  latest flop of the unit's own tree, as chosen after clock-tree synthesis.
 
 ``syn/layout/layout_report.py`` reads these figures from the flow's reports
 and logs. A missing report, a missing figure or a line that it cannot read

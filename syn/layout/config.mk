@@ -11,8 +11,14 @@ export DESIGN_NICKNAME = $(LAYOUT_UNIT)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
 export VERILOG_FILES = $(LAYOUT_NETLIST)
 export SDC_FILE = $(LAYOUT_DIR)/alp_layout.sdc
-export POST_CTS_TCL = $(LAYOUT_DIR)/hold_repair.tcl
+export POST_CTS_TCL = $(LAYOUT_DIR)/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
+
+# Timing repair after the clock tree
+# Leave the flow's own repair out of the clock tree step, which runs before
+# the post-CTS hook. The hook repairs setup and hold once the port budgets
+# count from the built tree.
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # Corners
 # The RAM macro has one timing view, so both corners read the same one.

@@ -45,6 +45,11 @@ set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
 puts $checks [format "core_area_um2 %.1f" $core_area]
 close $checks
 
+# Keep the insertion delays of the routed tree
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner > [file join $::env(REPORTS_DIR) 6_clock_latency_$corner.rpt]
+}
+
 # Keep the worst paths of each corner beside the figures
 set paths_file [file join $::env(REPORTS_DIR) 6_layout_paths.rpt]
 report_checks -path_delay max -scenes WC -group_path_count 5 -format end > $paths_file

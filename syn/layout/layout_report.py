@@ -21,8 +21,13 @@ WALL_TIME = re.compile(r"^pnr: (\S+) ended after (\d+) s$")
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;")
 PORT_DELAY = re.compile(
     r"^set_(input|output)_delay\s+-?[\d.]+\s+-clock \[get_clocks \{clk\}\]\s+-(min|max)\s+-add_delay\s+"
-    r"\[get_ports \{([^}]*)\}\]$"
+    r"(?:-reference_pin \[get_pins \{([^}]*)\}\]\s+)?\[get_ports \{([^}]*)\}\]$"
 )
+LATENCY = re.compile(r"^\s*(-?[\d.]+)\s+(-?[\d.]+)\s+latency$")
+BOUNDARY_SINK = re.compile(r"^(early|late)_sink (\S+) (-?[\d.]+)$")
+HOLD_BUFFERS = re.compile(r"\[INFO RSZ-0032\] Inserted (\d+) hold buffers\.")
+REPAIR_STAGES = ["4_1_cts.log", "5_1_grt.log"]
+CORNERS = ["WC", "BC"]
 CLOCK_PORT = "clk_i"
 
 
@@ -173,10 +178,53 @@ def port_bits(netlist, unit):
     return bits
 
 
-def check_port_delays(results, unit):
-    # Require a minimum and a maximum delay on every port but the clock
+def read_boundary(reports):
+    # Read the flop clock pins that the port budgets count from
+    text = read(reports / "4_boundary.rpt")
+    sinks = {}
+    for line in text.splitlines():
+        match = BOUNDARY_SINK.match(line.strip())
+        if not match:
+            raise ReportError(f"4_boundary.rpt line not understood: {line.strip()}")
+        sinks[match.group(1)] = match.group(2)
+    if set(sinks) != {"early", "late"}:
+        raise ReportError("4_boundary.rpt does not name both flop clock pins")
+    return sinks
+
+
+def read_insertion(reports, stage):
+    # Take the clock latency range of the rising edge at each corner
+    insertion = {}
+    for corner in CORNERS:
+        name = f"{stage}_clock_latency_{corner}.rpt"
+        ranges = [LATENCY.match(line.strip()) for line in read(reports / name).splitlines()]
+        ranges = [match for match in ranges if match]
+        if not ranges:
+            raise ReportError(f"{name} has no latency line")
+        insertion[corner] = (float(ranges[0].group(1)), float(ranges[0].group(2)))
+    return insertion
+
+
+def read_hold_buffers(logs):
+    # Add up the hold buffers of every repair after the clock tree
+    total = 0
+    for name in REPAIR_STAGES:
+        log = read(logs / name)
+        total += sum(int(count) for count in HOLD_BUFFERS.findall(log))
+    return total
+
+
+def check_port_delays(results, unit, sinks):
+    # Require a minimum and a maximum delay on every port but the clock, each
+    # counted from the flop clock pin that the post-CTS hook chose
     bits = port_bits(results / "6_final.v", unit)
     sdc = read(results / "6_final.sdc")
+    expected = {
+        ("input", "max"): sinks["late"],
+        ("input", "min"): sinks["early"],
+        ("output", "max"): sinks["early"],
+        ("output", "min"): sinks["late"],
+    }
     seen = {}
     for line in sdc.splitlines():
         if not line.startswith(("set_input_delay", "set_output_delay")):
@@ -184,7 +232,9 @@ def check_port_delays(results, unit):
         match = PORT_DELAY.match(line.strip())
         if not match:
             raise ReportError(f"6_final.sdc line not understood: {line.strip()}")
-        kind, bound, ports = match.groups()
+        kind, bound, reference, ports = match.groups()
+        if reference != expected[(kind, bound)]:
+            raise ReportError(f"6_final.sdc counts a {bound} {kind} delay from {reference or 'the ideal edge'}")
         for port in ports.split():
             seen.setdefault(port, set()).add((kind, bound))
     missing = []
@@ -212,7 +262,11 @@ def report_unit(unit_dir):
     worst_setup = read_worst_setup(reports)
     stage_time = read_run_time(logs)
     wall_time = read_wall_time(unit_dir, unit)
-    ports, missing = check_port_delays(results, unit)
+    sinks = read_boundary(reports)
+    tree = read_insertion(reports, 4)
+    routed_tree = read_insertion(reports, 6)
+    hold_buffers = read_hold_buffers(logs)
+    ports, missing = check_port_delays(results, unit, sinks)
 
     # Check the hook's figures against the flow's own
     lowest_setup = min(slack[("setup_wns_ps", "WC")], slack[("setup_wns_ps", "BC")])
@@ -242,8 +296,15 @@ def report_unit(unit_dir):
         "utilization": utilization,
         "stage_time": stage_time,
         "wall_time": wall_time,
+        "tree": tree,
+        "routed_tree": routed_tree,
+        "hold_buffers": hold_buffers,
         "failures": failures,
     }
+
+
+def span(insertion):
+    return f"{insertion[0]:.0f}-{insertion[1]:.0f}"
 
 
 def main():
@@ -254,7 +315,8 @@ def main():
 
     header = (
         f"{'unit':16} {'setup WC ps':>11} {'hold BC ps':>10} {'unrouted':>8} {'DRC':>5} "
-        f"{'core um2':>9} {'cells um2':>9} {'util %':>6} {'stages s':>8} {'wall s':>7}  verdict"
+        f"{'core um2':>9} {'cells um2':>9} {'util %':>6} {'stages s':>8} {'wall s':>7} {'hold bufs':>9} "
+        f"{'CTS BC ps':>11} {'CTS WC ps':>11} {'route BC ps':>11} {'route WC ps':>11}  verdict"
     )
     lines = [header]
     failed = 0
@@ -272,7 +334,9 @@ def main():
         lines.append(
             f"{row['unit']:16} {row['setup']:11.1f} {row['hold']:10.1f} {row['unrouted']:8d} "
             f"{row['violations']:5d} {row['core_area']:9.0f} {row['cell_area']:9.0f} "
-            f"{row['utilization']:6.0f} {row['stage_time']:8.0f} {row['wall_time']:7d}  {verdict}"
+            f"{row['utilization']:6.0f} {row['stage_time']:8.0f} {row['wall_time']:7d} {row['hold_buffers']:9d} "
+            f"{span(row['tree']['BC']):>11} {span(row['tree']['WC']):>11} "
+            f"{span(row['routed_tree']['BC']):>11} {span(row['routed_tree']['WC']):>11}  {verdict}"
         )
 
     table = "\n".join(lines)
