@@ -58,7 +58,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Crossbar size
 # The crossbar has about 40,000 port bits, so its pins rather than its cells
-# set its size. A core at 15% cell utilization has edges that hold them all.
+# set its size. At 15% cell utilization the pins took every track of the
+# edges and the router left a short between two pins on one edge, so the
+# core is sized at 14%, which leaves a few tracks spare.
 ifeq ($(LAYOUT_UNIT),alp_xbar)
-  export CORE_UTILIZATION = 15
+  export CORE_UTILIZATION = 14
 endif
