@@ -61,6 +61,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # set its size. At 15% cell utilization the pins took every track of the
 # edges and the router left a short between two pins on one edge, so the
 # core is sized at 14%, which leaves a few tracks spare.
+#
+# Most crossbar inputs reach a link flop through the port buffer alone, so
+# repair leaves tens of thousands of hold paths just above zero, and
+# extraction after routing took one of them 0.5 ps below it. Repair its hold
+# with 5 ps in hand.
 ifeq ($(LAYOUT_UNIT),alp_xbar)
   export CORE_UTILIZATION = 14
+  export HOLD_SLACK_MARGIN = 5
 endif
