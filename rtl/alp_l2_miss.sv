@@ -73,11 +73,11 @@ module alp_l2_miss
   logic last_alloc_q;
   slice_miss_id_t last_index_q;
 
+  // Parked ring, oldest at the head
   miss_req_t park_q[ParkEntries];
   park_index_t park_head_q;
   park_index_t park_tail_q;
   park_count_t park_count_q;
-  park_count_t retry_credit_q;
 
   logic walk_valid_q;
   slice_miss_id_t walk_index_q;
@@ -89,7 +89,7 @@ module alp_l2_miss
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_key
     assign key[entry] = key_of(req_q[entry].core, req_q[entry].vpn, req_q[entry].ctx);
-    assign class_bits[entry] = store_class_of(req_q[entry].ctx);
+    assign class_bits[entry] = alp_store_class(req_q[entry].ctx);
   end
 
   // Compare against open entries, a store only against store walks that serve it
@@ -97,7 +97,7 @@ module alp_l2_miss
     logic key_match;
     logic store_match;
     assign key_match = same_key(key[entry], s3_key_i, shared_ids_i);
-    assign store_match = store_q[entry] && store_walk_serves(class_bits[entry], s3_class_i);
+    assign store_match = store_q[entry] && alp_store_walk_serves(class_bits[entry], s3_class_i);
     assign s3_match_o[entry] = valid_q[entry] && open_q[entry] && key_match &&
         (!s3_store_i || store_match);
   end
@@ -129,7 +129,7 @@ module alp_l2_miss
   park_count_t reserved;
 
   assign reserved  = park_count_q + retries_in_flight_i;
-  assign can_alloc = free_found && (s4_retry_i || 32'(free_count) > 32'(reserved));
+  assign can_alloc = free_found && (s4_retry_i || reserved == '0);
 
   always_comb begin
     merge = 1'b0;
@@ -260,25 +260,20 @@ module alp_l2_miss
     end
   end
 
-  // Retry parked misses, oldest first
+  // Retry the head only while an entry is free for it, so that a retry never parks again. A
+  // new miss takes no entry while a miss is parked or retried, which keeps entries in pop order.
   logic park_retry;
-  assign park_retry = park_count_q != '0 &&
-      (retry_credit_q != '0 || 32'(free_count) > 32'(retries_in_flight_i));
+  assign park_retry = park_count_q != '0 && 32'(free_count) > 32'(retries_in_flight_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      park_head_q <= '0;
-      park_tail_q <= '0;
+      park_head_q  <= '0;
+      park_tail_q  <= '0;
       park_count_q <= '0;
-      retry_credit_q <= '0;
     end else begin
-      park_count_t next_count;
-      next_count = park_count_q + park_count_t'(park) - park_count_t'(park_pop_i);
       if (park) park_tail_q <= park_tail_q + 1'b1;
       if (park_pop_i) park_head_q <= park_head_q + 1'b1;
-      park_count_q <= next_count;
-      if (alloc || free_i) retry_credit_q <= next_count;
-      else if (park_pop_i && retry_credit_q != '0) retry_credit_q <= retry_credit_q - 1'b1;
+      park_count_q <= park_count_q + park_count_t'(park) - park_count_t'(park_pop_i);
     end
   end
 
@@ -328,8 +323,8 @@ module alp_l2_miss
       logic same;
       assign both_open = valid_q[first] && open_q[first] && valid_q[second] && open_q[second];
       assign same_page = same_key(key[first], key[second], shared_ids_i);
-      assign first_serves = store_walk_serves(class_bits[first], class_bits[second]);
-      assign second_serves = store_walk_serves(class_bits[second], class_bits[first]);
+      assign first_serves = alp_store_walk_serves(class_bits[first], class_bits[second]);
+      assign second_serves = alp_store_walk_serves(class_bits[second], class_bits[first]);
       assign same = same_page && store_q[first] == store_q[second] &&
           (!store_q[first] || (first_serves && second_serves));
 
@@ -344,8 +339,10 @@ module alp_l2_miss
 
   logic merge_store;
   logic merge_serves;
-  assign merge_store  = merge && access_writes(s4_req_i.access);
-  assign merge_serves = store_walk_serves(class_bits[merge_index], store_class_of(s4_req_i.ctx));
+  assign merge_store = merge && access_writes(s4_req_i.access);
+  assign merge_serves = alp_store_walk_serves(
+      class_bits[merge_index], alp_store_class(s4_req_i.ctx)
+  );
 
   alp_l2_miss_merge_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -366,6 +363,14 @@ module alp_l2_miss
   alp_l2_miss_rewalk_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rewalk_i |-> valid_q[rewalk_index_i] && open_q[rewalk_index_i] && !pending_q[rewalk_index_i]);
+
+  // Every retry finds its entry held, so it merges or allocates
+  alp_l2_miss_retry_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(free_count) >= 32'(retries_in_flight_i));
+
+  alp_l2_miss_retry_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_i && s4_retry_i |-> !park);
 
   alp_l2_miss_park_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
