@@ -63,10 +63,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # core is sized at 14%, which leaves a few tracks spare.
 #
 # Most crossbar inputs reach a link flop through the port buffer alone, so
-# repair leaves tens of thousands of hold paths just above zero, and
-# extraction after routing took one of them 0.5 ps below it. Repair its hold
-# with 5 ps in hand.
+# repair leaves tens of thousands of hold paths just above zero. Extraction
+# after routing moved the skew between the chosen early flop and a link flop
+# by up to 5.4 ps from the estimate that repair works on, so repair the
+# crossbar's hold with 10 ps in hand.
 ifeq ($(LAYOUT_UNIT),alp_xbar)
   export CORE_UTILIZATION = 14
-  export HOLD_SLACK_MARGIN = 5
+  export HOLD_SLACK_MARGIN = 10
 endif
