@@ -61,13 +61,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # set its size. At 15% cell utilization the pins took every track of the
 # edges and the router left a short between two pins on one edge, so the
 # core is sized at 14%, which leaves a few tracks spare.
-#
-# Most crossbar inputs reach a link flop through the port buffer alone, so
-# repair leaves tens of thousands of hold paths just above zero. Extraction
-# after routing moved the skew between the chosen early flop and a link flop
-# by up to 5.4 ps from the estimate that repair works on, so repair the
-# crossbar's hold with 10 ps in hand.
 ifeq ($(LAYOUT_UNIT),alp_xbar)
   export CORE_UTILIZATION = 14
-  export HOLD_SLACK_MARGIN = 10
 endif
+
+# Hold margin
+# Repair works on estimated parasitics and leaves many hold paths just above
+# zero. Extraction after routing moved such paths by up to 5.4 ps (a crossbar
+# input and a slice output ended 0.4 and 0.5 ps below zero), so hold is
+# repaired with 10 ps in hand.
+export HOLD_SLACK_MARGIN = 10
