@@ -1049,8 +1049,10 @@ Budgets
 -------
 
 Measured figures come from the named test in ``make test``, at the seed of its
-list entry, and the clock from ``make synth``. Layout has not been run, so the
-clock figure is the synthesis tool's own estimate of the layout.
+list entry, and the clock from ``make synth`` and from ``make pnr``, which lays
+out each unit alone. In layout a unit's port budgets count from the clock pins
+of its own earliest and latest flops, widened by a 25 ps skew allowance that
+the top-level clock tree must meet between neighbouring units.
 
 .. list-table::
    :header-rows: 1
@@ -1068,8 +1070,8 @@ clock figure is the synthesis tool's own estimate of the layout.
        cells, 383,328 flops of which 327,978 clock-gated, 268,926 um2,
        33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
        full size (``make synth``). In layout unit by unit (``make pnr``)
-       eight of the nine units meet setup and hold, and the crossbar
-       misses hold at the fast corner
+       all nine units meet setup at the slow corner and hold at the fast
+       corner
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
