@@ -59,6 +59,9 @@ test or run that covers the case, or says that none exists yet.
        started, followed through eight later operations).
        The channel and epoch rules that these proofs assume are proved on
        the shootdown controller (``shootdown-channel``).
+       ``core_front-bound_inv`` and ``core_front-matched_inv`` show that the
+       waiters of a refused fill are still answered, within a bound counted
+       from the last cycle with an operation on the channel.
    * - R3
      - A guest store hits an entry whose VS-stage check passes and whose
        G-stage W is 0. The slice answers the resulting miss from its array
@@ -227,7 +230,13 @@ test or run that covers the case, or says that none exists yet.
        the same VMID). The proofs ``walk_bound-progress_inv`` and
        ``walk_bound-latency_inv`` show the walker's side of the hold: once no
        further operation arrives, every walk pushes its result within a
-       bound of the last acknowledgment.
+       bound of the last acknowledgment. ``core_front-bound_inv`` shows the
+       same for every lookup of a core, counted from the last cycle with an
+       operation on the channel. Operations that only delay a walk never
+       raise the flag. For those the step grant bounds the wait of every
+       ready walk (``walk_grant_ops`` streams fences at the highest rate that
+       mark no walk or restart the oldest one, and ``walk_bound-grant_inv``
+       proves the bound in every cycle).
    * - S6
      - With Svadu, a store to a copy-on-write page (W = 0, D = 0) sets D in
        the PTE before its own permission check fails.
@@ -237,7 +246,8 @@ test or run that covers the case, or says that none exists yet.
        starts its own store walk.
      - ``walk_ad`` (stores to a read-only and to a supervisor page leave D
        clear and issue no AtomicCompare), ``sys_s6_cow_store``. The proof
-       ``walk_store-dirty`` (unbounded) shows that every store walk result
+       ``walk_store-dirty`` (unbounded, and ``walk_store-dirty_inv`` with
+       walks restarted by invalidations) shows that every store walk result
        faults, refuses the store or has D set in every stage it uses, and
        ``core_front-bound`` and ``core_front-matched`` show that the refused
        store is answered within the bound, for stores of any privilege and

@@ -807,7 +807,8 @@ set in every stage that the miss's regime uses, checked with the privilege,
 SUM and VS-stage SUM that the miss carries. A store that the leaf refuses
 therefore gets a clean fill and is answered with a page fault, and its
 answer is inside the bound. Other fills may have D clear. Invalidations are
-off, because a refused fill repeats the miss.
+off, because a refused fill repeats the miss. The tasks with invalidations
+on are described under "Bound with invalidations on" below.
 
 Every lookup has a free privilege, SUM and VS-stage SUM, stores included.
 A store that waits on a miss entry of another store is answered from that
@@ -1010,6 +1011,170 @@ fault, and two store miss entries of one page, one of which was opened by
 a store that the other's walk does not serve (steps 6 to 11). With four waiting entries and four
 copies per TLB a fill is not held back in practice, because a waiter alone
 on its port is replayed at once.
+
+Bound with invalidations on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With invalidations on, an operation can refuse the fill of a miss at the
+receipt check, which sends its waiters back to park and their miss out again,
+and it can mark a fill copy stale, so that the replay misses again. Because an
+operation may do this in every round, ``core_front-bound_inv`` and
+``core_front-matched_inv`` count from the later of the acceptance and the
+last cycle in which an operation was on the channel. Every operation resets
+the count, whether it overlaps the lookup or not. The property is
+``rsp_after_inv`` in ``formal/alp_core_front_inv_props.sv``: the watched
+lookup is answered within ``QuietBound`` cycles of that cycle.
+
+The harness is the one of the bound above with the parameter
+``Invalidations`` set. Operations arrive on the channel under its rules:
+one at a time, held until the L1 has acknowledged it, numbered one past the
+epoch counter, which steps in the cycle the operation leaves. Their kind,
+address, ASID, VMID and host-physical range are free, so an operation may
+cover any CAM entry, fill or fill copy. Every ghost count of the phases
+(link, owed fill, miss entry, held fill, park and candidate) starts again
+while an operation is on the channel, so the slice's ``P`` and ``F`` are
+also counted from the later of the pop and that cycle, in the way that
+``slice-link_inv`` and ``slice-bound_inv`` count them. The slice side adds
+one rule:
+
+* A fill loaded while no operation is on the channel that names a miss
+  entry allocated since the last operation left the channel carries the
+  epoch counter. Any other fill carries any epoch, so the receipt check may
+  refuse it.
+
+No proof on the slice side shows this rule. The slice stamps a walk result
+with its applied epoch at its check, refreshes the stamp at every
+acknowledgment of an operation that does not cover the result, and stamps a
+hit with the applied epoch, which is where the rule comes from (read from
+the RTL).
+
+The proof rests on two facts. Every miss entry that was allocated before the
+channel went quiet is filled within ``E`` cycles of that cycle, whether its
+fill is refused or not, and a refused fill names only such entries. A copy
+is marked stale only while an operation is applied, and a waiter that holds
+a stale copy is replayed within ``W`` - 1 cycles. From ``E`` + 2 cycles after
+the last operation on, every fill is therefore accepted and no waiter holds
+a stale copy, and every lookup then in flight is answered within the
+``ResponseBound`` of the proof without invalidations. Hence
+
+``QuietBound`` = ``E`` + 2 + ``ResponseBound``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 12 38
+
+   * - Task
+     - ``P``
+     - ``F``
+     - ``E``
+     - ``QuietBound``
+   * - ``core_front-bound_inv``
+     - 1
+     - 8
+     - 73
+     - 977 cycles
+   * - ``core_front-matched_inv``
+     - 16
+     - 84
+     - 694
+     - 9,050 cycles
+
+``core_front-matched_inv`` takes ``F`` = 84, the fill bound of
+``slice-bound_inv`` counted from the later of the pop and the completion of
+the last operation (derived, see "Bounds under invalidations").
+
+Both are k-inductions of depth 2 (smtbmc with Bitwuzla).
+``core_front-bound_inv`` took 84 s of CPU time and 113 s of wall time, and
+``core_front-matched_inv`` 101 s of CPU time and 145 s of wall time, each
+with one other proof beside it on a shared machine at a load average of 15
+to 30. The bound of the
+proof above (``rsp_in_time``) is removed from these tasks, because it does
+not hold while operations keep arriving. The other invariants are proved
+again, with these changes and additions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_inv_timing``
+     - the L1's record of the operation on the channel (first cycle, second
+       cycle, sweep group, acknowledgment) follows the cycles since the
+       operation started, and no operation leaves before it is acknowledged
+   * - ``helper_inv_history``
+     - the valid history entries are contiguous from the newest, one epoch
+       apart, and the newest is numbered by the epoch counter once its
+       operation has left the channel, so a fill that carries the counter
+       passes the receipt check while the channel is quiet
+   * - ``helper_old_entry``
+     - a busy miss entry allocated before the channel went quiet has counted
+       exactly the quiet cycles
+   * - ``helper_fresh_fill``
+     - while the channel is quiet, a fill in the buffer that names an entry
+       allocated since it went quiet carries the epoch counter
+   * - ``helper_fill_late``
+     - a waiter of a refused fill (``WAIT_FILL`` without the registered
+       acceptance) occurs only up to ``E`` + 1 quiet cycles
+   * - ``helper_stale_copy``, ``helper_stale_pipe``
+     - a waiter that holds a stale copy has waited in ``WAIT_COPY`` or
+       ``WAIT_FILL`` since before the channel went quiet, or replays within
+       ``W`` cycles of that
+   * - ``helper_unready_holder``, ``helper_unready_start``
+     - while the fill copies of a TLB have been all in use, a waiter of that
+       TLB holds one in ``WAIT_COPY`` or ``WAIT_PIPE``, except in the cycle
+       after the waiters of a refused fill released them, and copies that
+       were free in the cycle before become all in use only when that cycle
+       took a fill
+   * - ``helper_quiet_age``, ``helper_quiet_left``
+     - the watched count never exceeds the quiet cycles, and the count plus
+       the time left is below ``QuietBound``. Up to ``E`` + 2 quiet cycles
+       the time left is the rest of that time plus ``ResponseBound`` - 1, and
+       after it the sum over the phases of the proof above.
+
+``helper_epoch_idle`` is left out, a waiter in ``WAIT_FILL`` no longer needs
+an accepted fill, and the fill in the buffer may carry any epoch.
+
+The cover task ``core_front-reach_inv`` (Yices, 12 steps, ``P`` = 4) reaches a
+watched lookup answered after an operation (step 6) and a refused fill
+(step 8), besides the cases of ``core_front-reach``. A replay that reads a
+stale copy needs three waiters of one port on one fill and an operation
+applied while the last of them waits. A cover of it found no trace up to
+step 14, and step 15 was not decided within 20 minutes, so it is not part
+of the task. That case is exercised only in simulation, where
+``formal_sva_front_inv_fence`` meets one stale replay and 14 refused fills
+over its eight cores (seed 1).
+
+Each task was seen to fail on a fault put into a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - Fault
+     - Task
+     - Result
+   * - the L1 receipt check also refuses a fill as new as an overlapping
+       operation in its history, so a fill that carries the epoch counter is
+       refused again after the last operation
+     - ``core_front-bound_inv``
+     - the induction fails at ``helper_fill_late``
+   * - a waiter of a refused fill goes to ``WAIT_MISS`` on its freed miss
+       entry instead of back to ``WAIT_PARK``
+     - ``core_front-matched_inv``
+     - the induction fails at ``helper_wait_miss``
+   * - a fill waits for a free copy in the DTLB even when it names only
+       ITLB misses
+     - ``core_front-link``
+     - the induction fails at ``helper_blocked``
+   * - the receipt check fault of the first row
+     - ``core_front-link_inv``
+     - the induction fails at ``helper_fill_late``
+
+With the first fault the simulation form also fails, in
+``formal_sva_front_inv_r2``, where lookups after a local fence are never
+answered. ``formal_sva_front_inv_fence`` stops on the testbench's own
+watchdog first, because its fences keep restarting the count.
 
 Memory port responses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1226,6 +1391,12 @@ These helper invariants are proved with it:
    * - ``helper_refusal``
      - a request is refused only while every busy context took its walk
        before the refusal began, and never in the cycle after reset
+   * - ``helper_grant_split``
+     - (``walk_bound-grant_inv`` only) the wait of a ready context is its
+       lost grants plus its cycles without credits plus its operation
+       cycles, the operation cycles are at most four for each of the
+       others plus the current operation's run, which matches the drain
+       registers, and the scheduler's lost-grant count matches
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1263,9 +1434,10 @@ An invalidation marks every busy walk that it may touch. A marked walk
 restarts from the root when its step leaves P3 or its outstanding access
 returns, and the data of that access is dropped. While the operation is
 applied, from its first cycle to its acknowledgment, the scheduler grants
-no step and takes no walk into a context. A walk can therefore be delayed
-without limit by a stream of operations, and each one that marks it costs
-a whole walk.
+no step and takes no walk into a context. Each operation that marks a walk
+costs it the whole walk, so a stream of such operations can delay it
+without limit. A walk that the operations do not mark loses only step
+grants, whose wait is bounded (see "Grant wait under operations").
 
 The tasks ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` run
 the same property module with the invalidation channel free under the
@@ -1349,8 +1521,77 @@ one cycle in which the other context takes the grant. The memory queue
 cannot, because a context that is ready to step has no access queued. For
 the result queue the proof shows it, but the reason was not worked out by
 hand. With the bound set to 0 the base case fails, so the task can fail.
-Counted in every cycle, the wait is not bounded, because of the operations
-(see "Not covered by the response and walk proofs").
+
+Grant wait under operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation holds the step grant for four cycles, from its first cycle to
+its acknowledgment, and under the channel rules the next one may start after
+a single free cycle. Age order alone then let an older context that was
+ready again by every free cycle take all of them, so a younger context could
+wait without limit. The walk's starving flag does not end this, because
+operations that mark no walk never raise it. On a scratch copy of the
+scheduler with age order alone, ``walk_grant_ops`` left a context waiting
+309 cycles (61 lost grants) under 100 fences that marked no walk, with the
+flag low throughout. Fences that restarted the oldest walk raised the flag
+after four restarts. With the hold of the shootdown controller modelled in
+a variant of the test, the younger walks then went through (longest wait 20
+cycles), and without it they were not granted at all. The scheduler now
+makes a context overdue once it has lost ``NumWalkers`` - 1 grants, and only
+overdue contexts compete while one is (see the microarchitecture document,
+"Step pipeline").
+
+``walk_bound-grant_inv`` counts the grant wait in every cycle, operation
+cycles included (``ALP_WALK_PROOF_EVERY_CYCLE``), with the invalidation
+channel free under the channel rules, so operations arrive at the highest
+rate and may mark either context or none. It proves two properties without
+depth limit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Statement
+   * - ``grant_in_bound``
+     - a context that is ready to step waits at most 9 cycles for its grant,
+       counted in every cycle
+   * - ``lost_in_bound``
+     - while it waits, a context loses at most 2 x (``NumWalkers`` - 1)
+       grants to other contexts (2 at the proof size)
+
+The result and memory-request ports are always ready in this task. The
+time budgets of the other walk bounds are left out as in
+``walk_bound-stall_inv``, and ``result_once`` and ``accesses_in_bound``
+are proved with it. The induction has depth 12 and one more invariant,
+``helper_grant_split``. It splits the wait of every ready context into the
+grants it lost, the cycles without step credits outside an operation and the
+operation cycles, and it ties the operation cycles to the drain registers of
+the invalidation logic. Each lost or blocked cycle then follows at most four
+operation cycles, and the wait of a ready context is at most five cycles for
+each one plus four. The same invariant ties the scheduler's own count of
+lost grants (``passes_q``) to the count of the property module. With two
+contexts a context loses at most one grant (by reasoning, because the other
+context can only become overdue by losing a grant to it), and with the ports
+ready a
+ready context always has its step credits, so the wait is 4 + 1 + 4 cycles.
+The same induction with ports that stall for up to two cycles, with the
+further invariant that a ready context then never lacks step credits, fails
+on ``helper_grant_split`` (base case passed), so with stalled ports the
+9-cycle bound is proved by BMC to 20 cycles only (``walk_sched-safety``).
+The same task with its depth raised to 28 found no failure up to step 23
+and then reached its 3,000-second limit in step 24, so it did not pass.
+
+The figure for ``W`` contexts follows by reasoning and is checked in
+simulation. A context that has lost ``W`` - 1 grants is overdue, and while
+it is, no other context can be granted twice, because that one would have
+to lose ``W`` - 1 grants in between to other overdue contexts, one of which
+would then win twice within a shorter span. A context therefore loses at
+most 2 x (``W`` - 1) grants, and with the step credits available it waits
+at most 5 x 2 x (``W`` - 1) + 4 cycles, which is 154 cycles at the default
+sixteen contexts. The walk unit testbench checks both figures for every
+wait in every walk test, counting the cycles without credits as a further
+five cycles each.
 
 Environment
 ~~~~~~~~~~~
@@ -1432,6 +1673,12 @@ Results
      - unbounded
      - 221 s
      - 272 s
+   * - ``walk_bound-grant_inv`` (``N`` = 2, operations at the highest
+       rate, wait counted in every cycle, k = 12)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 187 s
+     - 291 s
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average of 20 to 30. Earlier runs of the first two,
@@ -1470,6 +1717,11 @@ a scratch copy of the RTL:
        on ``accesses_in_bound`` and ``helper_access_budget``. The former
        BMC setting of ``walk_sched-sv39x4`` (abc ``bmc3``, narrowed
        requests, no helpers) fails ``context_in_time`` itself at step 61
+   * - age order alone for the step grant (overdue contexts not preferred)
+     - ``walk_bound-grant_inv`` fails in the induction on
+       ``grant_in_bound`` and ``helper_segment_budget`` (its base case, 12
+       cycles from reset, passes), and ``walk_sched-safety`` fails
+       ``step_in_time`` at step 16
    * - the result-queue credit check counts the queue as two entries deep
      - ``walk_bound-stall_inv`` fails in the induction on
        ``grant_in_bound`` and ``helper_segment_budget`` (its base case, 12
@@ -1613,6 +1865,20 @@ run alone on a shared machine at a load average near 15. ``walk_store-reach``
 runs the same harness by BMC to 16 cycles. It passes on the design in 414 s
 of CPU time and is not part of ``make formal`` because of that time.
 
+``walk_store-dirty_inv`` runs the same proof with invalidations on, in the
+environment of ``walk_bound-progress_inv`` (see "Walks under
+invalidations"): operations on the channel mark the walks that they may
+touch, and a marked walk restarts from the root with its request. The walk
+bound ``result_in_bound`` is removed from this task, as in
+``walk_bound-progress_inv``, because it does not hold while operations keep
+arriving, and the other helper invariants are proved again. It is a
+k-induction of depth 3 (smtbmc with Bitwuzla) and took 53 s of CPU time and
+85 s of wall time beside one other proof at a load average near 20. With a scratch copy of the RTL
+in which a walk marked as its step leaves P3 restarts with its store flag
+cleared, ``walk_store-dirty_inv`` fails in the induction at
+``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
+copy, because without invalidations no walk restarts.
+
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
 after the leaf decode). ``walk_store-dirty`` then fails in the induction at
@@ -1637,11 +1903,15 @@ The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
 entries and two superpage entries. It follows a watched pair of misses (any
 cores, any L1 miss entries, different from each other). Each request-link
 buffer holds one miss, and an L1 sends a miss entry again only after its
-fill. The walk side takes a walk request within two cycles, answers it once,
-within two cycles, with a result for the page and context that was walked,
-with D set in both stages and with any size, permissions, fault and low
-physical page bits. The fill links are always ready, shared IDs are on or
-off for the whole run, and invalidations are off. In ``slice-dirty`` the D
+fill. The walk side takes a walk request within two cycles and answers it
+once, with a result for the page and context that was walked, with D set in
+both stages and with any size, permissions, fault and low physical page
+bits. It presents the result within ``W`` + 2 cycles of taking the request,
+or later only while its result port holds another result that the slice has
+not taken (``WalkLatency``, ``W`` = 2 unless a task sets it). The fill links
+are always ready unless a task sets ``FillStall`` (``S``), and then each
+link takes an offered fill within ``S`` cycles. Shared IDs are on or off for
+the whole run, and invalidations are off. In ``slice-dirty`` the D
 bits and the store fault of a result are free as well, except that a result
 of a store walk must fault, carry a store fault, refuse the store, or have
 D set in every stage that its regime uses.
@@ -1689,7 +1959,7 @@ not drawn.
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
-     - k-induction (Bitwuzla), k = 17, unbounded, 250 to 280 s
+     - k-induction (Bitwuzla), k = 17, unbounded, 95 s
    * - ``slice-park``
      - The invariants and order of the parked queue below. The head is
        popped within 52 cycles, a parked miss is never passed by a miss
@@ -1711,32 +1981,42 @@ not drawn.
    * - ``slice-link_inv``
      - ``slice-link`` with invalidations on, counted while no miss is parked
        or being retried and no operation is on the channel.
-     - k-induction (Bitwuzla), k = 17. As one task it fails: the inductive
-       step passes in 532 s, but the base case does not get past step 14
-       within the limit of 900 s. ``slice-link_inv_base`` checks the base
-       case to 17 cycles by BMC (ABC ``bmc3``) in 286 to 373 s, so the two
-       runs together complete the induction. ABC ``pdr`` did not finish
-       within 900 s. ``make formal`` runs ``slice-link_inv`` as an open
-       proof, which reports its result without failing the target.
+     - k-induction (Bitwuzla), k = 17, unbounded, 118 s
+   * - ``slice-bound_stall``
+     - The three bounds of ``slice-bound`` with fill links that hold an
+       offered fill for up to 6 cycles (see "Stalled fill links and walk
+       time").
+     - k-induction (Bitwuzla), unbounded, 113 s
+   * - ``slice-bound_walk2``, ``slice-bound_walk15``
+     - The same with a walk side that presents its result within the walk
+       bound of 2,279 or 3,813 cycles plus two.
+     - k-induction (Bitwuzla), unbounded, 168 s and 148 s
+   * - ``slice-link_stall``
+     - ``slice-link`` with fill links that hold an offered fill for up to 6
+       cycles. The miss is popped within 34 cycles.
+     - k-induction (Bitwuzla), k = 35, unbounded, 442 to 810 s
 
-All slice tasks were run again on the current design with two of them in
-parallel, at a load average of about 30 on eight cores. The new tasks took
-the times in the table. The older ones took 108 s (``slice-safety``), 103 s
-(``slice-merge``), 198 s (``slice-bound``), 212 s (``slice-dirty``) and
-607 s (``slice-link``, 452 s of processor time), so ``slice-link`` is above
-the five minutes that a proof of ``make formal`` should take.
-
-With the parked queue in its present form the slice tasks were run again,
-two at a time on a machine shared with other work, and passed in 109 s
-(``slice-safety``), 155 s (``slice-merge``), 210 s (``slice-bound``), 74 s
-(``slice-dirty``), 841 s (``slice-link``), 86 to 220 s (``slice-park``), 54 s
-(``slice-merge_inv``), 97 s (``slice-bound_inv``) and 300 s
-(``slice-link_inv_base``). ``slice-link_inv``, ``slice-whole`` and
-``slice-reach`` were not run again.
+All slice tasks of ``make formal`` were run again on the present design,
+with the parked queue in its present form, two at a time at a load average
+of 13 to 24 on eight cores. Their wall times were 52 s (``slice-safety``),
+46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``), 39 s
+(``slice-link``), 131 s (``slice-park``), 64 s (``slice-merge_inv``), 74 s
+(``slice-bound_inv``), 73 s (``slice-link_inv``), 114 s
+(``slice-bound_stall``), 71 s (``slice-bound_walk2``), 68 s
+(``slice-bound_walk15``) and 442 s (``slice-link_stall``). The times in the
+table above were taken at higher loads. ``slice-whole`` and the cover tasks
+were not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
 ``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
-k = 9, because their wait counters have no helper invariant. The induction rests
+k = 9, because their wait counters have no helper invariant. The two link
+tasks leave out the invariants of the watched misses and the unparked-miss
+bounds, which the pop bound does not need. With them the base case of
+``slice-link_inv`` did not reach 17 cycles within 900 s, neither with
+Bitwuzla (step 14, while the inductive step passed in 532 s) nor with Yices
+(step 15, with the inductive step unfinished), and ABC ``pdr`` did not
+finish either. Without them the model is smaller, and both link tasks end
+within about two minutes. The induction rests
 on helper invariants that place each watched miss in exactly one of the
 stages, the parked queue, the waiter masks of the valid entries (less the
 cores that the walk fill has already answered) and the fill queues while it
@@ -1788,7 +2068,8 @@ can fail:
    * - lookups of core 1 wait while miss entry 0 is valid, with the link
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
-       passes the same check to 13 cycles
+       passes the same check to 13 cycles. With the bound of 16 cycles,
+       ``slice-link`` fails in the induction at ``link_pop_in_time``.
    * - a parked miss is retried only when no link offers a lookup
      - ``slice-park`` fails in the induction at ``retry_pop_in_time``
    * - a new miss allocates while more entries are free than misses are
@@ -1813,6 +2094,13 @@ can fail:
        and ``helper_entry_open``
    * - lookups of core 1 wait while the slice history holds an operation
      - ``slice-link_inv`` fails in the induction at ``link_pop_in_time``
+   * - the walk fill places its answer in the fill queue only in a cycle in
+       which the fill link is ready
+     - ``slice-bound_stall``, ``slice-bound_walk2``,
+       ``slice-bound_walk15`` and ``slice-link_stall`` fail in the
+       induction at ``hold_steps_in_time`` (the base cases of the first
+       three, 4 cycles deep, pass). With links that are always ready the
+       fault has no effect.
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -1912,6 +2200,116 @@ carries the epoch counter in the walk register, at the walk side, in the
 result register and in the walk fill, and that a dropped result recorded
 for an entry still covers the entry's page.
 
+Stalled fill links and walk time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bounds of ``slice-bound`` grow with the time that the walk side takes to
+answer and with stalls on the fill links. The harness takes both as
+parameters (``W`` and ``S`` in "Slice fills"), and the bounds and the helper
+invariants that carry them are written as functions of the two:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Bound
+     - Cycles
+     - Where the terms come from
+   * - walk fill holds a result (``hold_in_time``)
+     - 12 + 3 x ``S``
+     - the walk fill places its answer only in an empty fill queue, and a
+       queue of three fills drains in 3 x (``S`` + 1) cycles
+   * - miss entry, allocation to free (``entry_in_time``)
+     - 38 + ``W`` + 6 x ``S``
+     - the walk, the wait for the walk fill while it holds the other
+       entry's result, and the entry's own hold
+   * - miss that is never parked, pop to fill (``unparked_fill_in_time``)
+     - 42 + ``W`` + 7 x ``S``
+     - three cycles to S4, the entry bound, and up to ``S`` cycles for the
+       link to take the fill
+
+At ``W`` = 2 and ``S`` = 0 these are the 12, 40 and 44 cycles of
+``slice-bound``. The helper invariants that change count the cycles left
+before a queued fill leaves as ``S`` + 1 for each fill ahead of it and its
+own, less the cycles for which the link has already held the head back.
+This applies to the drain of a core's queue while the walk fill waits to
+send to it, and to the place of a watched hit in its queue. The step bounds
+of a miss entry grow by ``W``. A k-induction proves a bound only at the
+parameters it runs with, so the formulas are proved at the points below and
+not for other values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 26 12 24
+
+   * - Task
+     - ``S``
+     - ``W``
+     - Hold, entry and fill bounds
+     - Depth
+     - Time
+   * - ``slice-bound``
+     - 0
+     - 2
+     - 12, 40, 44
+     - k = 4
+     - see "Slice fills"
+   * - ``slice-bound_stall``
+     - 6
+     - 2
+     - 30, 76, 86
+     - k = 4
+     - 113 s
+   * - ``slice-bound_walk2``
+     - 6
+     - 2,279
+     - 30, 2,353, 2,363
+     - k = 4
+     - 168 s
+   * - ``slice-bound_walk15``
+     - 6
+     - 3,813
+     - 30, 3,887, 3,897
+     - k = 4
+     - 148 s
+
+The times are wall times with one other proof beside each, at a load
+average of 35 to 43 on eight cores. The cover task ``slice-stall_reach``
+(``S`` = 6, Yices, 24 cycles, 53 s, not part of ``make formal``) reaches a
+watched miss whose fill the link took after holding it back for all six
+cycles, at step 19, so the stall rule leaves such runs in the proofs.
+
+The slice bound counts every cycle from the pop, and the front-end harness
+counts only the cycles in which its fill buffer can take a fill. The
+``F``-th of those cycles is never earlier than the ``F``-th cycle after the
+pop, so the figures above can serve as the front end's ``F`` as they are.
+The slice's fill-link ready is the credit of the link buffer at the
+core, which comes back in the cycle after the front end takes a fill. The
+front-end proofs hold a fill in the buffer for at most ``B`` = 5 cycles with
+four waiting entries, so ``S`` = ``B`` + 1 = 6 covers the link. This last
+step is reasoning. Neither harness contains the link buffer.
+
+``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
+scheduler pushes the result of a request within 2,279 cycles of taking it at
+``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
+``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
+side are not discharged by them. The tag engine lies between the push and
+the slice's result port, and its time is not proved, so the two cycles in
+``W`` + 2 cover it only if it takes no longer. The slice harness takes a walk
+request within two cycles, while ``refusal_in_bound`` allows a refusal of up
+to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
+assume a result port that is always ready, and the slice takes one result at
+a time.
+
+A stalled link keeps its fill queue full, and a full queue holds the
+lookups of its core in S1, so the pop bound of a request link grows by the
+drain of a full queue to 16 + 3 x ``S`` cycles. ``slice-link_stall`` proves
+it at ``S`` = 6 (34 cycles), which is not shown to be the least bound. The
+link wait counter has no helper invariant, so the task runs to a depth
+above the bound (k = 35). Its base case takes most of its 442 to 810 s, so
+``make formal`` starts it first. At ``S`` = 6 the inductive step fails with
+a bound of 16 cycles at k = 17 and with 34 cycles at k = 20.
+
 Chain from a lookup to its answer
 ---------------------------------
 
@@ -1941,30 +2339,53 @@ discharges it, or says that none does.
        5,474 at ``P`` = 16 and ``F`` = 44).
      - ``core_front-bound``, ``core_front-matched``, without bound
      - steps 3 to 6, invalidations off
+   * - 2a
+     - With invalidations on, every accepted lookup is answered within
+       ``QuietBound`` = ``E`` + 2 + ``ResponseBound`` cycles of the later of
+       its acceptance and the last cycle in which an operation was on the
+       channel (977 cycles at ``P`` = 1 and ``F`` = 8, 9,050 at ``P`` = 16 and
+       ``F`` = 84).
+     - ``core_front-bound_inv``, ``core_front-matched_inv``, without bound
+     - as step 2, with ``P`` and ``F`` counted from that cycle as well
+       (``slice-link_inv`` and ``slice-bound_inv``), and the fill epoch rule
+       of "Bound with invalidations on", which no proof discharges
    * - 3
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
-       always ready. ``slice-park`` proves that a parked miss offered for a
-       retry is popped within 8 cycles, but while a miss is parked nothing
-       bounds the pop. With invalidations on, the same form counted only
-       while no operation is on the channel holds by the inductive step of
-       ``slice-link_inv`` and the base case of ``slice-link_inv_base``.
+       always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
+       that hold an offered fill for up to 6 cycles.
+       ``slice-park`` proves that a parked miss offered for a retry is
+       popped within 8 cycles, but while a miss is parked nothing bounds
+       the pop. With invalidations on, ``slice-link_inv`` proves the
+       same form counted only while no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
-     - ``slice-bound`` gives ``F`` = 44 cycles from the pop
-     - only for a miss that is never parked, with fill links always ready,
-       and with a walk side that answers every walk request within two
-       cycles. ``slice-park`` proves ``F`` = 463 cycles from the pop for
-       every miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with
-       the entry bound E = 40 (see "Parked misses"). Neither a stalled fill
-       link nor the time of a real walk (step 7) is discharged. With
-       invalidations on, ``slice-bound_inv`` proves the figures of a miss
-       that is never parked counted from the latest of the pop, the
-       completion of the last operation and the last re-walk of the miss's
-       entry (84 cycles from the later of the pop and the completion,
-       derived). A parked miss has no proved bound with invalidations on.
+     - ``slice-bound`` gives ``F`` = 44 cycles from the pop. With fill
+       links that hold an offered fill for up to ``S`` cycles and a walk
+       side that presents its result within ``W`` + 2 cycles,
+       ``slice-bound_stall``, ``slice-bound_walk2`` and
+       ``slice-bound_walk15`` give ``F`` = 42 + ``W`` + 7 x ``S`` (2,363
+       cycles at ``S`` = 6 and ``W`` = 2,279, 3,897 at ``W`` = 3,813).
+       ``slice-park`` proves ``F`` = 463 cycles from the pop for every
+       miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with the
+       entry bound E = 40 (see "Parked misses").
+     - The figures of ``slice-bound`` and its stall and walk variants are
+       for a miss that is never parked. ``S`` = 6 is the front end's
+       held-fill bound plus one, by reasoning (see "Stalled fill links and
+       walk time"). ``W`` is the walk scheduler's bound of step 7, but the
+       tag engine's time after the push, a refused walk request (the
+       harness takes every request within two cycles) and the always-ready
+       result port of the walk proofs are not discharged. The bound of
+       ``slice-park`` holds only with fill links that are always ready and
+       a walk side that answers within ``W`` + 2 = 4 cycles. With
+       invalidations on, and with ``S`` = 0 and ``W`` = 2,
+       ``slice-bound_inv`` proves the figures of a miss that is never
+       parked counted from the latest of the pop, the completion of the
+       last operation and the last re-walk of the miss's entry (84 cycles
+       from the later of the pop and the completion, derived). A parked
+       miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -1993,26 +2414,86 @@ discharges it, or says that none does.
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
        regime uses, for the privilege and SUM of the request.
-     - ``walk_store-dirty``, without bound
+     - ``walk_store-dirty``, and ``walk_store-dirty_inv`` with
+       invalidations on, without bound
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
-Step 4 covers parked misses as well, with ``F`` = 463, but step 2 was
-run with ``F`` = 44 only, and step 3 holds only while no miss is parked.
-The chain therefore closes for a lookup whose misses are never parked in
-the slice, with fill links that never stall and with invalidations off,
-except at step 4, where the slice's fill bound counts a walk side that
-answers in two cycles. A composed figure for a real walk needs a slice
-fill bound that takes the walk and tag join times as a parameter, and none
-has been proved.
-Note also that step 4 counts cycles from the pop, while the front end counts
-only cycles in which its fill buffer is free. The two agree only if the
-slice keeps its order when a fill link stalls.
+Step 4 covers parked misses as well, with ``F`` = 463, but only with fill
+links that never stall and a walk side that answers in ``W`` + 2 = 4
+cycles. Step 3 holds only while no miss is parked, and step 2 was run with
+``F`` = 44 only. The chain therefore closes for a lookup whose misses are
+never parked in the slice. Steps 3 and 4 hold with fill links that stall
+for up to 6 cycles, and step 4 takes the walk time as a parameter. With
+``W`` from step 7 they give ``P`` = 34 and ``F`` = 2,363 cycles at ``N`` =
+2, or 3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its
+figure also bounds the cycles in which the front end's fill buffer is free,
+which is what step 2 counts. Three assumptions of the slice's walk side stay
+open: the tag engine's time from the walk scheduler's push to the slice's
+result port, a refused walk request, and the result port that the walk
+proofs keep ready. The front-end bound has not been run at these values of
+``P`` and ``F``.
+With invalidations on, the chain closes in the same way counted from the
+last cycle in which an operation was on the channel (steps 2a, 3 and 4),
+except that the fill epoch rule of step 2a is not shown on the slice side,
+and the slice tasks with stalled links and long walks run with
+invalidations off. The front-end bound counts from the last cycle in which
+any operation was on the channel, not from the last one that overlaps the
+lookup. A non-overlapping operation can still refuse a fill whose epoch has
+fallen more than the history behind, so only this stronger restart is
+proved.
 
-With invalidations on, the front-end bound has not been proved. The form it
-would take is a bound counted from the acknowledgment of the last operation
-that overlaps the lookup, because a refused fill and a stale copy both send
-the miss again, and an operation can arrive in every round.
+The front end plays its fill link as a receive buffer of one place and
+assumes the following of it in steps 2 and 2a. A slice-side proof with
+stalling fill links joins these steps if it shows the same rules, counting
+the cycles in which that buffer is free:
+
+* A fill is loaded only in a cycle in which the buffer is empty or the
+  front end pops it (a free cycle), and it stays until it is popped.
+* A fill names at least one miss that was popped from the request link and
+  not yet named, all of one page, and no miss is named twice.
+* Every popped miss is named by a fill loaded by the ``F``-th free cycle
+  after its pop. With invalidations on the count starts at the later of the
+  pop and the last cycle in which an operation was on the channel.
+* A fill that names a store miss is ready for the store (step 6).
+* With invalidations on, the fill epoch rule of "Bound with invalidations
+  on".
+
+The front end holds a fill back only while every copy of a TLB that the
+fill names is in use, for at most ``W`` + 1 cycles, or in the first two
+cycles of an operation. Step 4 counts every cycle from the pop, with fill
+links that are always ready, so it does not give the third rule when a link
+stalls.
+
+The design's fill link (``alp_link_buf``) holds two fills and takes one
+whenever it has a credit, so it can take a fill while the front end holds
+its head, and a cycle in which the front end pops a full link has no credit.
+``core_front-link`` (``P`` = 1, ``F`` = 8) and ``core_front-link_inv`` (the
+same with invalidations on) prove the bound in the form that joins a
+slice-side proof of such a link. Their harness plays the two-place link
+with credits, and it replaces the first and third rules by these:
+
+* The slice pushes a fill onto the link only in a cycle in which the link
+  has a credit (fewer than two fills held), and the front end takes fills
+  from its head in order.
+* Every popped miss is named by a fill pushed by the ``F``-th cycle with a
+  credit after its pop, counted as in the third rule.
+
+A cycle without a credit comes only while both places are full, which ends
+one cycle after the held head is popped, so a missing credit lasts at most
+``B`` + 1 cycles, and a fill in the second place waits at most ``B`` + 1
+cycles for the head. ``E`` becomes (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
+``F`` x (``W`` + 3) + 2 x ``W`` + 3, which is 87 at ``P`` = 1 and ``F`` = 8, and
+the other figures follow from ``E`` as before: a ``ResponseBound`` of 1,070
+cycles for ``core_front-link`` and a ``QuietBound`` of 1,159 cycles for
+``core_front-link_inv``. The helper assertions add that the second place is
+used only behind a held head, that a run of cycles without a credit is no
+longer than the head has been held, and that a fill in the second place
+names at least one miss, is ready for the stores it names and, with
+invalidations on, carries the epoch counter under the same rule as the head.
+Both are k-inductions of depth 2 (smtbmc with Bitwuzla), and took 76 s and
+79 s of CPU time (114 s and 116 s of wall time) beside one other proof at
+the same load.
 
 Step 2 needs step 3 in the form stated, which is stronger than the credit
 flow of the link. A request link holds two misses and an L1 can have eight
@@ -2093,6 +2574,47 @@ offers a retry while as many entries are free as retries are in flight,
 and the random test on ``alp_l2_slice_park_reserved`` with a copy that lets
 a new miss allocate while a retry is in flight.
 
+The rules of the slice harness on fill-link stalls and walk time, and the
+fill bound of a miss that is never parked, run in simulation from
+``formal/alp_l2_slice_link_props.sv``. Their bounds are 65,535 cycles unless
+a define sets them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Assertion
+     - Check
+   * - ``alp_l2_slice_fill_stall``
+     - a fill offered on a fill link is taken within
+       ``ALP_SLICE_FILL_STALL`` cycles (``S``)
+   * - ``alp_l2_slice_walk_answer``
+     - the result port presents a result in every cycle in which a walk
+       that was taken ``ALP_SLICE_WALK_LATENCY`` + 2 or more cycles ago
+       (``W`` + 2) has not had its result presented
+   * - ``alp_l2_slice_unparked_fill_in_time``
+     - a popped miss that is never parked is filled within
+       ``ALP_SLICE_UNPARKED_BOUND`` cycles of the later of its pop and the
+       last cycle with an operation on the channel
+
+``formal/sim/slice_link_sva.f`` binds the module into the slice testbench,
+where ``formal_sva_slice_link_random``, ``formal_sva_slice_link_credit`` and
+``formal_sva_slice_link_park`` run it with the default bounds. Those tests
+hold fill links back and answer walks late on purpose, so they run the
+checks without a tight figure. ``formal/sim/top_link_sva.f`` binds it and
+the slice property module into the top-level testbench, where the crossbar,
+the core front ends, the walk scheduler and the tag engine drive the slice.
+There ``formal_sva_top_link_random`` and ``formal_sva_top_link_merges`` run
+with ``S`` = 6 and ``W`` = 2,279, so they check that the slice's neighbours
+keep the rules of ``slice-bound_walk2`` in those tests.
+``formal_sva_top_link_random`` also checks the fill bound of 2,363 cycles
+and the pop bound of 34 cycles (``alp_l2_slice_link_pop_in_time``) that
+``slice-bound_walk2`` and ``slice-link_stall`` prove. The checks were seen to fail: the slice credit test
+fails on ``alp_l2_slice_fill_stall`` with ``ALP_SLICE_FILL_STALL`` set to 2,
+and the top-level random test fails on ``alp_l2_slice_walk_answer`` and
+``alp_l2_slice_unparked_fill_in_time`` with the walk time set to 20 and the
+fill bound to 30 cycles.
+
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
 top-level tests run. In simulation it checks that a result comes only for a
@@ -2120,6 +2642,15 @@ leaves the walk scheduler, with walks restarted by invalidations included.
 The front-end harness parameters have no simulation form, because the
 top-level testbench drives the real slice and crossbar.
 
+The bound with invalidations on runs as ``alp_core_front_rsp_after_inv``
+(``formal/sim/front_inv_sva.f``), bound into every core front end of the
+system testbench, in the fence and stale-fill tests
+(``formal_sva_front_inv_fence`` and ``formal_sva_front_inv_r2``). It follows
+every tag and counts from the later of the acceptance and the last cycle
+with an operation on the channel, against ``ALP_CORE_QUIET_BOUND`` (65,535
+cycles unless set). With the bound set to 3, ``formal_sva_front_inv_fence``
+fails on it, so the check can fail.
+
 Two more checks of the same module follow the invalidation tasks. A walk
 pushes its result within ``ALP_WALK_CALM_BOUND`` cycles (16,383 unless set)
 of the later of its allocation and the last acknowledgment
@@ -2128,10 +2659,15 @@ of the later of its allocation and the last acknowledgment
 or of the last acknowledgment (``alp_walk_bound_refusal``). Both use the
 counts of the proofs. The first fails in ``walk_inv`` with a bound of 8,
 and the second in ``formal_sva_top_random`` with a bound of 2, so both can
-fail. With the defaults all seven walk and top-level tests of
+fail. With the defaults all eight walk and top-level tests of
 ``formal/sim/tests.list`` that bind the module pass. The grant bound of
 ``walk_bound-stall_inv`` runs as the grant check above, which counts every
-cycle and so also the cycles in which an operation is applied.
+cycle and so also the cycles in which an operation is applied. The lost
+grant bound of ``walk_bound-grant_inv`` runs as ``alp_walk_bound_lost``
+with its figure for the build's contexts (30 for sixteen), among others in
+``formal_sva_walk_grant_ops``, which streams fences at the highest rate. On
+a scratch copy of the scheduler with age order alone it fails there, where
+a context lost up to 96 grants in one wait.
 
 Not covered by the response and walk proofs
 -------------------------------------------
@@ -2140,30 +2676,32 @@ Not covered by the response and walk proofs
   result and memory-request ports are always ready. With invalidations on
   they count from the acknowledgment of the last operation, so they bound
   nothing while operations keep arriving.
-* The unbounded grant bound of one cycle holds for two contexts, with the
-  ports ready (``walk_bound-progress``) or stalled for up to two cycles
-  (``walk_bound-stall_inv``), counted from the last acknowledgment. The
-  other walk bounds are not proved with stalled ports. The grant bound of
-  ``walk_sched-safety`` (14 cycles, counted in every cycle) is proved to a
-  depth of 20 cycles only, and it does not hold beyond. The same task run by BMC to 28 cycles fails ``step_in_time`` at
-  step 20. Under the channel rules an operation may follow the last one's
-  acknowledgment with a single free cycle between them, and in the trace
-  three operations come that way. The older walk takes the grant in both
-  free cycles, so the younger one waits 14 cycles. If every operation also
-  marks the older walk, it restarts in P3 and is ready again by each free
-  cycle, and the younger walk is never granted (found by reasoning, not
-  run). At the top level the scheduler's starving flag should stop this
-  after four restarts, because the shootdown controller then holds the
-  next operation until the walk has filled, but no proof covers that.
+* The grant bounds hold for two contexts. Counted from the last
+  acknowledgment the wait is one cycle, with the ports ready
+  (``walk_bound-progress``) or stalled for up to two cycles
+  (``walk_bound-stall_inv``). Counted in every cycle under operations at
+  the highest rate it is 9 cycles, proved without depth limit with the
+  ports ready (``walk_bound-grant_inv``) and to a depth of 20 cycles with
+  stalled ports (``walk_sched-safety``). The figures for more contexts are
+  reasoning, checked in simulation. The other walk bounds are not proved
+  with stalled ports.
 * The wait of a refused walk request is proved for one slice and two
   contexts only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.
-  The slice proves them only for misses that are never parked, with fill
-  links that are always ready and a walk side that answers within two
-  cycles (steps 3 and 4 of the chain). With invalidations on no front-end
-  bound is proved. In simulation the bound is 65,535 cycles.
+  The slice proves them only for misses that are never parked (steps 3 and
+  4 of the chain). Both are proved with fill links that stall for up to 6
+  cycles, and the fill bound also with the walk bound as walk time, but the
+  slice's walk side takes every request within two cycles. With
+  invalidations on the front-end bound is counted from the last cycle in
+  which any operation was on the channel, so it bounds nothing while
+  operations keep arriving, and it assumes the fill epoch rule of "Bound
+  with invalidations on", which no slice proof shows.
+  ``core_front-link`` and ``core_front-link_inv`` take ``F`` in cycles in
+  which the two-place fill link has a credit, the form that a slice proof
+  with stalling fill links would give, but no such slice proof is joined to
+  them yet. In simulation the bounds are 65,535 cycles.
 * ``slice-dirty`` holds the privilege and SUM of every store fixed, so
   step 6 of the chain is discharged only for stores of one privilege and
   SUM, while the front-end bound takes them free. The slice rule that a
@@ -2172,23 +2710,28 @@ Not covered by the response and walk proofs
   ``slice_store_priv`` and by the assertions ``alp_l2_miss_merge_store``
   and ``alp_l2_miss_open_unique``. The same rule in the L1 miss entries is
   what the front-end bound relies on, through its helper on waiting stores.
-* ``walk_store-dirty`` runs with invalidations off and at most one refused
-  compare a walk. The simulation form covers walks restarted by
-  invalidations.
+* ``walk_store-dirty`` and ``walk_store-dirty_inv`` allow at most one
+  refused compare a walk and keep the result and memory-request ports
+  ready. The simulation form also covers walks restarted by invalidations.
 * The tag engine's pass-through of a walk result's permissions, D bits and
   faults to the slice is read from the RTL and not proved.
 * The pop bound of a request link holds only while no miss is parked or
-  retried, with fill links that are always ready. Its form with invalidations
-  on is proved in two runs, because its task in ``make formal`` times out.
+  retried, and with invalidations on only while no operation is on the
+  channel. With stalled fill links it is proved at a stall of 6 cycles
+  only.
 * The slice bounds with invalidations on count from the completion of the
   last operation. While overlapping operations keep arriving, a miss entry
   can walk again after each of them, and no bound is proved. The walk side
-  of the harness answers within two cycles whatever the operations do, so
-  the restarts of the walk scheduler are not part of these bounds.
+  of the harness answers within ``W`` + 2 = 4 cycles whatever the operations
+  do, so the restarts of the walk scheduler are not part of these bounds.
 * The slice bound of a parked miss (463 cycles) is proved with
-  invalidations off only. With invalidations on, only misses that are never
-  parked have a bound.
-* The slice proofs run at two miss entries, eight park slots and a walk
-  side that answers within two cycles. The figures of 40, 44, 52 and 463
-  cycles are not proved as functions of the entry count or the walk
-  latency.
+  invalidations off, fill links that are always ready and a walk side that
+  answers within ``W`` + 2 = 4 cycles only. With invalidations on, only
+  misses that are never parked have a bound.
+* The slice proofs run at two miss entries and eight park slots. The entry,
+  fill and link bounds of misses that are never parked are written as
+  functions of the walk time and the fill-link stalls, but are proved only
+  at the settings of "Stalled fill links and walk time". The figures of 52
+  and 463 cycles of the parked queue are not proved as functions of the
+  walk time or the stalls, and no figure is proved as a function of the
+  entry count.

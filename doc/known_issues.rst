@@ -21,55 +21,52 @@ Features and checks not yet built
        between units and one clock tree across them have not been laid out.
        The routed netlists are compared with the RTL by ``make equiv``, and
        the gate-level test (``make gls``) runs on a synthesized netlist.
-   * - Slice miss bound for parked misses, and the front-end bound's slice side
+   * - Proof chain from a lookup to its answer
      - ``slice-bound`` proves that a slice miss that is never parked is
-       filled within 44 cycles of its pop, and ``slice-link`` that the head
-       of a request link is popped within 16 cycles while no miss is parked
-       or retried. A parked miss has no proved bound, and nothing bounds the
-       pop while a miss is parked. ``slice-park`` proves the order invariant
-       of the parked queue and that an offered retry is popped within 8
-       cycles, but a retried miss that is parked again can be passed by later
-       misses (see the weakness below), so the queue order gives no bound.
-       The front-end bound (``core_front-bound``, ``core_front-matched``)
-       takes the pop bound and the fill bound as
-       parameters and store fills in the form that ``slice-dirty`` proves,
-       whose own assumption on store walk results ``walk_store-dirty`` now
-       proves. The chain is still open in three places: the parked case,
-       fill links that stall (the slice proofs keep them ready, the front
-       end counts only cycles in which its fill buffer is free), and the
-       walk time, because the slice's fill bound counts a walk side that
-       answers within two cycles. The tag engine's pass-through of
-       permissions, D bits and faults is read from the RTL, not proved.
-   * - ``slice-link_inv`` times out
-     - The link pop bound with invalidations on does not finish in
-       ``make formal``. Its inductive step passes at k = 17 in 532 s, but the
-       base case does not get past step 14 within the limit of 900 s. The
-       base case is checked apart by ``slice-link_inv_base`` (BMC to 17
-       cycles, 286 s, in ``make formal``), so the bound holds by two runs
-       only. ``make formal`` runs ``slice-link_inv`` as an open proof
-       (``FORMAL_OPEN`` in ``formal/formal.mk``) that reports its result
-       without failing the target.
-   * - Proofs with invalidations off
-     - The front-end bound and the store walk proof run with invalidations
-       off, because a refused fill or a marked walk repeats its work. No
-       front-end bound with invalidations on has been proved. It would have
-       to count from the acknowledgment of the last operation that overlaps
-       the lookup, because an operation can refuse the fill of every round.
-       The slice bound and merge proof also run with invalidations on
-       (``slice-bound_inv``, ``slice-merge_inv``), but the bound counts only
-       from the completion of the last operation, and no bound is proved
-       while overlapping operations keep arriving. The walk bounds
-       are also proved with invalidations on (``walk_bound-progress_inv``,
-       ``walk_bound-latency_inv``), but counted from the acknowledgment of
-       the last operation, so they bound nothing while operations keep
-       arriving.
+       filled within 44 cycles of its pop, and ``slice-park`` that every
+       miss, parked or not, is filled within 463 cycles, both with a walk
+       side that answers in two cycles and fill links that never stall.
+       ``slice-link`` proves that the head of a request link is popped within
+       16 cycles while no miss is parked or retried. ``slice-bound_stall``,
+       ``slice-bound_walk2`` and ``slice-bound_walk15`` prove 42 + W + 7 x S
+       cycles for a miss that is never parked, with fill links that stall
+       for up to S = 6 cycles and a walk time W of 2, 2,279 or 3,813 cycles,
+       and ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
+       front-end bound takes these as parameters and was run at P = 1, F = 8
+       and P = 16, F = 44 only. The chain is still open in these places: the
+       pop while a miss is parked, the parked bound with stalled links or
+       long walks, S = 6 (which follows from the front end's held-fill bound
+       by reasoning only), the tag engine's time, a refused walk request
+       (which the slice harness takes within two cycles, while
+       ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
+       result port. ``slice-dirty`` holds the privilege and SUM of every
+       store fixed, while ``core_front-bound`` and ``core_front-matched``
+       take them free, so the store step holds only for stores of one
+       privilege and SUM. The tag engine's pass-through of permissions, D
+       bits and faults is read from the RTL, not proved.
+   * - Bounds under invalidations count from the last operation
+     - The front-end bound with invalidations on (``core_front-bound_inv``,
+       ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
+       later of the lookup's acceptance and the last cycle in which any
+       operation was on the channel. The slice and walk bounds with
+       invalidations on count from the completion or acknowledgment of the
+       last operation. None of them bounds a lookup while operations keep
+       arriving, which only the interface specification's lookup bound under
+       operation streams covers, in simulation (``sys_walk_op_stream``). The
+       front-end proof assumes that a fill naming a miss entry allocated since
+       the last operation carries the epoch counter, which is read from the
+       slice RTL and not proved. ``walk_store-dirty_inv`` proves the store
+       walk rule with invalidations on. A replay from a stale copy is
+       exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
        cycles, with the result and memory-request ports always ready. With
        ready stalls only the step grant bound is proved without a depth
        limit, and counted from the last acknowledgment
-       (``walk_bound-stall_inv``). Counted in every cycle it is proved to 20
-       cycles only (``walk_sched-safety``) and fails at 21. The wait of a
+       (``walk_bound-stall_inv``). Counted in every cycle under operations at
+       the highest rate, the 9-cycle grant bound is proved without a depth
+       limit with ready ports (``walk_bound-grant_inv``), and with stalled
+       ports to 20 cycles only (``walk_sched-safety``). The wait of a
        refused walk request for a free context is proved for one slice and
        two contexts only.
    * - Bounded proofs
@@ -143,17 +140,20 @@ Targets
    * - Target
      - Status
    * - L2 hits: 3.5 fills per cycle, median latency 8 cycles or less
-     - Met: 3.58 fills per cycle while all eight cores send misses and a
+     - Met: 3.65 fills per cycle while all eight cores send misses and a
        median of 6 cycles (``top_bench_l2hit`` in ``make test``).
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
-     - Met with ASIDs and VMIDs shared across cores: one fill every 18.0
-       cycles, 4.00 memory reads per walk (``sys_bench_walks``). With
+     - Met with ASIDs and VMIDs shared across cores: one fill every 17.8
+       cycles, 3.99 memory reads per walk (``sys_bench_walks``). With
        per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
        walk-cache entry matches only the core that walked it, eight copies
        of the upper levels do not fit, and the same guest gives one fill
-       every 27.6 cycles (missed, reported). The strictest reading, 4 KiB
+       every 27.2 cycles (missed, reported). The strictest reading, 4 KiB
        pages in both stages with page tables spread over the footprint,
-       gives one fill every 63.4 cycles (missed, reported). The per-read
+       gives one fill every 64.6 cycles (missed, reported). It was 63.4
+       before parked slice misses were retried in pop order, because a
+       parked miss that could merge into an entry opened after it parked now
+       waits for a free entry in order. The per-read
        overhead was cut by one step-pipeline pass for VS-stage reads of
        two-stage walks; taking the next step straight from the R beat was
        not done.
@@ -161,7 +161,7 @@ Targets
      - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA within 12 cycles under
        the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Met: finished within 323 cycles while slice lookups kept 0.64 of
+     - Met: finished within 325 cycles while slice lookups kept 0.65 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
      - Met in synthesis, by the synthesis tool's layout estimate: +25
@@ -281,16 +281,6 @@ Weaknesses
      - The message model uses absolute epochs with at most five operations,
        and its liveness check has no fairness assumption. The pipeline model
        has one core and one operation.
-   * - A younger walk can be held off the step pipeline by operations
-     - An operation may follow the last one's acknowledgment after a single
-       free cycle, and the oldest ready walk takes the grant in every free
-       cycle. A BMC run of the ``walk_sched-safety`` setting to 28 cycles
-       shows a younger walk waiting 14 cycles, beyond the bound that the task
-       proves to 20 cycles. If each operation also marks the oldest walk, it
-       restarts in P3 and the younger walk is never granted (reasoning only).
-       The walk's starving flag makes the shootdown controller hold
-       operations after four restarts, which should end this at the top
-       level, but no proof or test covers it.
    * - The L1 relies on the slice never dropping a miss
      - A miss carries no translation and the slice never drops one, but an
        L1 request would hang if it did.
@@ -332,14 +322,25 @@ Weaknesses
        The reset checks skip that edge, and the slice and shootdown
        testbenches pulse their first reset.
    * - Fences wait behind a starving miss
-     - An L1 miss entry that has waited 8,192 cycles holds the next shootdown
-       operation until its fill arrives, so a fence can wait up to 4,096
-       cycles beyond the operations ahead of it. The interface
-       specification gives both figures. ``sys_s5_gvma_stream`` asserts the
-       20,640-cycle lookup bound under a stream of single-page fences, and
-       ``l1_starving`` checks the flag at the L1. The mark is above the
-       longest miss wait seen under the walk benchmark, not derived from a
-       worst case.
+     - An L1 miss entry, or a waiting lookup, that has waited 8,192 cycles
+       holds the next shootdown operation until its fill arrives, so a fence
+       can wait up to 4,096 cycles beyond the operations ahead of it. The
+       interface specification gives both figures. Under the walk benchmark
+       a waiting lookup can pass the mark without fences (12,414 cycles
+       seen). ``sys_s5_gvma_stream`` and ``sys_park_stream_fences`` assert
+       the 20,640-cycle lookup bound under a stream of single-page fences,
+       ``sys_walk_op_stream`` the 21,344-cycle bound under fences and
+       tag-policy commands, and ``l1_starving`` checks the flag for a miss
+       entry and for a lookup parked behind busy miss entries. The mark is
+       above the longest miss wait seen under the walk benchmark, not
+       derived from a worst case.
+   * - Fence-stream bound for lookups that wait for a miss entry
+     - After the mark, a lookup that is queued in the L1 waiting buffer and
+       in the slice's parked queue may span several holds, with one
+       operation between each. The interface figure is not derived for that
+       wait. ``sys_park_stream_fences`` meets it with at most 14,707 cycles
+       over three seeds, where it saw 44,538 before waiting lookups counted
+       towards the mark.
    * - Hold buffers on unit ports
      - The minimum port delays of the layout constraints count from the ideal
        clock edge, so the flow pads every input that ends at a flop by the
@@ -378,9 +379,11 @@ Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
-each applied only to a copy of the tree. Rows M21 and M22 left the table
-because their lines are gone (the walk-cache install was registered, and the
-level-3 leaf fault was removed for 512 GiB pages), and M31 and M32 were drawn
-in their place. M23 is waived as equivalent, with its reason in the table: it
-reads one entry past the end of an array, which changes nothing that can be
-observed.
+each applied only to a copy of the tree. Rows M05, M21 and M22 left the table
+because their lines are gone (the L1 store merge now applies the store-class
+rule, the walk-cache install was registered, and the level-3 leaf fault was
+removed for 512 GiB pages). M31 and M32 were drawn in place of M21 and M22,
+and M33 in place of M05, from the data lines of the L1 files, so that the
+table keeps 16 control and 14 data rows. M23 is waived as equivalent, with
+its reason in the table: it reads one entry past the end of an array, which
+changes nothing that can be observed.

@@ -193,6 +193,19 @@ cycle after the last such entry is answered. Under the walk benchmark
 walk queue, and the mark is placed well above that, so only a miss that
 fences keep from filling raises the flag.
 
+A lookup that misses while all four miss entries of its TLB are busy waits
+parked in the waiting buffer, where no miss entry counts for it. Each waiting
+entry of the response unit therefore counts its own cycles from the miss in
+stage 2, up to the same mark, and the count clears only when the entry is
+freed. The front end's ``starving`` output is also raised while a waiting
+entry at the mark is parked, a candidate, on a miss or taking its fill, so a
+lookup that fences keep waiting for a miss entry is covered as well. A
+refused fill keeps the waiting entry and its count. Unlike a miss entry, a
+waiting entry can pass the mark without fences: under the walk benchmark a
+lookup waited up to 12,414 cycles. An operation that arrives then is held
+for at most ``StarveHoldCycles``, which the fence figures of the interface
+specification already allow.
+
 The waiting buffer holds the requests that are not answered in stage 2. A
 waiting request, a miss entry and a request-link register keep the
 translation state in packed form. Of ``satp`` and ``vsatp`` only the root in
@@ -528,6 +541,21 @@ Contexts ready for a step compete through an age matrix, oldest allocation
 first. One step enters the pipeline per cycle, and a context is never in the
 pipeline twice.
 
+Age order alone can keep a younger context waiting while operations stream
+in. An operation holds the grant for four cycles, and the next one may start
+after a single free cycle, so an older context that is ready again in every
+free cycle would take each of them. Each context therefore counts the grants
+that it loses to others while it waits (``passes_q``). At
+``NumWalkers`` - 1 lost grants the context is overdue, and while any context
+is overdue only the overdue ones compete, still oldest first. A waiting
+context stays ready until it is granted, so the grant is never withheld and
+the number of steps per cycle does not change. The count clears when the
+context is granted. No other context can win twice while a context is
+overdue, so a ready context loses at most 2 x (``NumWalkers`` - 1) grants
+(30 at the default size). The mask depends only on the counts in flops, so
+it settles early in the cycle and adds one input to the request gate in front
+of the age matrix.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
@@ -535,9 +563,9 @@ pipeline twice.
    * - Stage
      - Work
    * - grant
-     - The age matrix picks the oldest ready context, when both output
-       queues have room for all steps in flight and no operation is being
-       applied.
+     - The age matrix picks the oldest ready context, or the oldest overdue
+       one, when both output queues have room for all steps in flight and no
+       operation is being applied.
    * - P1
      - The walk caches compare all entries. The PTE checks, the range checks
        and the AtomicCompare result are computed.
@@ -812,14 +840,18 @@ busy context has restarted four times. A walk that completes can still lose
 its fill, because the next operation then overlaps it on its way to the
 slice or the L1 and the receipt check drops it. The controller's starving
 input is therefore the OR of ``walk_starving`` and the ``starving`` output of
-every core front end, and it stays high until the L1 miss entry that waited
-too long has its fill. While it is high, the controller holds the next
+every core front end, and it stays high until the L1 miss entry or waiting
+lookup that waited too long has its fill. While it is high, the controller holds the next
 operation until the flag drops or 4,096 cycles (``StarveHoldCycles``) have
 passed, so that stalled memory cannot block invalidations. During the hold
 the walk, the tag join, the slice install and the L1 fill complete without a
 drop. An uncached Sv48x4 walk at 80-cycle memory latency fits in that limit
 with margin. The count restarts with each operation, and a later operation
 is held again.
+
+Operations that mark no walk never raise ``walk_starving``. They only delay
+the steps of the walks in flight, and the overdue rule of the step grant
+bounds that delay, so the walks finish without a hold.
 
 A fill that the L1 refuses sends its waiters back to park, and their miss
 comes back in a new entry. The TLB keeps the oldest age of the refused
@@ -1085,15 +1117,15 @@ the top-level clock tree must meet between neighbouring units.
        latency 8 cycles or less
      - 5 cycles unloaded (receive buffer, S1, S2, S3 into the fill-link
        register, L1 fill buffer), and a 6-cycle loop per miss entry
-     - 3.61 fills per cycle while every core sends misses, median 6 cycles,
+     - 3.65 fills per cycle while every core sends misses, median 6 cycles,
        5 cycles unloaded (``top_bench_l2hit``)
    * - walks
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
-     - one fill every 18.0 cycles with IDs shared across cores, 4.00 reads
-       per walk. With per-core IDs 27.6 cycles, and with 4 KiB pages in both
-       stages and spread tables 63.4 cycles, both reported as misses
+     - one fill every 17.8 cycles with IDs shared across cores, 3.99 reads
+       per walk. With per-core IDs 27.2 cycles, and with 4 KiB pages in both
+       stages and spread tables 64.6 cycles, both reported as misses
        (``sys_bench_walks``)
    * - single-page global shootdown
      - acknowledged within 48 cycles
@@ -1105,6 +1137,6 @@ the top-level clock tree must meet between neighbouring units.
      - within 400 cycles, lookups keeping half their peak rate
      - 128 set reads per slice in parallel, paced as described under
        Slices
-     - 323 cycles with slice lookups at 0.64 of their workload rate under
+     - 325 cycles with slice lookups at 0.65 of their workload rate under
        the L2-hit workload (``sys_bench_tag_policy``), and 320 cycles with
        0.600 lookups per cycle in one slice (``slice_throughput``)

@@ -232,7 +232,9 @@ interface specification, which it evaluates from the leaf's U check.
      - a miss whose fill takes 300 cycles longer than 8,192 raises
        ``starving_o`` within 8 cycles of the mark and drops it within 4
        cycles of the answer, and a miss answered 100 cycles before the mark
-       never raises it
+       never raises it. A fifth load parked behind four busy miss entries,
+       each answered 3,000 cycles before the mark, raises it within 8 cycles
+       of the mark counted from the load's acceptance
    * - ``merge``
      - lookups to one page share one miss per TLB
    * - ``miss_exhaust``
@@ -368,6 +370,11 @@ L2 slice
 Walk subsystem
 ~~~~~~~~~~~~~~
 
+In every walk test the testbench checks each step grant wait: a ready
+context loses at most 2 x (contexts - 1) grants to others, and waits at
+most five cycles for each lost grant or cycle without step credits, plus
+four.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -393,6 +400,12 @@ Walk subsystem
    * - ``walk_starving``
      - a walk restarted four times by overlapping fences raises
        ``walk_starving`` until it completes
+   * - ``walk_grant_ops``
+     - fences back to back, one free cycle after each acknowledgment, first
+       over 48 walks that no fence marks (``walk_starving`` stays low), then
+       over six walks behind an older one that every fence restarts, with no
+       hold for its starving flag. The younger walks must complete while the
+       fences keep coming
    * - ``walk_gvma_leaf``
      - an HFENCE.GVMA drops the cached G-stage leaves of guest page-table
        pages
@@ -704,6 +717,58 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        than three PTEs, ITLB fetches of the walked pages that must hit the
        slice once each, and an SFENCE.VMA and an HFENCE.GVMA after a remap,
        then strict lookups of every page. ``make gls`` runs it on the netlist
+   * - ``sys_store_priv_l1``, ``sys_store_priv_l1_c2s1w4d16``
+     - two stores of one core to a user page with A set and D clear, the
+       second sent 1, 8, 30 or 60 cycles after the first while its miss is
+       out, with Svadu and 80-cycle memory. One is an S-mode store without
+       SUM, which the leaf refuses (cause 15), and the other an S-mode store
+       with SUM or a U-mode store (VS-mode with ``vs_sum`` in the two-stage
+       rounds), in either order. The allowed store must be answered without
+       fault and the leaf updated by exactly one AtomicCompare, D must be
+       set in memory, and a second allowed store must not read the leaf
+       again. The leaf is read once when the S-mode store with SUM comes
+       first, because its walk serves the refused store, and twice in every
+       other order
+   * - ``sys_store_priv_l1_stream``, ``sys_store_priv_l1_stream_c2s1w4d16``
+     - in each of 24 rounds (the last six two-stage) the same core keeps
+       sending refused stores to a page on both DTLB ports for 2,000 cycles,
+       with a random 2 to 14 of them waiting, and the allowed store is placed
+       at the head of port 1 a random 1 to 70 cycles after the first refused
+       store is taken. At most two walks of the page may complete between the
+       allowed store's acceptance and the AtomicCompare that sets D, the
+       allowed store must be answered before the refused stream ends, every
+       refused store must take its page fault, and in at least half the
+       rounds the allowed store must be taken while the first refused miss is
+       out
+   * - ``sys_walk_op_stream``, ``sys_walk_op_stream_c2s1w4d16``
+     - for 45,000 cycles every core keeps its fence port busy with
+       single-page SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA, a third of them
+       after a PTE change, and the command queue is pushed over APB as fast
+       as it takes commands for 2 MiB regions whose summaries change, while
+       every core keeps two uncached Sv48 over Sv48x4 walks in flight, each
+       new one started beside an older one. Every walk and every lookup must
+       be answered within 21,344 cycles, every fence acknowledged once and in
+       order and within 4,096 cycles beyond the operations that completed
+       while it waited (48 cycles for each fence, 400 for each command),
+       every response accepted by the tracker, and the changed pages must
+       read as they are after a full flush. The bound is the interface
+       specification's bound for a lookup under a stream of operations that
+       holds tag-policy commands
+   * - ``sys_park_stream``, ``sys_park_stream_c8s1w16d48``,
+       ``sys_park_stream_fences``
+     - every port of all eight cores sends misses to fresh pages of slice 0
+       (of the only slice in ``_c8s1w16d48``) against memory of 250 to 400
+       cycles, so that walks hold every miss entry of the slice and misses
+       park, and 12 watched target loads (4 with fences) are placed one at a
+       time at the head of a port. Every lookup must match the model, the events must
+       show no miss in another slice and at least eight busy walk contexts,
+       and each target must be answered within 20,640 cycles of its
+       acceptance. The interface specification bounds a parked slice miss
+       only by the misses that may take a miss entry before it, which the
+       ports do not show, so its bound for a lookup under a stream of
+       single-page fences stands in. ``sys_park_stream_fences`` adds back-to-back
+       single-page SFENCE.VMA from the last core, the case that bound is
+       stated for
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -1050,7 +1115,8 @@ Merges, resources and errors
      - ``slice_store_priv``
    * - stores of different privilege or SUM on one page in the L1 miss
        entries
-     - ``store_priv``, ``store_priv_rounds`` (core front end)
+     - ``store_priv``, ``store_priv_rounds`` (core front end),
+       ``sys_store_priv_l1``, ``sys_store_priv_l1_stream``
    * - an answered miss sent again while its slice entry still answers
        another core
      - ``slice_answered_resend``
@@ -1060,7 +1126,7 @@ Merges, resources and errors
      - ``miss_exhaust``, ``miss_loop``, ``top_exhaustion``
    * - slice miss entries full, parked misses and their order
      - ``slice_park``, ``slice_park_order``, ``slice_park_starve``,
-       ``top_exhaustion``
+       ``top_exhaustion``, ``sys_park_stream``
    * - link credits exhausted, fill links and walk port stalled
      - ``slice_credit``, ``slice_link_space``, ``top_exhaustion``
    * - L1, slice and walk-cache replacement
@@ -1120,7 +1186,7 @@ top level the fences come through the fence ports and the APB command queue.
        reached at the top level.
    * - starvation guard after four restarts
      - ``walk_starving``, ``shootdown_starve``
-     - ``sys_s5_gvma_stream``
+     - ``sys_s5_gvma_stream``, ``sys_walk_op_stream``
 
 Reset
 ~~~~~
@@ -1559,11 +1625,19 @@ a machine shared at a load average near 30.
    * - a walk context is allocated only when idle, a context has at most
        one memory access outstanding, a memory answer finds its context
        waiting, a walk result answers an accepted walk, and a context ready
-       to step is granted within 14 cycles
+       to step waits at most 9 cycles for its grant, counted in every cycle
+       with stalled ports
      - ``walk_sched-safety``
      - BMC
      - 20 cycles
-     - 107 s
+     - 112 s
+   * - a context ready to step waits at most 9 cycles for its grant and
+       loses at most two grants, counted in every cycle with operations at
+       the highest rate
+     - ``walk_bound-grant_inv``
+     - k-induction
+     - unbounded
+     - 187 s
 
 The bound proof uses a reduced memory port (two sources per requester, two
 AXI IDs, a check queue of two and one atomic slot), because its counting
@@ -1603,10 +1677,10 @@ The following properties have no proof yet:
 * the L2 slice fill bound of a parked miss with invalidations on (it is
   proved with invalidations off),
 * the other parts listed under "Not covered" in ``doc/formal.rst``,
-* the walk scheduler's grant bound in every cycle beyond 20 cycles with
-  invalidations (it fails at 21, and is proved only counted from the last
-  acknowledgment), the whole-walk bounds with stalled ports, and the walk
-  bounds at memory latencies other than 2 and 15 cycles,
+* the walk scheduler's grant bound in every cycle with stalled ports
+  beyond 20 cycles (without stalls it is proved without depth limit), the
+  whole-walk bounds with stalled ports, and the walk bounds at memory
+  latencies other than 2 and 15 cycles,
 * every core lookup answered within a bound while invalidations run, and
   the steps of the chain from a lookup to its answer that no proof
   discharges (the formal proofs document lists them under "Chain from a

@@ -13,6 +13,8 @@ module alp_core_front_fv
     parameter int unsigned WaitEntries = 4,
     parameter int unsigned FillLatency = NumTlbs * L1MissPerTlb,
     parameter int unsigned LinkBound = 1,
+    parameter bit Invalidations = 1'b0,
+    parameter bit FillLink = 1'b0,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Misses = NumTlbs * L1MissPerTlb
 ) (
@@ -44,7 +46,13 @@ module alp_core_front_fv
     input logic                        fill_global_i,
     input fault_e                      fill_fault_i,
     input fault_stage_e                fill_stage_i,
-    input fault_e                      fill_store_fault_i
+    input fault_e                      fill_store_fault_i,
+    input epoch_t                      fill_epoch_i,
+
+    // Invalidation channel, idle unless Invalidations is set
+    input logic   inv_valid_i,
+    input inv_t   inv_i,
+    input epoch_t epoch_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -62,7 +70,10 @@ module alp_core_front_fv
   localparam int unsigned SendBound = (Misses - 1) * (StallBound + 1) + StallBound;
   localparam int unsigned PopBound = SendBound + 2 + StallBound + 2 * LinkBound;
   localparam int unsigned BlockBound = WaitEntries + 1;
-  localparam int unsigned EntryBound = PopBound + FillLatency * (BlockBound + 1) + BlockBound;
+  localparam int unsigned StreakBound = FillLink ? BlockBound + 1 : BlockBound;
+  localparam int unsigned HeadWait = FillLink ? BlockBound + 1 : 0;
+  localparam int unsigned FillBound = PopBound + FillLatency * (StreakBound + 1);
+  localparam int unsigned EntryBound = FillBound + HeadWait + BlockBound;
   localparam int unsigned CandBound = EntryBound;
   localparam int unsigned ReplayBound = WaitEntries - 1;
   localparam int unsigned ParkBound = (CandBound + 1) * (WaitEntries - 1) + CandBound;
@@ -227,15 +238,22 @@ module alp_core_front_fv
       .fill_valid_i    (fill_valid),
       .fill_i          (fill),
       .fill_pop_o      (fill_pop),
-      .inv_valid_i     (1'b0),
-      .inv_i           ('0),
+      .inv_valid_i     (Invalidations && inv_valid_i),
+      .inv_i           (inv_i),
       .inv_ack_o       (inv_ack),
-      .epoch_i         ('0),
+      .epoch_i         (Invalidations ? epoch_i : '0),
       .dtlb_hits_o     (dtlb_hits),
       .dtlb_misses_o   (dtlb_misses),
       .itlb_hit_o      (itlb_hit),
       .itlb_miss_o     (itlb_miss)
   );
+
+  // Restart the phase counts while an operation is on the channel
+  logic calm;
+  ghost_t calm_age_q;
+  logic [Misses-1:0] fresh_q;
+
+  assign calm = !Invalidations || !inv_valid_i;
 
   // Ports as one row for the properties
   logic        req_ready[L1Ports];
@@ -348,9 +366,9 @@ module alp_core_front_fv
       link_wait_q  <= '0;
     end else begin
       link_count_q <= link_count_q + 2'(link_push) - 2'(link_pop);
-      if (link_pop || link_count_q == '0) head_age_q <= '0;
+      if (link_pop || link_count_q == '0 || !calm) head_age_q <= '0;
       else head_age_q <= ghost_step(head_age_q);
-      link_wait_q <= (miss_valid[0] && !link_ready) ? ghost_step(link_wait_q) : '0;
+      link_wait_q <= (calm && miss_valid[0] && !link_ready) ? ghost_step(link_wait_q) : '0;
     end
     if (link_pop) link_id_q[0] <= link_id_q[1];
     if (link_push) link_id_q[link_write[0]] <= miss[0].miss_id;
@@ -371,13 +389,21 @@ module alp_core_front_fv
   ghost_t   [  Misses-1:0] owed_wait_q;
   logic                    fill_valid_q;
   l1_fill_t                fill_q;
+  logic                    fill_next_valid_q;
+  l1_fill_t                fill_next_q;
+  l1_fill_t                fill_in;
   logic                    fill_free;
   logic                    fill_new;
+  logic                    fill_to_head;
   logic                    same_page;
   logic     [PageBits-1:0] fill_page;
 
-  assign fill_free = !fill_valid_q || fill_pop[0];
-  assign fill_new  = fill_free && fill_load_i;
+  // Take a fill while the link has a credit, as the two-place fill link does, or else only
+  // into a receive buffer that is empty or popped in this cycle
+  assign fill_free = FillLink ? !(fill_valid_q && fill_next_valid_q) :
+      (!fill_valid_q || fill_pop[0]);
+  assign fill_new = fill_free && fill_load_i;
+  assign fill_to_head = !FillLink || !fill_valid_q || (fill_pop[0] && !fill_next_valid_q);
 
   always_comb begin
     fill_page = '0;
@@ -394,12 +420,22 @@ module alp_core_front_fv
     if (!rst_ni) begin
       owed_q <= '0;
       fill_valid_q <= 1'b0;
+      fill_next_valid_q <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < Misses; index++) begin
         if (fill_new && fill_waiters_i[index]) owed_q[index] <= 1'b0;
       end
       if (link_pop) owed_q[link_id_q[0]] <= 1'b1;
-      if (fill_free) fill_valid_q <= fill_load_i;
+      if (!FillLink) begin
+        if (fill_free) fill_valid_q <= fill_load_i;
+      end else begin
+        if (fill_pop[0]) begin
+          fill_valid_q <= fill_next_valid_q;
+          fill_next_valid_q <= 1'b0;
+        end
+        if (fill_new && fill_to_head) fill_valid_q <= 1'b1;
+        if (fill_new && !fill_to_head) fill_next_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -410,6 +446,7 @@ module alp_core_front_fv
       pushed_age_q[index] <= ghost_step(pushed_age_q[index]);
     end
     if (link_push) pushed_age_q[miss[0].miss_id] <= '0;
+    if (!calm) pushed_age_q <= '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -424,22 +461,32 @@ module alp_core_front_fv
       owed_age_q[link_id_q[0]]  <= '0;
       owed_wait_q[link_id_q[0]] <= '0;
     end
+    if (!calm) begin
+      owed_age_q  <= '0;
+      owed_wait_q <= '0;
+    end
+  end
+
+  // Build the fill from its free bits
+  always_comb begin
+    fill_in = '0;
+    fill_in.waiters = fill_waiters_i;
+    fill_in.fill.entry.size = fill_size_i;
+    fill_in.fill.entry.leaf_size = fill_size_i;
+    fill_in.fill.entry.ppn = ppn_t'(fill_ppn_i);
+    fill_in.fill.entry.global_page = fill_global_i;
+    fill_in.fill.entry.vs_perm = {fill_perms_i[7:4], fill_dirty_i[1]};
+    fill_in.fill.entry.g_perm = {fill_perms_i[3:1], fill_dirty_i[0]};
+    fill_in.fill.fault.kind = fill_fault_i;
+    fill_in.fill.fault.stage = fill_stage_i;
+    fill_in.fill.store_fault.kind = fill_store_fault_i;
+    fill_in.fill.epoch = Invalidations ? fill_epoch_i : '0;
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_new) begin
-      fill_q <= '0;
-      fill_q.waiters <= fill_waiters_i;
-      fill_q.fill.entry.size <= fill_size_i;
-      fill_q.fill.entry.leaf_size <= fill_size_i;
-      fill_q.fill.entry.ppn <= ppn_t'(fill_ppn_i);
-      fill_q.fill.entry.global_page <= fill_global_i;
-      fill_q.fill.entry.vs_perm <= {fill_perms_i[7:4], fill_dirty_i[1]};
-      fill_q.fill.entry.g_perm <= {fill_perms_i[3:1], fill_dirty_i[0]};
-      fill_q.fill.fault.kind <= fill_fault_i;
-      fill_q.fill.fault.stage <= fill_stage_i;
-      fill_q.fill.store_fault.kind <= fill_store_fault_i;
-    end
+    if (FillLink && fill_pop[0]) fill_q <= fill_next_q;
+    if (fill_new && fill_to_head) fill_q <= fill_in;
+    if (fill_new && !fill_to_head) fill_next_q <= fill_in;
   end
 
   assign fill_valid[0] = fill_valid_q;
@@ -516,6 +563,7 @@ module alp_core_front_fv
   logic        [ Misses-1:0]                entry_allocate;
   logic        [ Misses-1:0]                entry_link;
   logic        [ Misses-1:0]                entry_fill;
+  logic        [ Misses-1:0]                entry_next;
   logic        [NumTlbs-1:0][CopySlots-1:0] copy_stale;
   vs_perm_t    [NumTlbs-1:0][CopySlots-1:0] copy_vs_perm;
   g_perm_t     [NumTlbs-1:0][CopySlots-1:0] copy_g_perm;
@@ -578,6 +626,7 @@ module alp_core_front_fv
     assign entry_busy[entry] = entry_state[entry] != '0;
     assign entry_link[entry] = dut.link_valid_q[0] && dut.link_q[0].miss_id == l1_miss_id_t'(entry);
     assign entry_fill[entry] = fill_valid_q && fill_q.waiters[entry];
+    assign entry_next[entry] = fill_next_valid_q && fill_next_q.waiters[entry];
     assign buffered_count[entry] =
         int'(link_count_q != '0 && link_id_q[0] == l1_miss_id_t'(entry)) +
         int'(link_count_q == 2'd2 && link_id_q[1] == l1_miss_id_t'(entry));
@@ -645,6 +694,25 @@ module alp_core_front_fv
             replay_age_q[waiter]
         ) : '0;
       end
+      if (!calm) begin
+        entry_age_q <= '0;
+        blocked_age_q <= '0;
+        unready_age_q <= '0;
+        cand_age_q <= '0;
+        park_age_q <= '0;
+        miss_age_q <= '0;
+      end
+    end
+  end
+
+  // Count the quiet cycles and mark the miss entries allocated in them
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !calm) begin
+      calm_age_q <= '0;
+      fresh_q <= '0;
+    end else begin
+      calm_age_q <= ghost_step(calm_age_q);
+      fresh_q <= fresh_q | entry_allocate;
     end
   end
 
@@ -665,29 +733,40 @@ module alp_core_front_fv
   end
 
   helper_epoch_idle :
-  assert property (@(posedge clk_i) !rst_ni || epoch_idle);
+  assert property (@(posedge clk_i) !rst_ni || Invalidations || epoch_idle);
 
-  // Fill buffer contents
-  logic fill_sane;
-
-  always_comb begin
-    fill_sane = !fill_valid_q || (fill_q.waiters != '0 && fill_q.fill.epoch == '0);
+  // Fill buffer contents: a fill names some miss, and every store miss that it names finds
+  // it ready for the store
+  function automatic logic fill_holds(l1_fill_t held);
+    logic holds;
+    holds = held.waiters != '0 && (Invalidations || held.fill.epoch == '0);
     for (int unsigned index = 0; index < Misses; index++) begin
-      if (fill_valid_q && fill_q.waiters[index] && entry_store[index] && !store_ready(
-              fill_q.fill.entry.vs_perm,
-              fill_q.fill.entry.g_perm,
-              fill_q.fill.fault.kind,
-              fill_q.fill.store_fault.kind,
+      if (held.waiters[index] && entry_store[index] && !store_ready(
+              held.fill.entry.vs_perm,
+              held.fill.entry.g_perm,
+              held.fill.fault.kind,
+              held.fill.store_fault.kind,
               entry_regime[index],
               entry_rights[index]
           )) begin
-        fill_sane = 1'b0;
+        holds = 1'b0;
       end
     end
-  end
+    return holds;
+  endfunction
+
+  logic fill_sane;
+  logic next_sane;
+
+  assign fill_sane = !fill_valid_q || fill_holds(fill_q);
+  assign next_sane = !fill_next_valid_q || fill_holds(fill_next_q);
 
   helper_fill_sane :
   assert property (@(posedge clk_i) !rst_ni || fill_sane);
+
+  // The second place of the fill link holds the same kind of fill
+  helper_next_sane :
+  assert property (@(posedge clk_i) !rst_ni || !FillLink || next_sane);
 
   // The link as a whole: the buffer holds at most two misses and its head leaves in time
   logic link_sane;
@@ -700,6 +779,24 @@ module alp_core_front_fv
   helper_link :
   assert property (@(posedge clk_i) !rst_ni || link_sane);
 
+  // Count the cycles in which the fill link has no credit. The link is full only while its
+  // head is held, and the cycle of the pop is the last one without a credit.
+  ghost_t streak_q;
+  ghost_t streak;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !calm || fill_free) streak_q <= '0;
+    else streak_q <= ghost_step(streak_q);
+  end
+
+  assign streak = FillLink ? streak_q : blocked_age_q;
+
+  helper_link_full :
+  assert property (@(posedge clk_i)
+      !rst_ni || !FillLink ||
+      ((!fill_next_valid_q || fill_valid_q) && (fill_free || streak_q <= blocked_age_q) &&
+       int'(streak_q) <= StreakBound));
+
   // Follow each miss entry from allocation to its fill
   for (genvar entry = 0; entry < Misses; entry++) begin : gen_entry_bound
     logic [2:0] link_distance;
@@ -711,7 +808,7 @@ module alp_core_front_fv
     assign sending = entry_state[entry] == EntrySend;
     assign link_distance = 3'(entry) - dut.gen_link[0].u_send_arb.pointer_q;
     assign places = int'(sending) + int'(entry_link[entry]) + buffered_count[entry] +
-        int'(owed_q[entry]) + int'(entry_fill[entry]);
+        int'(owed_q[entry]) + int'(entry_fill[entry]) + int'(entry_next[entry]);
     assign stall_left = dut.link_valid_q[0] ? StallBound - int'(link_wait_q) : 0;
     assign buffered_in_time = !entry_buffered[entry] ||
         (int'(entry_age_q[entry]) <= SendBound + 2 + StallBound + int'(pushed_age_q[entry]) &&
@@ -739,12 +836,16 @@ module alp_core_front_fv
     assert property (@(posedge clk_i)
         !rst_ni || !owed_q[entry] ||
         (int'(owed_wait_q[entry]) < FillLatency &&
-         int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (BlockBound + 1) + int'(blocked_age_q) &&
+         int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (StreakBound + 1) + int'(streak) &&
          int'(entry_age_q[entry]) <= PopBound + int'(owed_age_q[entry])));
     helper_entry_fill :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_fill[entry] ||
-        int'(entry_age_q[entry]) <= PopBound + FillLatency * (BlockBound + 1) + int'(blocked_age_q));
+        int'(entry_age_q[entry]) <= FillBound + HeadWait + int'(blocked_age_q));
+    helper_entry_next :
+    assert property (@(posedge clk_i)
+        !rst_ni || !entry_next[entry] ||
+        int'(entry_age_q[entry]) <= FillBound + int'(blocked_age_q));
     phase_entry :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_busy[entry] || int'(entry_age_q[entry]) <= EntryBound);
@@ -776,7 +877,13 @@ module alp_core_front_fv
     end
 
     helper_unready_holder :
-    assert property (@(posedge clk_i) !rst_ni || unready_age_q[tlb] == '0 || holder);
+    assert property (@(posedge clk_i)
+        !rst_ni || unready_age_q[tlb] == '0 || holder ||
+        (Invalidations && unready_age_q[tlb] == 1 && dut.copy_ready[tlb]));
+    helper_unready_start :
+    assert property (@(posedge clk_i)
+        !rst_ni || !Invalidations || dut.copy_ready[tlb] || unready_age_q[tlb] != '0 ||
+        blocked_age_q == '0);
     phase_unready :
     assert property (@(posedge clk_i) !rst_ni || int'(unready_age_q[tlb]) <= BlockBound);
   end
@@ -895,7 +1002,8 @@ module alp_core_front_fv
     helper_wait_fill :
     assert property (@(posedge clk_i)
         !rst_ni || state != StateFill ||
-        (dut.u_resp.accept_q && replay_age_q[waiter] == '0 && blocked_age_q == '0));
+        ((Invalidations || dut.u_resp.accept_q) && replay_age_q[waiter] == '0 &&
+         blocked_age_q == '0));
     helper_wait_copy_age :
     assert property (@(posedge clk_i)
         !rst_ni || state != StateCopy || (replay_age_q[waiter] != '0 && port_replaying[port]));
@@ -977,8 +1085,168 @@ module alp_core_front_fv
 
   helper_watch_left :
   assert property (@(posedge clk_i)
-      !rst_ni || !u_props.watch_pending_q ||
+      !rst_ni || !u_props.watch_pending_q || Invalidations ||
       (watch_found && int'(u_props.watch_age_q) + watch_left <= ResponseBound - 1));
+
+  // Invalidations on the channel
+  if (Invalidations) begin : gen_inv
+    localparam int unsigned SweepCycles = (TlbEntries + CoverLanes - 1) / CoverLanes;
+    localparam int unsigned AckPhase = SweepCycles + 2;
+    localparam int unsigned PhaseLimit = 15;
+    localparam int unsigned History = FvCfg.InvHistory + 1;
+    localparam int unsigned QuietStart = EntryBound + 2;
+    localparam int unsigned QuietBound = QuietStart + ResponseBound;
+
+    // Channel: one operation at a time, held until acknowledged and numbered one past the
+    // epoch counter, which steps in the cycle the operation leaves
+    logic       valid_q;
+    logic       acked_q;
+    inv_t       inv_q;
+    epoch_t     epoch_q;
+    logic [3:0] phase_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+        acked_q <= 1'b0;
+        phase_q <= 4'(PhaseLimit);
+      end else begin
+        valid_q <= inv_valid_i;
+        acked_q <= inv_valid_i && (acked_q || inv_ack);
+        if (inv_valid_i && !valid_q) phase_q <= 4'd1;
+        else if (phase_q != 4'(PhaseLimit)) phase_q <= phase_q + 1'b1;
+      end
+      inv_q   <= inv_i;
+      epoch_q <= epoch_i;
+    end
+
+    assume_inv_stable :
+    assume property (@(posedge clk_i) !(valid_q && inv_valid_i) || inv_i == inv_q);
+    assume_inv_held :
+    assume property (@(posedge clk_i) !valid_q || acked_q || inv_valid_i);
+    assume_inv_number :
+    assume property (@(posedge clk_i) !inv_valid_i || valid_q || inv_i.epoch == epoch_i + 1'b1);
+    assume_epoch_step :
+    assume property (@(posedge clk_i)
+        !started_q || !rst_ni || epoch_i == epoch_q + epoch_t'(valid_q && !inv_valid_i));
+
+    // A fill that answers a miss entry allocated since the last operation carries the
+    // epoch counter. Other fills carry any epoch, so the receipt check may refuse them.
+    assume_fill_epoch :
+    assume property (@(posedge clk_i)
+        !calm || !fill_new || (fill_waiters_i & fresh_q) == '0 || fill_epoch_i == epoch_i);
+
+    // The L1 follows the operation from its first cycle to the acknowledgment
+    logic timing_ok;
+
+    assign timing_ok = dut.u_epoch.seen_q == valid_q &&
+        dut.u_epoch.second_q == (phase_q == 4'd1) &&
+        dut.u_epoch.sweep_q == (phase_q >= 4'd2 && int'(phase_q) < AckPhase) &&
+        (!dut.u_epoch.sweep_q || int'(dut.u_epoch.group_q) == int'(phase_q) - 2) &&
+        dut.u_epoch.ack_q == (int'(phase_q) == AckPhase) && phase_q != '0 &&
+        (valid_q ? (int'(phase_q) > AckPhase || !acked_q) :
+                   (int'(phase_q) > AckPhase && !acked_q));
+
+    helper_inv_timing :
+    assert property (@(posedge clk_i) !rst_ni || !started_q || timing_ok);
+
+    // The history holds the operations newest first, one epoch apart, the newest one
+    // numbered by the epoch counter once it has left the channel
+    logic history_ok;
+
+    always_comb begin
+      epoch_t top;
+      top = epoch_i + epoch_t'(valid_q && inv_valid_i);
+      history_ok = !dut.u_epoch.history_q[0].valid || dut.u_epoch.history_q[0].op.epoch == top;
+      for (int unsigned index = 1; index < History; index++) begin
+        epoch_t newer;
+        newer = dut.u_epoch.history_q[index-1].op.epoch;
+        if (dut.u_epoch.history_q[index].valid && (!dut.u_epoch.history_q[index-1].valid ||
+            dut.u_epoch.history_q[index].op.epoch + 1'b1 != newer)) begin
+          history_ok = 1'b0;
+        end
+      end
+    end
+
+    helper_inv_history :
+    assert property (@(posedge clk_i) !rst_ni || !started_q || history_ok);
+
+    // Entries allocated before the channel went quiet count from the same cycle
+    for (genvar entry = 0; entry < Misses; entry++) begin : gen_old_entry
+      helper_old_entry :
+      assert property (@(posedge clk_i)
+          !rst_ni || !entry_busy[entry] || fresh_q[entry] || entry_age_q[entry] == calm_age_q);
+    end
+
+    helper_fresh_fill :
+    assert property (@(posedge clk_i)
+        !rst_ni || !calm || !fill_valid_q || (fill_q.waiters & fresh_q & entry_busy) == '0 ||
+        fill_q.fill.epoch == epoch_i);
+    helper_fresh_next :
+    assert property (@(posedge clk_i)
+        !rst_ni || !calm || !fill_next_valid_q ||
+        (fill_next_q.waiters & fresh_q & entry_busy) == '0 || fill_next_q.fill.epoch == epoch_i);
+
+    // A refused fill and a stale copy come only early in the quiet time
+    for (genvar waiter = 0; waiter < Waits; waiter++) begin : gen_quiet_wait
+      logic [2:0] state;
+      logic stale;
+
+      assign state = wait_state[waiter];
+      assign stale = copy_stale[wait_tlb[waiter]][wait_copy[waiter]];
+
+      helper_fill_late :
+      assert property (@(posedge clk_i)
+          !rst_ni || !calm || state != StateFill || dut.u_resp.accept_q ||
+          int'(calm_age_q) <= EntryBound + 1);
+      helper_stale_copy :
+      assert property (@(posedge clk_i)
+          !rst_ni || !stale || !(state == StateCopy || state == StateFill) ||
+          replay_age_q[waiter] >= calm_age_q);
+      helper_stale_pipe :
+      assert property (@(posedge clk_i)
+          !rst_ni || !stale || state != StatePipe || int'(calm_age_q) <= ReplayBound + 1);
+    end
+
+    // Bound from the later of acceptance and the last operation on the channel
+    alp_core_front_inv_props #(
+        .QuietBound(QuietBound)
+    ) u_inv_props (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(req_valid_i),
+        .req_i      (req),
+        .req_ready_i(req_ready),
+        .rsp_valid_i(rsp_valid),
+        .rsp_i      (rsp),
+        .inv_valid_i(inv_valid_i),
+        .watch_tag_i(WatchTag)
+    );
+
+    // Time left: the quiet time in which old fills and copies may still send the watched
+    // lookup round again, then the phases of a lookup that meets none of them
+    int unsigned quiet_left;
+
+    assign quiet_left = int'(calm_age_q) < QuietStart ?
+        QuietStart - int'(calm_age_q) + ResponseBound - 1 : watch_left;
+
+    helper_quiet_age :
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_inv_props.watch_pending_q ||
+        int'(u_inv_props.watch_age_q) <= int'(calm_age_q));
+    helper_quiet_left :
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_inv_props.watch_pending_q ||
+        (watch_found && int'(u_inv_props.watch_age_q) + quiet_left <= QuietBound - 1));
+
+    // Reach a refused fill and a watched answer after an operation. A replay that reads a
+    // stale copy needs three waiters of one port on one fill and lies beyond the cover depth.
+    cover_refused_fill :
+    cover property (@(posedge clk_i) rst_ni && fill_pop[0] && !dut.fill_accept);
+    cover_answer_after_inv :
+    cover property (@(posedge clk_i)
+        rst_ni && watch_answered && phase_q != 4'(PhaseLimit) && int'(phase_q) > AckPhase);
+  end
 
   // Reachability of the cases the proofs are about
   logic watch_slow;
