@@ -59,7 +59,16 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Crossbar size
 # The crossbar has about 40,000 port bits, so its pins rather than its cells
-# set its size. A core at 15% cell utilization has edges that hold them all.
+# set its size. At 15% cell utilization the pins took every track of the
+# edges and the router left a short between two pins on one edge, so the
+# core is sized at 14%, which leaves a few tracks spare.
 ifeq ($(LAYOUT_UNIT),alp_xbar)
-  export CORE_UTILIZATION = 15
+  export CORE_UTILIZATION = 14
 endif
+
+# Hold margin
+# Repair works on estimated parasitics and leaves many hold paths just above
+# zero. Extraction after routing moved such paths by up to 5.4 ps (a crossbar
+# input and a slice output ended 0.4 and 0.5 ps below zero), so hold is
+# repaired with 10 ps in hand.
+export HOLD_SLACK_MARGIN = 10
