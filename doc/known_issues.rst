@@ -14,13 +14,18 @@ Features and checks not yet built
 
    * - Item
      - Reason
-   * - Layout of the top as a whole
-     - ``make pnr`` lays out each unit alone at the default configuration,
-       with the port budgets of ``syn/alp_unit.sdc`` in place of its
-       neighbours. The whole top (about 1.57 million cells), the wires
-       between units and one clock tree across them have not been laid out.
-       The routed netlists are compared with the RTL by ``make equiv``, and
-       the gate-level test (``make gls``) runs on a synthesized netlist.
+   * - Layout of the whole top at the default configuration
+     - Only the smallest tested configuration (one core, one slice, four
+       walkers, 16 DTLB entries, about 302,000 cells) is laid out whole. At
+       the default size (about 1.57 million cells) the paths between eight
+       core front ends, four slices and the crossbar are timed only by the
+       synthesis estimate, and each unit's layout assumes the 25 ps
+       inter-unit skew allowance that the README states.
+   * - Routed small top not proved equivalent
+     - ``make equiv`` on the routed ``alp_gls_top`` gave no answer after
+       3,073 s (11.8 GB), because the checker found no relation between the
+       registers without a named reset. ``make equiv`` therefore fails as a
+       whole. The nine routed units are proved.
    * - Proof chain from a lookup to its answer
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop, and ``slice-park`` that every
@@ -167,27 +172,17 @@ Targets
      - Met in synthesis, by the synthesis tool's layout estimate: +25
        ps for the whole top and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -220 ps, the core front end -89 ps and the slice -68 ps. Layout
-       must buffer these wide nets. The estimate takes the clock behind each
-       clock gate as ideal like the rest, so the delay of the gate is left to
-       the clock tree of the layout. Hold is not timed before layout. In
-       layout unit by unit (``make pnr``, figures in the README), eight of
-       the nine units meet setup at the slow corner and hold at the fast
-       corner after routing. Their least setup slack is +90 ps and their least hold
-       slack +6 ps, both in the slice. The crossbar meets setup (+528 ps) but
-       misses hold at the fast corner by 229 ps, and the flow's final report
-       counts 35,671 endpoints that miss hold. The failing paths run from an
-       input port through its port buffer straight into a link buffer flop,
-       so there is no logic to pipeline. Its core is sized by its 39,938 port
-       bits (110,578 um2 at 15% cell utilization), and its clock tree reaches
-       the link flops about 276 ps after the edge at the fast corner, against
-       a minimum input delay of 40 ps. The first of two layouts stopped in
-       clock-tree synthesis at the cap on hold buffers with -480 ps. The
-       second, with the cap only warning, added about 207,000 hold buffers
-       and routed with no unrouted net and no router DRC violation. A fix
-       needs a boundary model in which the neighbour launches from the same
-       tree, or a shorter tree, rather than a change to the RTL. The whole
-       top has not been laid out.
+       shows -220 ps and the core front end -271 ps. Layout must buffer these
+       wide nets. The estimate takes the clock behind each clock gate as
+       ideal like the rest, so the delay of the gate is left to the clock
+       tree of the layout. Hold is not timed before layout. In layout
+       (``make pnr``, figures in the README) all nine units meet setup at the
+       slow corner and hold at the fast corner after routing, with the least
+       setup slack +167 ps (tag engine) and the least hold slack +3.6 ps
+       (crossbar). The whole top at the smallest tested configuration, laid
+       out as one block, meets setup by +392 ps and hold by +16 ps, and its
+       paths between units by at least +513 ps and +20.7 ps. Whole-top
+       synthesis was not run again on the current RTL.
 
 Deviations from the ISA
 -----------------------
@@ -342,19 +337,18 @@ Weaknesses
        over three seeds, where it saw 44,538 before waiting lookups counted
        towards the mark.
    * - Hold buffers on unit ports
-     - The minimum port delays of the layout constraints count from the ideal
-       clock edge, so the flow pads every input that ends at a flop by the
-       whole insertion delay of the clock tree. The core front end took
-       14,948 hold buffers, ``alp_inv_net`` ends at 98% utilization, and the
-       crossbar cannot be padded enough (see Targets). A neighbour on the
-       same tree would launch later by that delay, so the top needs fewer of
-       these buffers than the units show.
+     - The layout budgets launch inputs from the unit's earliest flop less
+       25 ps and capture outputs at its latest flop plus 25 ps. Ports that
+       meet a flop directly are padded for the spread of the unit's own tree
+       plus the allowance: about 112,000 buffers on the crossbar, against
+       146,473 at the clock-tree step alone when the budgets counted from the
+       ideal edge.
    * - Port budgets and clock insertion delay
-     - After the clock tree is built, a unit's input paths are credited with
-       the insertion delay of their capture flops and its output paths
-       charged with that of their launch flops. The two balance across a
-       boundary only when neighbouring units have equal insertion delays,
-       which layout unit by unit does not check.
+     - Each unit assumes that its neighbours' flops lie within its own
+       spread of insertion delays, widened by 25 ps. No layout of the top at
+       the default size confirms this. One set of constraints serves both
+       corners, so the budgets count from reference flop pins rather than
+       from a virtual clock latency, which would be one figure for both.
    * - RAM macro corners
      - ``fakeram7_128x64`` has one timing view, at 0.7 V and 25 C, which both
        layout corners use. Paths into and out of the slice and walk

@@ -1082,7 +1082,7 @@ Budgets
 
 Measured figures come from the named test in ``make test``, at the seed of its
 list entry, and the clock from ``make synth`` and from ``make pnr``, which lays
-out each unit alone. In layout a unit's port budgets count from the clock pins
+out each unit alone and the whole top at the smallest tested configuration. In layout a unit's port budgets count from the clock pins
 of its own earliest and latest flops, widened by a 25 ps skew allowance that
 the top-level clock tree must meet between neighbouring units.
 
@@ -1101,9 +1101,9 @@ the top-level clock tree must meet between neighbouring units.
      - met by the synthesis estimate at the whole top (+25 ps, 1,572,999
        cells, 383,328 flops of which 327,978 clock-gated, 268,926 um2,
        33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
-       full size (``make synth``). In layout unit by unit (``make pnr``)
-       all nine units meet setup at the slow corner and hold at the fast
-       corner
+       full size (``make synth``). In layout (``make pnr``) all nine units
+       meet setup at the slow corner and hold at the fast corner, and so does
+       the whole top at one core and one slice laid out as one block
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core
      - answered two cycles after acceptance
