@@ -1389,7 +1389,8 @@ To keep the builds short, every test of the top-level and system testbenches
 runs in a process of its own, so the C++ of each test is a function of its
 own, and the C++ is compiled at ``-O0`` in split files. Each build compiles
 with a quarter of ``JOBS`` (at least one), as many builds run at once as
-``JOBS`` allows, and then up to ``JOBS`` runs.
+``JOBS`` allows and the machine's memory holds at 10 GB a build
+(``--build-memory``), and then up to ``JOBS`` runs.
 
 To measure part of the list, run ``python3 dv/coverage/run.py --list FILE
 --build DIR --jobs N`` with a list of your own lines. ``--build-jobs`` sets

@@ -64,6 +64,15 @@ def run_logged(command, log, timeout, cwd, slots=1):
             SLOTS.give(token)
 
 
+def memory_gb():
+    """Total memory of the machine in GB."""
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemTotal:"):
+                return int(line.split()[1]) / (1024 * 1024)
+    raise RuntimeError("no MemTotal in /proc/meminfo")
+
+
 def build(name, test, args):
     """Verilate and compile one testbench with coverage."""
     folder = os.path.join(args.build, "obj", name)
@@ -171,6 +180,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of one build, by default a quarter of --jobs")
+    parser.add_argument("--build-memory", type=float, default=10.0,
+                        help="memory in GB that one build may need at its peak")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--target", type=float, default=90.0,
@@ -197,6 +208,10 @@ def main():
     # Build every testbench in list order, so the list names the largest first
     print(f"coverage: {len(builds)} builds, {len(tests)} runs", flush=True)
     workers = max(1, args.jobs // args.build_jobs)
+    # Hold the builds to what memory allows. A large testbench peaks near 10 GB in the
+    # Verilator process and its compile jobs together, and three at once thrash 23 GB.
+    workers = min(workers, max(1, int(memory_gb() // args.build_memory)))
+    print(f"coverage: up to {workers} builds at once", flush=True)
     report.append("Builds")
     built = set()
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
