@@ -236,6 +236,14 @@ Weaknesses
        proofs now end well before the rest, and the coverage builds set the
        run time: the Verilator build of the top-level testbench with eight
        AXI IDs took 1,834 s and that of the system testbench 1,479 s.
+       After the system testbench grew with the operation-stream and
+       parked-miss tests, three large coverage builds at once needed more
+       than the machine's 23 GB and thrashed, and a run made no progress in
+       its builds for over half an hour. The coverage runner now starts no
+       more builds at once than memory holds at 10 GB each (two on such a
+       machine). A run with this hold has not been timed to the end. Its
+       lint, elaboration check, 30 mutants (29 killed, 1 waived) and the
+       first 21 proofs passed within 10 minutes.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
