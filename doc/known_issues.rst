@@ -224,26 +224,20 @@ Weaknesses
        and the walk scheduler by 12% in cells, and the slice by 19% before
        its RAM macros, all before clock gating.
    * - CI run time
-     - ``.ci/run`` took 36 minutes 38 seconds on an otherwise idle eight-core
-       machine, against an aim of half an hour (missed). The run before took
-       47 minutes, when it ran the proofs four at a time and then the
-       mutants, tests and coverage one after the other. ``make ci`` now runs
-       all of them in one make over ``JOBS`` slots (the core count by
-       default). Each proof takes a slot, the longest first, and the test,
-       ISA image, mutant and coverage runners take one slot for every job
-       they run from make's job server. The four bounded single-walk proofs
-       were replaced by proofs by induction of about a minute each. The 46
-       proofs now end well before the rest, and the coverage builds set the
-       run time: the Verilator build of the top-level testbench with eight
-       AXI IDs took 1,834 s and that of the system testbench 1,479 s.
-       After the system testbench grew with the operation-stream and
-       parked-miss tests, three large coverage builds at once needed more
-       than the machine's 23 GB and thrashed, and a run made no progress in
-       its builds for over half an hour. The coverage runner now starts no
-       more builds at once than memory holds at 10 GB each (two on such a
-       machine). A run with this hold has not been timed to the end. Its
-       lint, elaboration check, 30 mutants (29 killed, 1 waived) and the
-       first 21 proofs passed within 10 minutes.
+     - ``.ci/run`` took 30 minutes 33 seconds on an otherwise idle
+       eight-core machine with 23 GB, against an aim of half an hour
+       (missed by 33 seconds). ``make ci`` runs lint, elab, mutants, test,
+       coverage and formal in one make over ``JOBS`` slots (the core count
+       by default). Each proof takes a slot, the longest first, and the
+       test, ISA image, mutant and coverage runners take one slot for every
+       job they run from make's job server. The 56 proofs end well before
+       the rest, and the coverage builds set the run time: the system
+       testbench build took 1,104 s and the top-level one 766 s. After the
+       system testbench grew with the operation-stream and parked-miss
+       tests, three large coverage builds at once needed more than the
+       machine's memory and a run made no progress in its builds for over
+       half an hour, so the coverage runner now starts no more builds at
+       once than memory holds at 10 GB each (two on such a machine).
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
