@@ -87,7 +87,7 @@ Features and checks not yet built
        ``mem_port-responses`` proves without bound at four AXI IDs and a
        check queue of four.
    * - Cover points reached only in unit tests
-     - ``make coverage`` measured 98.0% of lines and 97.4% of branches and
+     - ``make coverage`` measured 97.9% of lines and 97.3% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
        VS-stage address and a Bare address beyond the physical range, are
        hit only by the walk unit tests, because the L1 answers such a lookup
