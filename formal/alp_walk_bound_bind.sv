@@ -26,6 +26,15 @@
 `ifndef ALP_WALK_PROOF_EVERY_CYCLE
 `define ALP_WALK_PROOF_EVERY_CYCLE 0
 `endif
+`ifndef ALP_WALK_PROOF_STALL_BUDGETS
+`define ALP_WALK_PROOF_STALL_BUDGETS 0
+`endif
+`ifndef ALP_WALK_RESULT_STALL
+`define ALP_WALK_RESULT_STALL 0
+`endif
+`ifndef ALP_WALK_MEM_STALL
+`define ALP_WALK_MEM_STALL 0
+`endif
 
 bind alp_walk_sched alp_walk_bound_props #(
     .Cfg          (Cfg),
@@ -37,7 +46,10 @@ bind alp_walk_sched alp_walk_bound_props #(
     .Invalidations(`ALP_WALK_PROOF_INVALIDATIONS),
     .SingleWalk   (`ALP_WALK_PROOF_SINGLE),
     .Stalls       (`ALP_WALK_PROOF_STALLS),
-    .EveryCycle   (`ALP_WALK_PROOF_EVERY_CYCLE)
+    .EveryCycle   (`ALP_WALK_PROOF_EVERY_CYCLE),
+    .StallBudgets (`ALP_WALK_PROOF_STALL_BUDGETS),
+    .ResultStall  (`ALP_WALK_RESULT_STALL),
+    .MemStall     (`ALP_WALK_MEM_STALL)
 ) u_walk_bound_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

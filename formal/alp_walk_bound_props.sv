@@ -20,6 +20,11 @@ module alp_walk_bound_props
     parameter bit Stalls = 1'b0,
     // Count the grant wait in every cycle, operation cycles included
     parameter bit EveryCycle = 1'b0,
+    // Keep the time budgets with stalled ports: the result port holds an offered result for at
+    // most ResultStall cycles and the memory-request port an offered access for MemStall
+    parameter bit StallBudgets = 1'b0,
+    parameter int unsigned ResultStall = 0,
+    parameter int unsigned MemStall = 0,
     localparam int unsigned Walkers = Cfg.NumWalkers,
     localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
@@ -81,9 +86,18 @@ module alp_walk_bound_props
   localparam int unsigned WaitWidth = $clog2(GrantBound + 2);
   localparam int unsigned AgeWidth = $clog2(MemLatency + 2);
 
-  // A step spends four cycles in the pipeline, plus a cycle's wait while another context steps
-  localparam int unsigned GrantWait = SingleWalk ? 0 : 1;
+  // A step spends four cycles in the pipeline, plus a cycle's wait while another context steps.
+  // A stalled result port can fill the result queue, and a waiting context then waits for up
+  // to two pops besides the grant it loses.
+  localparam int unsigned GrantWait = SingleWalk ? 0 : (StallBudgets ? 2 * ResultStall + 3 : 1);
   localparam int unsigned StepCost = 4 + GrantWait;
+
+  // An access queued behind the other context's waits for two stalls and a pop
+  localparam int unsigned QueueWait = StallBudgets ? 2 * MemStall : 0;
+
+  // A result waits behind at most three others in the result queue
+  localparam int unsigned ResultWait = StallBudgets ? ResultQueueDepth * (ResultStall + 1) : 0;
+  localparam int unsigned StallWidth = $clog2(ResultStall + MemStall + 2);
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [CostWidth-1:0] cost_t;
@@ -244,12 +258,12 @@ module alp_walk_bound_props
   // three steps (one outside two-stage walks), the answer's cycle and the grant wait
   function automatic cost_t segment_limit(walk_ctx_t walk);
     return cost_t'(StepCost) * ((walk.regime == REGIME_TWO) ? cost_t'(3) : cost_t'(1)) +
-        cost_t'(1) + cost_t'(GrantWait);
+        cost_t'(1) + cost_t'(GrantWait) + cost_t'(QueueWait);
   endfunction
 
   // A result is pushed in P3 of the last step, so it needs neither the queue nor the last cycle
   function automatic cost_t result_limit(walk_ctx_t walk);
-    return segment_limit(walk) - cost_t'(StepCost) + cost_t'(3);
+    return segment_limit(walk) - cost_t'(StepCost) + cost_t'(3) - cost_t'(QueueWait);
   endfunction
 
   // Cycles from allocation to the result
@@ -492,6 +506,7 @@ module alp_walk_bound_props
   split_t lost_q   [Walkers];
   split_t blocked_q[Walkers];
   split_t busy_q   [Walkers];
+  split_t pops_q   [Walkers];
   split_t run_q;
 
   assign credits_ok = alp_walk_sched.credits_ok;
@@ -503,11 +518,18 @@ module alp_walk_bound_props
         lost_q[walker] <= '0;
         blocked_q[walker] <= '0;
         busy_q[walker] <= '0;
+        pops_q[walker] <= '0;
       end
     end else begin
       if (!inv_busy_i) run_q <= '0;
       else if (run_q != '1) run_q <= run_q + split_t'(1);
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (!step_ready_i[walker] || grant_i[walker]) begin
+          pops_q[walker] <= '0;
+        end else if (result_take && pops_q[walker] != '1) begin
+          pops_q[walker] <= pops_q[walker] + split_t'(1);
+        end
+
         if (!step_ready_i[walker] || grant_i[walker]) begin
           lost_q[walker] <= '0;
           blocked_q[walker] <= '0;
@@ -519,6 +541,30 @@ module alp_walk_bound_props
         end else if (!credits_ok && blocked_q[walker] != '1) begin
           blocked_q[walker] <= blocked_q[walker] + split_t'(1);
         end
+      end
+    end
+  end
+
+  // Cycles the head of each output queue has been offered and refused
+  typedef logic [StallWidth-1:0] stall_t;
+
+  stall_t result_stall_q;
+  stall_t mem_stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_stall_q <= '0;
+      mem_stall_q <= '0;
+    end else begin
+      if (result_valid_i && !result_ready_i && result_stall_q != '1) begin
+        result_stall_q <= result_stall_q + stall_t'(1);
+      end else if (!result_valid_i || result_ready_i) begin
+        result_stall_q <= '0;
+      end
+      if (mem_req_valid_i && !mem_req_ready_i && mem_stall_q != '1) begin
+        mem_stall_q <= mem_stall_q + stall_t'(1);
+      end else if (!mem_req_valid_i || mem_req_ready_i) begin
+        mem_stall_q <= '0;
       end
     end
   end
@@ -541,7 +587,7 @@ module alp_walk_bound_props
   always_comb begin
     for (int unsigned key = 0; key < Keys; key++) begin
       result_in_time[key] = !pending_q[key] ||
-          wait_for_result_q[key] <= hold_t'(2) * intake_limit() + hold_t'(1);
+          wait_for_result_q[key] <= hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait);
     end
   end
 
@@ -580,6 +626,13 @@ module alp_walk_bound_props
         !owed_q[walker] || age_q[walker] < age_t'(MemLatency) || answer[walker]);
     assume_one_refusal :
     assume property (@(posedge clk_i) !refusal[walker] || refusals_q[walker] == '0);
+  end
+
+  if (StallBudgets) begin : gen_stall_environment
+    assume_result_stall :
+    assume property (@(posedge clk_i) int'(result_stall_q) < ResultStall || result_ready_i);
+    assume_mem_stall :
+    assume property (@(posedge clk_i) int'(mem_stall_q) < MemStall || mem_req_ready_i);
   end
 
   assume_walk_not_pending :
@@ -707,7 +760,7 @@ module alp_walk_bound_props
       if (holders != int'(pending_q[key])) results_ok = 1'b0;
 
       // Waits of a pending walk by its place, which invalidations and stalls stretch
-      if (Invalidations || Stalls) continue;
+      if (Invalidations || (Stalls && !StallBudgets)) continue;
       if (intake_valid_i && {intake_i.slice, intake_i.miss_id} == key_t'(key)) begin
         if (wait_for_result_q[key] > intake_limit()) results_ok = 1'b0;
         for (int unsigned walker = 0; walker < Walkers; walker++) begin
@@ -720,11 +773,25 @@ module alp_walk_bound_props
           results_ok = 1'b0;
         end
       end
-      if (alp_walk_sched.u_result_queue.count_q != '0 &&
+      if (!StallBudgets && alp_walk_sched.u_result_queue.count_q != '0 &&
           {alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].slice,
            alp_walk_sched.u_result_queue.slots_q[alp_walk_sched.u_result_queue.head_q].miss_id} ==
           key_t'(key) && wait_for_result_q[key] > hold_t'(2) * intake_limit()) begin
         results_ok = 1'b0;
+      end
+
+      // A queued result leaves after the stalls of those ahead of it and its own
+      for (int unsigned slot = 0; slot < (StallBudgets ? ResultQueueDepth : 0); slot++) begin
+        if (slot < int'(alp_walk_sched.u_result_queue.count_q) &&
+            {alp_walk_sched.u_result_queue.slots_q[
+             (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth].slice,
+             alp_walk_sched.u_result_queue.slots_q[
+             (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth].miss_id} ==
+            key_t'(key) && wait_for_result_q[key] + hold_t'(ResultStall) -
+            hold_t'(result_stall_q) + hold_t'(slot * (ResultStall + 1)) >
+            hold_t'(2) * intake_limit() + hold_t'(ResultWait)) begin
+          results_ok = 1'b0;
+        end
       end
     end
   end
@@ -833,9 +900,14 @@ module alp_walk_bound_props
       if (stage != '0) cycles = step_cycles - stage;
       else if (phase_steps(walk.phase))
         cycles = step_cycles + cost_t'(GrantWait) - cost_t'(wait_q[walker]);
+      else if (StallBudgets)
+        cycles = cost_t'(MemStall) - cost_t'(mem_stall_q) +
+            cost_t'(position[walker]) * cost_t'(MemStall + 1);
       else cycles = cost_t'(position[walker]);
+      if (stage != '0 || phase_steps(walk.phase)) cycles = cycles + cost_t'(QueueWait);
       segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantWait) &&
-          (wait_q[walker] == '0 || (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&
+          (StallBudgets || wait_q[walker] == '0 ||
+           (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&
           segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
           (!segment_q[walker] || (steps_left(walk) != '0 || !phase_steps(walk.phase)) &&
           cost_t'(segment_age_q[walker]) + cycles <= segment_limit(walk)) &&
@@ -863,7 +935,7 @@ module alp_walk_bound_props
       end
 
       // With stalled ports only the grant wait is bounded, so the time budgets are left out
-      if (Stalls) begin
+      if (Stalls && !StallBudgets) begin
         segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantBound) &&
             segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
             (!owed_q[walker] || (age_q[walker] != '0 && age_q[walker] <= age_t'(MemLatency)));
@@ -925,6 +997,52 @@ module alp_walk_bound_props
         grant_split_ok = 1'b0;
       end
     end
+  end
+
+  // Grant wait with a stalled result port. A waiting context loses at most one grant, after
+  // which it is overdue. Every other cycle of its wait lacks result-queue credits, which leaves
+  // three or more results queued, so the head is offered and pops within ResultStall + 1
+  // cycles. Each pop since the wait began was paid for by a result of a step in flight or
+  // granted meanwhile, so at a blocked cycle there have been no more pops than lost grants.
+  logic grant_stall_ok;
+
+  always_comb begin
+    automatic int unsigned flight = int'(p1_valid_i) + int'(p2_valid_i) + int'(p3_valid_i);
+    automatic int unsigned losers = 0;
+    grant_stall_ok = int'(result_stall_q) <= ResultStall && int'(mem_stall_q) <= MemStall &&
+        (result_stall_q == '0 || result_valid_i) && (mem_stall_q == '0 || mem_req_valid_i);
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (int'(alp_walk_sched.passes_q[walker]) !=
+          ((int'(lost_q[walker]) < Walkers - 1) ? int'(lost_q[walker]) : Walkers - 1)) begin
+        grant_stall_ok = 1'b0;
+      end
+      if (lost_q[walker] != '0) losers++;
+      if (step_ready_i[walker]) begin
+        if (int'(wait_q[walker]) != int'(lost_q[walker]) + int'(blocked_q[walker]) ||
+            busy_q[walker] != '0 || lost_q[walker] > split_t'(1) ||
+            int'(pops_q[walker]) + int'(alp_walk_sched.u_result_queue.count_q) + flight >
+            ResultQueueDepth + int'(lost_q[walker]) ||
+            int'(blocked_q[walker]) >
+            int'(pops_q[walker]) * (ResultStall + 1) + int'(result_stall_q) ||
+            int'(blocked_q[walker]) > int'(lost_q[walker]) * (ResultStall + 1) + ResultStall + 1)
+        begin
+          grant_stall_ok = 1'b0;
+        end
+      end else if (wait_q[walker] != '0 || lost_q[walker] != '0 || blocked_q[walker] != '0 ||
+                   busy_q[walker] != '0 || pops_q[walker] != '0) begin
+        grant_stall_ok = 1'b0;
+      end
+    end
+    if (losers > 1) grant_stall_ok = 1'b0;
+  end
+
+  if (StallBudgets) begin : gen_stall_budgets
+    if (Walkers != 2 || Invalidations) begin : gen_size
+      $error("the stall budgets are written for two contexts with invalidations off");
+    end
+
+    helper_grant_stall :
+    assert property (@(posedge clk_i) !rst_ni || grant_stall_ok);
   end
 
   if (EveryCycle) begin : gen_every_cycle
@@ -1048,6 +1166,96 @@ module alp_walk_bound_props
     alp_walk_bound_refusal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         walk_valid_i[slice] && !walk_ready_i[slice] |-> refused_q[slice] <= hold_t'(RefusalBound));
+  end
+
+  if (StallBudgets) begin : gen_stall_checks
+    // The stall budgets hold only while the environment keeps the rules of the proof. Each
+    // check counts from the last cycle in which the scheduler held nothing, and is skipped
+    // until it is empty again once a rule is broken.
+    logic rules_broken;
+    logic drained;
+    logic rules_kept_q;
+    int unsigned walks_checked;
+    int unsigned walks_skipped;
+    int unsigned results_checked;
+    int unsigned results_skipped;
+    int unsigned longest_wait;
+
+    always_comb begin
+      rules_broken = int'(result_stall_q) > ResultStall || int'(mem_stall_q) > MemStall ||
+          inv_busy_i;
+      drained = pending_q == '0 && idle == '1 && owed_q == '0 && !intake_valid_i;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (owed_q[walker] && int'(age_q[walker]) > MemLatency) rules_broken = 1'b1;
+        if (refusals_q[walker] > cost_t'(1)) rules_broken = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rules_kept_q <= 1'b1;
+      else if (rules_broken) rules_kept_q <= 1'b0;
+      else if (drained) rules_kept_q <= 1'b1;
+    end
+
+    // Count the checked and skipped walks and results
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walks_checked <= 0;
+        walks_skipped <= 0;
+        results_checked <= 0;
+        results_skipped <= 0;
+        longest_wait <= 0;
+      end else begin
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (rules_kept_q && !rules_broken && int'(wait_q[walker]) > longest_wait) begin
+            longest_wait <= int'(wait_q[walker]);
+          end
+        end
+        if (finish != '0 && rules_kept_q && !rules_broken) walks_checked <= walks_checked + 1;
+        if (finish != '0 && !(rules_kept_q && !rules_broken)) walks_skipped <= walks_skipped + 1;
+        if (result_take && rules_kept_q && !rules_broken) results_checked <= results_checked + 1;
+        if (result_take && !(rules_kept_q && !rules_broken)) begin
+          results_skipped <= results_skipped + 1;
+        end
+      end
+    end
+
+    final
+      $display(
+          "walk stall budgets: %0d walks and %0d results checked, %0d and %0d skipped, %s %0d",
+          walks_checked,
+          results_checked,
+          walks_skipped,
+          results_skipped,
+          "longest checked grant wait",
+          longest_wait
+      );
+
+    for (genvar walker = 0; walker < Walkers; walker++) begin : gen_walker
+      // A context ready to step is granted within the stall grant wait
+      alp_walk_bound_stall_grant :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          step_ready_i[walker] && rules_kept_q && !rules_broken |->
+          int'(wait_q[walker]) <= GrantWait);
+
+      // The next access or the result follows an answer within the segment budget
+      alp_walk_bound_stall_segment :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rules_kept_q && !rules_broken |-> segment_in_time[walker] && last_in_time[walker]);
+
+      // The result is pushed within the whole-walk bound
+      alp_walk_bound_stall_walk :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          finish[walker] && rules_kept_q && !rules_broken |->
+          hold_q[walker] <= walk_limit(ctx_i[walker]));
+    end
+
+    // A request gets its result within the request bound
+    alp_walk_bound_stall_result :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_take && rules_kept_q && !rules_broken |->
+        wait_for_result_q[result_key] <=
+        hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait));
   end
 `endif
 

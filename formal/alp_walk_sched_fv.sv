@@ -11,6 +11,7 @@ module alp_walk_sched_fv
     parameter type inv_t = alp_pkg::inv_t,
     parameter int unsigned CacheEntries = 2,
     parameter int unsigned ReadyStall = 2,
+    parameter int unsigned MemReadyStall = ReadyStall,
     parameter int unsigned MemLatency = 3,
     // Regime of every walk: 0 any, 1 Sv39, 2 Sv48, 3 Sv39x4 alone, 4 Sv48x4 alone,
     // 5 Sv39 over Sv39x4, 6 Sv48 over Sv48x4
@@ -51,7 +52,7 @@ module alp_walk_sched_fv
 
   localparam alp_cfg_t FvCfg = small_cfg();
   localparam int unsigned Walkers = FvCfg.NumWalkers;
-  localparam int unsigned StallWidth = $clog2(ReadyStall + 2);
+  localparam int unsigned StallWidth = $clog2(ReadyStall + MemReadyStall + 2);
   localparam int unsigned MemWaitWidth = $clog2(MemLatency + 1);
   localparam int unsigned Keys = 1 << SliceMissIdWidth;
 
@@ -224,7 +225,7 @@ module alp_walk_sched_fv
   assume_result_ready :
   assume property (@(posedge clk_i) result_stall_q < ReadyStall || result_ready_i);
   assume_mem_ready :
-  assume property (@(posedge clk_i) mem_stall_q < ReadyStall || mem_req_ready_i);
+  assume property (@(posedge clk_i) mem_stall_q < MemReadyStall || mem_req_ready_i);
 
   // Memory answers each access once, a cycle or more later and within the latency
   logic [     Walkers-1:0] mem_owed_q;
