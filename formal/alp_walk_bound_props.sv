@@ -302,7 +302,8 @@ module alp_walk_bound_props
     walk.regime = REGIME_TWO;
     walk.vs_wide = 1'b1;
     walk.g_wide = 1'b1;
-    return Invalidations ? intake_limit() + restart_limit(walk) : intake_limit();
+    return Invalidations ? intake_limit() + restart_limit(walk) :
+        hold_t'(Cfg.NumSlices) * intake_limit();
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
@@ -491,6 +492,27 @@ module alp_walk_bound_props
       for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
         if (!walk_valid_i[slice] || walk_ready_i[slice] || inv_busy_i) refused_q[slice] <= '0;
         else if (refused_q[slice] != '1) refused_q[slice] <= refused_q[slice] + hold_t'(1);
+      end
+    end
+  end
+
+  // Whether the intake took another slice's request during a refusal, and the refused count
+  // in the cycle after it did
+  logic  [Cfg.NumSlices-1:0] passed_q;
+  hold_t                     pass_base_q[Cfg.NumSlices];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+      for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) pass_base_q[slice] <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+        if (!walk_valid_i[slice] || walk_ready_i[slice] || inv_busy_i) begin
+          passed_q[slice] <= 1'b0;
+        end else if (accept && !passed_q[slice]) begin
+          passed_q[slice] <= 1'b1;
+          pass_base_q[slice] <= refused_q[slice] + hold_t'(1);
+        end
       end
     end
   end
@@ -952,10 +974,38 @@ module alp_walk_bound_props
     refusal_ok = active_i || (idle == '1 && !intake_valid_i);
     for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
       if (!active_i && refused_q[slice] != '0) refusal_ok = 1'b0;
-      for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        if (!idle[walker] && refused_q[slice] > since_calm_q[walker]) refusal_ok = 1'b0;
+      if (Cfg.NumSlices == 1) begin
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (!idle[walker] && refused_q[slice] > since_calm_q[walker]) refusal_ok = 1'b0;
+        end
+      end else if (refused_q[slice] != '0 && !passed_q[slice]) begin
+        // Refused while the intake was full, so every busy context is older than the refusal,
+        // or in the cycle after reset
+        if (!(intake_valid_i || (idle == '1 && refused_q[slice] == hold_t'(1))) ||
+            (idle != '0 && refused_q[slice] > intake_limit())) begin
+          refusal_ok = 1'b0;
+        end
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (!idle[walker] && refused_q[slice] > since_calm_q[walker]) refusal_ok = 1'b0;
+        end
+      end else if (refused_q[slice] != '0) begin
+        // Passed over once, so it is next, and no context is taken until it is
+        if (int'(alp_walk_sched.rotate_q) != slice || !intake_valid_i ||
+            pass_base_q[slice] > intake_limit() + hold_t'(1) ||
+            refused_q[slice] < pass_base_q[slice]) begin
+          refusal_ok = 1'b0;
+        end
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (!idle[walker] && refused_q[slice] - pass_base_q[slice] > since_calm_q[walker]) begin
+            refusal_ok = 1'b0;
+          end
+        end
       end
     end
+  end
+
+  if (Cfg.NumSlices > 1 && (Invalidations || SingleWalk)) begin : gen_slices
+    $error("the refusal helper for several slices is written for invalidations off");
   end
 
   // Grant wait split into lost, blocked and operation cycles. An operation holds grants for
@@ -1180,6 +1230,9 @@ module alp_walk_bound_props
     int unsigned results_checked;
     int unsigned results_skipped;
     int unsigned longest_wait;
+    int unsigned longest_result_stall;
+    int unsigned longest_mem_stall;
+    int unsigned most_results;
 
     always_comb begin
       rules_broken = int'(result_stall_q) > ResultStall || int'(mem_stall_q) > MemStall ||
@@ -1205,7 +1258,17 @@ module alp_walk_bound_props
         results_checked <= 0;
         results_skipped <= 0;
         longest_wait <= 0;
+        longest_result_stall <= 0;
+        longest_mem_stall <= 0;
+        most_results <= 0;
       end else begin
+        if (int'(result_stall_q) > longest_result_stall) begin
+          longest_result_stall <= int'(result_stall_q);
+        end
+        if (int'(mem_stall_q) > longest_mem_stall) longest_mem_stall <= int'(mem_stall_q);
+        if (int'(alp_walk_sched.u_result_queue.count_q) > most_results) begin
+          most_results <= int'(alp_walk_sched.u_result_queue.count_q);
+        end
         for (int unsigned walker = 0; walker < Walkers; walker++) begin
           if (rules_kept_q && !rules_broken && int'(wait_q[walker]) > longest_wait) begin
             longest_wait <= int'(wait_q[walker]);
@@ -1220,16 +1283,13 @@ module alp_walk_bound_props
       end
     end
 
-    final
-      $display(
-          "walk stall budgets: %0d walks and %0d results checked, %0d and %0d skipped, %s %0d",
-          walks_checked,
-          results_checked,
-          walks_skipped,
-          results_skipped,
-          "longest checked grant wait",
-          longest_wait
-      );
+    final begin
+      $display("walk stall budgets: %0d walks and %0d results checked, %0d and %0d skipped",
+               walks_checked, results_checked, walks_skipped, results_skipped);
+      $display("walk stall budgets: longest checked grant wait %0d, %s %0d and %0d, %s %0d",
+               longest_wait, "longest result and memory-request stall", longest_result_stall,
+               longest_mem_stall, "most queued results", most_results);
+    end
 
     for (genvar walker = 0; walker < Walkers; walker++) begin : gen_walker
       // A context ready to step is granted within the stall grant wait

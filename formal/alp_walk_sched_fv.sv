@@ -23,15 +23,16 @@ module alp_walk_sched_fv
     // Keep only the request and PTE bits that steer a walk
     parameter bit Narrow = 1'b0,
     // Let the slice send a walk only while no other walk is in flight
-    parameter bit SingleWalk = 1'b0
+    parameter bit SingleWalk = 1'b0,
+    parameter int unsigned Slices = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Free stimulus
     input ctrl_t     ctrl_i,
-    input logic      walk_valid_i,
-    input walk_req_t walk_i,
+    input logic      [Slices-1:0] walk_valid_i,
+    input walk_req_t [Slices-1:0] walk_i,
     input logic      result_ready_i,
     input logic      mem_req_ready_i,
     input logic      mem_rsp_valid_i,
@@ -43,6 +44,7 @@ module alp_walk_sched_fv
 
   function automatic alp_cfg_t small_cfg();
     alp_cfg_t cfg = alp_fv_pkg::proof_cfg(Cfg, 2);
+    cfg.NumSlices = Slices;
     cfg.AxiIds = 4;
     cfg.VsNonLeafEntries = CacheEntries;
     cfg.GNonLeafEntries = CacheEntries;
@@ -90,15 +92,17 @@ module alp_walk_sched_fv
     return mask;
   endfunction
 
-  walk_req_t walk_in;
+  walk_req_t [Slices-1:0] walk_in;
   mem_rsp_t  mem_rsp;
 
-  assign walk_in = Narrow ? (walk_i & walk_mask()) : walk_i;
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_walk_in
+    assign walk_in[slice] = Narrow ? (walk_i[slice] & walk_mask()) : walk_i[slice];
+  end
   assign mem_rsp = Narrow ? (mem_rsp_i & rsp_mask()) : mem_rsp_i;
 
-  logic                           walk_valid    [1];
-  walk_req_t                      walk          [1];
-  logic                           walk_ready    [1];
+  logic                           walk_valid    [Slices];
+  walk_req_t                      walk          [Slices];
+  logic                           walk_ready    [Slices];
   logic                           result_valid;
   walk_rsp_t                      result;
   logic                           mem_req_valid;
@@ -107,8 +111,10 @@ module alp_walk_sched_fv
   logic      [BusyCountWidth-1:0] busy;
   logic                           walk_starving;
 
-  assign walk_valid[0] = walk_valid_i;
-  assign walk[0] = walk_in;
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_walk
+    assign walk_valid[slice] = walk_valid_i[slice];
+    assign walk[slice] = walk_in[slice];
+  end
 
   alp_walk_sched #(
       .Cfg(FvCfg)
@@ -153,32 +159,51 @@ module alp_walk_sched_fv
   assume_ctrl_stable :
   assume property (@(posedge clk_i) !started_q || ctrl_i == ctrl_q);
 
-  // The slice holds a stalled request and has one walk per miss entry
-  logic                 walk_held_q;
-  walk_req_t            walk_held_req_q;
-  logic      [Keys-1:0] walk_busy_q;
+  // Each slice holds a stalled request and has one walk per miss entry
+  logic      [Slices-1:0]           walk_held_q;
+  walk_req_t [Slices-1:0]           walk_held_req_q;
+  logic      [Slices-1:0][Keys-1:0] walk_busy_q;
+  logic      [Slices-1:0]           walks_idle;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      walk_held_q <= 1'b0;
-      walk_busy_q <= '0;
-    end else begin
-      walk_held_q <= walk_valid_i && !walk_ready[0];
-      if (result_valid && result_ready_i) walk_busy_q[result.miss_id] <= 1'b0;
-      if (walk_valid_i && walk_ready[0]) walk_busy_q[walk_in.miss_id] <= 1'b1;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      if (!rst_ni) begin
+        walk_held_q[slice] <= 1'b0;
+        walk_busy_q[slice] <= '0;
+      end else begin
+        walk_held_q[slice] <= walk_valid_i[slice] && !walk_ready[slice];
+        if (result_valid && result_ready_i && int'(result.slice) == slice) begin
+          walk_busy_q[slice][result.miss_id] <= 1'b0;
+        end
+        if (walk_valid_i[slice] && walk_ready[slice]) begin
+          walk_busy_q[slice][walk_in[slice].miss_id] <= 1'b1;
+        end
+      end
+      walk_held_req_q[slice] <= walk_in[slice];
     end
-    walk_held_req_q <= walk_in;
   end
 
-  assume_walk_held :
-  assume property (@(posedge clk_i) !walk_held_q || (walk_valid_i && walk_in == walk_held_req_q));
-  assume_walk_entry_free :
-  assume property (@(posedge clk_i) !walk_valid_i || walk_held_q || !walk_busy_q[walk_in.miss_id]);
-  assume_walk_slice :
-  assume property (@(posedge clk_i) walk_in.slice == '0);
-  assume_walk_single :
-  assume property (@(posedge clk_i)
-      !SingleWalk || !walk_valid_i || walk_held_q || walk_busy_q == '0);
+  always_comb begin
+    for (int unsigned slice = 0; slice < Slices; slice++) walks_idle[slice] = walk_busy_q[slice] == '0;
+  end
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice_rules
+    assume_walk_held :
+    assume property (@(posedge clk_i)
+        !walk_held_q[slice] ||
+        (walk_valid_i[slice] && walk_in[slice] == walk_held_req_q[slice]));
+    assume_walk_entry_free :
+    assume property (@(posedge clk_i)
+        !walk_valid_i[slice] || walk_held_q[slice] ||
+        !walk_busy_q[slice][walk_in[slice].miss_id]);
+    assume_walk_slice :
+    assume property (@(posedge clk_i) int'(walk_in[slice].slice) == slice);
+    assume_walk_single :
+    assume property (@(posedge clk_i)
+        !SingleWalk || !walk_valid_i[slice] || walk_held_q[slice] || walks_idle == '1);
+    assume_walk_regime :
+    assume property (@(posedge clk_i) !walk_valid_i[slice] || in_regime(walk_in[slice]));
+  end
 
   // Pin the regime and the table formats
   function automatic logic in_regime(walk_req_t request);
@@ -201,12 +226,6 @@ module alp_walk_sched_fv
     endcase
   endfunction
 
-  logic regime_ok;
-
-  assign regime_ok = in_regime(walk_in);
-
-  assume_walk_regime :
-  assume property (@(posedge clk_i) !walk_valid_i || regime_ok);
 
   // Result and memory-request ready within the stall limit
   logic [StallWidth-1:0] result_stall_q;
