@@ -1397,6 +1397,17 @@ These helper invariants are proved with it:
        cycles, the operation cycles are at most four for each of the
        others plus the current operation's run, which matches the drain
        registers, and the scheduler's lost-grant count matches
+   * - ``helper_grant_stall``
+     - (stall tasks only) the wait of a ready context is its lost grants
+       plus its cycles without credits, it has lost at most one grant, no
+       two contexts have both lost one, and the scheduler's lost-grant
+       count matches. The result pops since its wait began, the results
+       queued and the steps in flight add up to at most four plus its lost
+       grants. Its cycles without credits are at most ``S`` + 1 for each
+       of those pops plus the cycles the head result has been refused, and
+       at most ``S`` + 1 for each lost grant plus ``S`` + 1. The refused
+       cycles of the result and memory-request heads are within ``S`` and
+       ``M`` and are counted only while the queue offers
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1522,6 +1533,142 @@ cannot, because a context that is ready to step has no access queued. For
 the result queue the proof shows it, but the reason was not worked out by
 hand. With the bound set to 0 the base case fails, so the task can fail.
 
+Walk bounds with stalled ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``walk_bound-progress_stall`` (``N`` = 2) and ``walk_bound-latency_stall``
+(``N`` = 15) prove every property of ``walk_bound-progress`` with both
+ports stalling and invalidations off. The result port may refuse an offered
+result for up to ``S`` cycles and the memory-request port an offered access
+for up to ``M`` cycles, as often as it likes. Both figures are parameters of
+the harness (``ReadyStall``, ``MemReadyStall``) and of the property module
+(``ALP_WALK_RESULT_STALL``, ``ALP_WALK_MEM_STALL``), and the tasks run at
+``S`` = ``M`` = 6. Both are k-inductions of depth 3 (smtbmc with
+Bitwuzla).
+
+The stalls reach the walk bound in two ways. A step is granted only while
+the result queue has room for the outcome of every step in the pipeline, so
+a stalled result port that fills the queue holds the grant back. A ready
+context then waits at most ``G`` = 2 x ``S`` + 3 cycles. It loses at most
+one grant to the other context, after which it is overdue. Each other cycle
+of its wait lacks credits, which needs three or more results queued, so the
+head leaves within ``S`` + 1 cycles. Every pop since the wait began was
+paid for by a result of a step of the other context, so such cycles number
+at most (``L`` + 1) x (``S`` + 1), where ``L`` is the lost grants.
+
+The memory queue never lacks a credit with two contexts, because a context
+has at most one access queued or owed and a context in the pipeline has
+none. An access queued behind the other context's access is taken within
+2 x ``M`` + 1 cycles instead of one.
+
+Each step then costs 4 + ``G`` cycles, and the memory queue adds 2 x ``M``
+cycles to a segment. With ``s`` steps between an answer and the next
+access (one, or three in a two-stage walk):
+
+* ``C`` = (4 + ``G``) x ``s`` + 1 + ``G`` + 2 x ``M``
+* ``D`` = ``C`` - (4 + ``G``) + 3 - 2 x ``M``
+* a walk ends within ``A`` x (``N`` + ``C``) + ``D`` cycles of its
+  allocation, as with ready ports.
+
+With ready ports ``G`` = 1 and ``M`` = 0, which gives the ``C`` and ``D``
+of the table in "Walk bound". A result waits in the result queue behind at
+most three others, so it leaves within 4 x (``S`` + 1) cycles of its push.
+With ``B`` = ``A`` x (``N`` + ``C``) + ``C`` for Sv48 over Sv48x4, the
+longest hold of a context, a request gets its result within 2 x (``B`` + 1)
++ 1 + 4 x (``S`` + 1) cycles of acceptance (``result_in_bound``), and a
+refused request is taken within ``B`` + 1 cycles (``refusal_in_bound``).
+The figures at ``S`` = ``M`` = 6 (``G`` = 15) are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 25 25
+
+   * - Regime
+     - ``C``
+     - ``D``
+     - Bound at ``N`` = 2
+     - Bound at ``N`` = 15
+   * - Bare
+     - 47
+     - 19
+     - 19
+     - 19
+   * - Sv39, or Sv39x4 alone
+     - 47
+     - 19
+     - 313
+     - 391
+   * - Sv48, or Sv48x4 alone
+     - 47
+     - 19
+     - 362
+     - 453
+   * - Sv39 over Sv39x4
+     - 85
+     - 57
+     - 3,885
+     - 4,457
+   * - Sv48 over Sv48x4
+     - 85
+     - 57
+     - 5,190
+     - 5,957
+   * - request to result
+     -
+     -
+     - 10,467
+     - 12,001
+   * - refused request taken
+     -
+     -
+     - 5,219
+     - 5,986
+
+The induction adds ``helper_grant_stall`` to the invariants above, and
+``helper_result_holders`` then covers every queued result: its wait so far
+plus the refused cycles still possible ahead of it fits in the request
+bound. The helper forms are written for two contexts with invalidations
+off. The grant wait figure depends on the context count, and no stall task
+runs with invalidations on.
+
+The simulation forms run in the walk unit testbench at two contexts and one
+slice with ``S`` = ``M`` = 6 and ``N`` = 64 (``formal_sva_walk_stall_random``,
+``formal_sva_walk_stall_two_stage`` and ``formal_sva_walk_stall_ad`` in
+``formal/sim/tests.list``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Check
+   * - ``alp_walk_bound_stall_grant``
+     - a ready context has waited at most ``G`` cycles for its grant
+   * - ``alp_walk_bound_stall_segment``
+     - a segment stays within ``C`` and the last one within ``D``
+   * - ``alp_walk_bound_stall_walk``
+     - a result is pushed within ``A`` x (``N`` + ``C``) + ``D`` cycles of
+       the allocation
+   * - ``alp_walk_bound_stall_result``
+     - a request gets its result within the request bound
+
+The testbench does not keep the rules of the proof in every cycle. Its
+result port is ready at random (80% or 40% of cycles), and memory answers
+after up to 90 cycles. Each check therefore counts only while every rule
+has held since the scheduler last held nothing (no stall beyond ``S`` or
+``M``, no answer later than ``N``, at most one refused compare a walk, no
+operation), and the run prints how many walks and results were checked and
+skipped. In ``formal_sva_walk_stall_random`` 578 of 789 walks and results
+were checked, and all of them in the other two tests. The memory port never
+refused an access at two contexts, the result queue held at most two
+results, and the longest checked grant wait was one cycle. A full result
+queue and a stalled memory-request port are therefore reached only in the
+proofs. Each check was seen to fail in ``formal_sva_walk_stall_random`` on a
+scratch copy of the property module with a tighter figure: the grant check
+with ``G`` = 0, the segment check with a segment limit of 4 cycles, the walk
+check without the access term of the bound, and the result check with
+4 x (``S`` + 1) alone as the bound.
+
 Grant wait under operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1621,7 +1768,8 @@ environment:
    * - ports
      - the result and memory-request ports are always ready, except in
        ``walk_bound-stall_inv``, where each may stall for up to two cycles
-       at a time
+       at a time, and in the stall tasks, where the result port may stall
+       for up to ``S`` cycles and the memory-request port for up to ``M``
    * - invalidations
      - off, except in the ``_inv`` tasks, where the channel presents one
        operation at a time with a stable payload and holds it at least
@@ -1679,9 +1827,20 @@ Results
      - unbounded
      - 187 s
      - 291 s
+   * - ``walk_bound-progress_stall`` (``N`` = 2, ``S`` = ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 134 s
+     - 140 s
+   * - ``walk_bound-latency_stall`` (``N`` = 15, ``S`` = ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 142 s
+     - 244 s
 
 The times were measured with one other proof running beside each on a
-shared machine at a load average of 20 to 30. Earlier runs of the first two,
+shared machine at a load average of 20 to 30 (the stall tasks at 3 to
+30). Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
@@ -1733,6 +1892,15 @@ a scratch copy of the RTL:
        invariant fails and not ``refusal_in_bound``. No single-line fault
        was found that lengthens the wait without first breaking the walk
        holders or the walk bounds
+   * - age order alone for the step grant, with stalled ports
+     - ``walk_bound-progress_stall`` fails in the induction on
+       ``helper_grant_stall`` (its base case, 3 cycles from reset, passes)
+   * - the memory queue drops its head when it is offered and refused
+     - ``walk_bound-progress_stall`` fails in the induction on
+       ``helper_memory_queue``, ``helper_access_budget`` and
+       ``helper_grant_stall``, and BMC from reset with the same settings
+       finds ``helper_memory_queue`` and ``helper_access_budget`` failing
+       at step 10
 
 Single walks
 ~~~~~~~~~~~~
@@ -1878,6 +2046,14 @@ in which a walk marked as its step leaves P3 restarts with its store flag
 cleared, ``walk_store-dirty_inv`` fails in the induction at
 ``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
 copy, because without invalidations no walk restarts.
+
+``walk_store-dirty_stall`` runs the same proof in the environment of
+``walk_bound-progress_stall``, with the result port stalling for up to six
+cycles and the memory-request port for up to six. The result queue can then
+hold four results, so ``helper_store_queue`` checks every queued result and
+not only the head. It is a k-induction of depth 3 and took 162 s of CPU
+time and 201 s of wall time beside one other proof at a load average near
+30.
 
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
@@ -2403,19 +2579,32 @@ discharges it, or says that none does.
        the RTL and not proved.
    * - 7
      - Every walk request gets exactly one result, within 2,279 cycles of
-       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
-     - ``walk_bound-progress``, ``walk_bound-latency``, without bound
+       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15 with ready ports,
+       and within 10,467 and 12,001 cycles with a result port that stalls
+       for up to ``S`` = 6 cycles and a memory-request port that stalls for
+       up to ``M`` = 6 (2 x (``B`` + 1) + 1 + 4 x (``S`` + 1), see "Walk
+       bounds with stalled ports").
+     - ``walk_bound-progress``, ``walk_bound-latency``, and with stalled
+       ports ``walk_bound-progress_stall`` and
+       ``walk_bound-latency_stall``, without bound
      - the memory port answers within ``N`` = 15 cycles, which
        ``mem_port-bound`` proves when the AXI subordinate and the check port
-       answer within one or two cycles and every ready is asserted. Memory
-       refuses at most one compare a walk, the result and memory-request
-       ports are always ready, and invalidations are off (not discharged).
+       answer within one or two cycles and every ready is asserted. The
+       port stall figures ``S`` and ``M`` are assumed of the tag engine and
+       the memory port and not proved there. Memory refuses at most one
+       compare a walk, which is a rule on software and no proof discharges.
+       Invalidations are off. With invalidations on and ready ports,
+       ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` prove at
+       most one result and the walk bound counted from the later of the
+       allocation and the last acknowledgment, but not the bound from
+       acceptance.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
        regime uses, for the privilege and SUM of the request.
-     - ``walk_store-dirty``, and ``walk_store-dirty_inv`` with
-       invalidations on, without bound
+     - ``walk_store-dirty``, ``walk_store-dirty_inv`` with invalidations
+       on, and ``walk_store-dirty_stall`` with stalled ports, without
+       bound
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
@@ -2430,9 +2619,11 @@ for up to 6 cycles, and step 4 takes the walk time as a parameter. With
 figure also bounds the cycles in which the front end's fill buffer is free,
 which is what step 2 counts. Three assumptions of the slice's walk side stay
 open: the tag engine's time from the walk scheduler's push to the slice's
-result port, a refused walk request, and the result port that the walk
-proofs keep ready. The front-end bound has not been run at these values of
-``P`` and ``F``.
+result port, a refused walk request, and the stall figure of the walk
+scheduler's result port. The walk proofs allow that port to stall for up to
+6 cycles, which gives the longer ``W`` of step 7, but no proof shows that
+the tag engine keeps to it. The front-end bound has not been run at these
+values of ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4),
 except that the fill epoch rule of step 2a is not shown on the slice side,
@@ -2672,19 +2863,21 @@ a context lost up to 96 grants in one wait.
 Not covered by the response and walk proofs
 -------------------------------------------
 
-* The walk bounds allow one refused compare per walk and assume that the
-  result and memory-request ports are always ready. With invalidations on
-  they count from the acknowledgment of the last operation, so they bound
-  nothing while operations keep arriving.
+* The walk bounds allow one refused compare per walk. With stalled result
+  and memory-request ports they are proved at ``S`` = ``M`` = 6 with
+  invalidations off only. With invalidations on they count from the
+  acknowledgment of the last operation, so they bound nothing while
+  operations keep arriving.
 * The grant bounds hold for two contexts. Counted from the last
   acknowledgment the wait is one cycle, with the ports ready
   (``walk_bound-progress``) or stalled for up to two cycles
   (``walk_bound-stall_inv``). Counted in every cycle under operations at
   the highest rate it is 9 cycles, proved without depth limit with the
   ports ready (``walk_bound-grant_inv``) and to a depth of 20 cycles with
-  stalled ports (``walk_sched-safety``). The figures for more contexts are
-  reasoning, checked in simulation. The other walk bounds are not proved
-  with stalled ports.
+  stalled ports (``walk_sched-safety``). With invalidations off and the
+  result port stalling for up to ``S`` cycles it is 2 x ``S`` + 3 cycles
+  (``walk_bound-progress_stall``). The figures for more contexts are
+  reasoning, checked in simulation.
 * The wait of a refused walk request is proved for one slice and two
   contexts only.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula

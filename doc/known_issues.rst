@@ -43,8 +43,9 @@ Features and checks not yet built
        long walks, S = 6 (which follows from the front end's held-fill bound
        by reasoning only), the tag engine's time, a refused walk request
        (which the slice harness takes within two cycles, while
-       ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
-       result port. ``slice-dirty`` holds the privilege and SUM of every
+       ``refusal_in_bound`` allows 1,139), and the stall figure of the walk
+       scheduler's result port, which the walk proofs take as 6 cycles but
+       no proof shows of the tag engine. ``slice-dirty`` holds the privilege and SUM of every
        store fixed, while ``core_front-bound`` and ``core_front-matched``
        take them free, so the store step holds only for stores of one
        privilege and SUM. The tag engine's pass-through of permissions, D
@@ -65,9 +66,16 @@ Features and checks not yet built
        exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
-       cycles, with the result and memory-request ports always ready. With
-       ready stalls only the step grant bound is proved without a depth
-       limit, and counted from the last acknowledgment
+       cycles, with ready ports and, with invalidations off, with a result
+       port that stalls for up to 6 cycles and a memory-request port that
+       stalls for up to 6 (``walk_bound-progress_stall``,
+       ``walk_bound-latency_stall``). Those proofs are written for two
+       contexts, and no proof shows that the tag engine and the memory port
+       keep to the stall figures. In the walk unit tests at two contexts the
+       result queue never filled and the memory port never stalled, so the
+       simulation forms do not reach those cases. With invalidations on and
+       stalled ports only the step grant bound is proved without a depth
+       limit, counted from the last acknowledgment
        (``walk_bound-stall_inv``). Counted in every cycle under operations at
        the highest rate, the 9-cycle grant bound is proved without a depth
        limit with ready ports (``walk_bound-grant_inv``), and with stalled
