@@ -1390,7 +1390,9 @@ These helper invariants are proved with it:
        most ``C`` + ``N``, and by nothing while invalidations are off
    * - ``helper_refusal``
      - a request is refused only while every busy context took its walk
-       before the refusal began, and never in the cycle after reset
+       before the refusal began, and never in the cycle after reset. With
+       two slices, a request that the round robin passed over is next, the
+       intake is full, and every busy context took its walk before the pass
    * - ``helper_grant_split``
      - (``walk_bound-grant_inv`` only) the wait of a ready context is its
        lost grants plus its cycles without credits plus its operation
@@ -1431,12 +1433,31 @@ slice. ``refusal_in_bound`` shows that it is taken within the longest walk
 plus one cycle (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15). A
 request is refused only while the intake register is full and every
 context is busy, so it waits for the first context to free, and age
-priority among the contexts does not enter the figure. With ``W`` contexts
-and ``S`` slices the same argument gives at most ``S`` x (``B`` + 1)
-cycles, where ``B`` is the longest context hold, because the intake round
-robin serves at most ``S`` - 1 other slices first. That general figure is
-reasoning only. The proof has one slice and two contexts, and ``B`` is
-proved only for two contexts.
+priority among the contexts does not enter the figure. One slice and two
+contexts are the formal size of the chain in "Chain from a lookup to its
+answer", so this is the bound that the chain needs.
+
+With several slices the intake round robin can also pass a refused request
+over for another slice. ``walk_bound-progress_slices`` runs the proof of
+``walk_bound-progress`` with two slices and two contexts, and proves that a
+refused request is taken within 2 x (``B`` + 1) cycles (2,278 at ``N`` =
+2), where ``B`` + 1 = 1,139 is the bound above. Until the round robin
+passes it over, the request waits as with one slice, for a context that was
+busy before the refusal began. Once passed over it is next in the round
+robin, and no context can take a walk before it is taken, because a context
+takes the intake's walk only in a cycle in which the intake is open. Its
+wait from the pass is therefore bounded by the hold of a context that was
+busy at the pass. ``helper_refusal`` states both phases, with the refused
+count at the pass. The task is a k-induction of depth 3 and took 175 s of
+CPU time and 503 s of wall time beside one other proof at a load average
+near 40.
+
+With ``W`` contexts and ``S`` slices the same argument gives at most ``S`` x
+(``B`` + 1) cycles, where ``B`` is the longest context hold, because a
+refused request can be passed over at most ``S`` - 1 times. That general
+figure is reasoning only. ``B`` is proved for two contexts, with ready
+ports and with ports that stall (see "Walk bounds with stalled ports"), and
+not for more.
 
 Walks under invalidations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1553,8 +1574,9 @@ context then waits at most ``G`` = 2 x ``S`` + 3 cycles. It loses at most
 one grant to the other context, after which it is overdue. Each other cycle
 of its wait lacks credits, which needs three or more results queued, so the
 head leaves within ``S`` + 1 cycles. Every pop since the wait began was
-paid for by a result of a step of the other context, so such cycles number
-at most (``L`` + 1) x (``S`` + 1), where ``L`` is the lost grants.
+paid for by a result of a step of the other context that was in flight when
+the wait began or was granted since, so such cycles number at most
+(``L`` + 1) x (``S`` + 1), where ``L`` is the lost grants.
 
 The memory queue never lacks a credit with two contexts, because a context
 has at most one access queued or owed and a context in the pipeline has
@@ -1662,8 +1684,8 @@ skipped. In ``formal_sva_walk_stall_random`` 578 of 789 walks and results
 were checked, and all of them in the other two tests. The memory port never
 refused an access at two contexts, the result queue held at most two
 results, and the longest checked grant wait was one cycle. A full result
-queue and a stalled memory-request port are therefore reached only in the
-proofs. Each check was seen to fail in ``formal_sva_walk_stall_random`` on a
+queue and a stalled memory-request port are therefore checked only by the
+proofs, and no cover trace shows them reached. Each check was seen to fail in ``formal_sva_walk_stall_random`` on a
 scratch copy of the property module with a tighter figure: the grant check
 with ``G`` = 0, the segment check with a segment limit of 4 cycles, the walk
 check without the access term of the bound, and the result check with
@@ -1744,7 +1766,8 @@ Environment
 ~~~~~~~~~~~
 
 The harness ``formal/alp_walk_sched_fv.sv`` runs two contexts with two
-entries in each walk cache. Any regime, any table root and any PTE can
+entries in each walk cache, and one slice (two in
+``walk_bound-progress_slices``). Any regime, any table root and any PTE can
 come (valid or not, leaf or pointer, A and D set or clear, with or without
 an access fault), so every path of a walk is taken, including the
 AtomicCompare updates with Svadu on and the faults with it off. Both
@@ -1837,6 +1860,11 @@ Results
      - unbounded
      - 142 s
      - 244 s
+   * - ``walk_bound-progress_slices`` (``N`` = 2, two slices)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 175 s
+     - 503 s
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average of 20 to 30 (the stall tasks at 3 to
@@ -2878,8 +2906,8 @@ Not covered by the response and walk proofs
   result port stalling for up to ``S`` cycles it is 2 x ``S`` + 3 cycles
   (``walk_bound-progress_stall``). The figures for more contexts are
   reasoning, checked in simulation.
-* The wait of a refused walk request is proved for one slice and two
-  contexts only.
+* The wait of a refused walk request is proved for one and two slices at
+  two contexts, and with stalled ports for one slice.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.

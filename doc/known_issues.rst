@@ -80,8 +80,9 @@ Features and checks not yet built
        the highest rate, the 9-cycle grant bound is proved without a depth
        limit with ready ports (``walk_bound-grant_inv``), and with stalled
        ports to 20 cycles only (``walk_sched-safety``). The wait of a
-       refused walk request for a free context is proved for one slice and
-       two contexts only.
+       refused walk request for a free context is proved for one and two
+       slices at two contexts (``walk_bound-progress_slices``), and the
+       figure for more contexts or slices is reasoning.
    * - Bounded proofs
      - The slice receipt check is proved through eight later operations,
        beyond which the drop of a too-old item is read from the RTL.
