@@ -1656,7 +1656,8 @@ runs with invalidations on.
 The simulation forms run in the walk unit testbench at two contexts and one
 slice with ``S`` = ``M`` = 6 and ``N`` = 64 (``formal_sva_walk_stall_random``,
 ``formal_sva_walk_stall_two_stage`` and ``formal_sva_walk_stall_ad`` in
-``formal/sim/tests.list``):
+``formal/sim/tests.list``), and at two slices in
+``formal_sva_walk_stall_slices``:
 
 .. list-table::
    :header-rows: 1
@@ -1673,6 +1674,9 @@ slice with ``S`` = ``M`` = 6 and ``N`` = 64 (``formal_sva_walk_stall_random``,
        the allocation
    * - ``alp_walk_bound_stall_result``
      - a request gets its result within the request bound
+   * - ``alp_walk_bound_stall_refusal``
+     - a refused request has waited at most the number of slices times
+       ``B`` + 1 cycles
 
 The testbench does not keep the rules of the proof in every cycle. Its
 result port is ready at random (80% or 40% of cycles), and memory answers
@@ -1681,7 +1685,9 @@ has held since the scheduler last held nothing (no stall beyond ``S`` or
 ``M``, no answer later than ``N``, at most one refused compare a walk, no
 operation), and the run prints how many walks and results were checked and
 skipped. In ``formal_sva_walk_stall_random`` 578 of 789 walks and results
-were checked, and all of them in the other two tests. The memory port never
+were checked, in ``formal_sva_walk_stall_slices`` 600 of 827, and all of
+them in the other two tests. The longest checked refusal was 170 cycles at
+one slice and 165 at two. The memory port never
 refused an access at two contexts, the result queue held at most two
 results, and the longest checked grant wait was one cycle. A full result
 queue and a stalled memory-request port are therefore checked only by the
@@ -1689,7 +1695,10 @@ proofs, and no cover trace shows them reached. Each check was seen to fail in ``
 scratch copy of the property module with a tighter figure: the grant check
 with ``G`` = 0, the segment check with a segment limit of 4 cycles, the walk
 check without the access term of the bound, and the result check with
-4 x (``S`` + 1) alone as the bound.
+4 x (``S`` + 1) alone as the bound. The refusal check failed in
+``formal_sva_walk_stall_slices`` with a bound of 100 cycles. Two slices with
+stalled ports are checked only in simulation, against the figure that the
+reasoning below gives.
 
 Grant wait under operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1923,6 +1932,9 @@ a scratch copy of the RTL:
    * - age order alone for the step grant, with stalled ports
      - ``walk_bound-progress_stall`` fails in the induction on
        ``helper_grant_stall`` (its base case, 3 cycles from reset, passes)
+   * - the intake round robin always starts at the first slice
+     - ``walk_bound-progress_slices`` fails in the induction on
+       ``helper_refusal`` (its base case passes)
    * - the memory queue drops its head when it is offered and refused
      - ``walk_bound-progress_stall`` fails in the induction on
        ``helper_memory_queue``, ``helper_access_budget`` and

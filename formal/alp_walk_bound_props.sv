@@ -1174,6 +1174,15 @@ module alp_walk_bound_props
   cover property (@(posedge clk_i) rst_ni && wait_q[0] != '0);
   cover_slow_segment :
   cover property (@(posedge clk_i) rst_ni && slow_segment);
+
+  // A stalled result port fills the result queue and holds a ready context back
+  if (StallBudgets) begin : gen_stall_covers
+    cover_result_queue_full :
+    cover property (@(posedge clk_i)
+        rst_ni && int'(alp_walk_sched.u_result_queue.count_q) == ResultQueueDepth);
+    cover_stall_grant_wait :
+    cover property (@(posedge clk_i) rst_ni && (int'(wait_q[0]) >= 3 || int'(wait_q[1]) >= 3));
+  end
 `endif
 `else
   // One result per walk taken, for that walk
@@ -1233,6 +1242,7 @@ module alp_walk_bound_props
     int unsigned longest_result_stall;
     int unsigned longest_mem_stall;
     int unsigned most_results;
+    int unsigned longest_refusal;
 
     always_comb begin
       rules_broken = int'(result_stall_q) > ResultStall || int'(mem_stall_q) > MemStall ||
@@ -1261,7 +1271,13 @@ module alp_walk_bound_props
         longest_result_stall <= 0;
         longest_mem_stall <= 0;
         most_results <= 0;
+        longest_refusal <= 0;
       end else begin
+        for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+          if (rules_kept_q && !rules_broken && int'(refused_q[slice]) > longest_refusal) begin
+            longest_refusal <= int'(refused_q[slice]);
+          end
+        end
         if (int'(result_stall_q) > longest_result_stall) begin
           longest_result_stall <= int'(result_stall_q);
         end
@@ -1289,6 +1305,7 @@ module alp_walk_bound_props
       $display("walk stall budgets: longest checked grant wait %0d, %s %0d and %0d, %s %0d",
                longest_wait, "longest result and memory-request stall", longest_result_stall,
                longest_mem_stall, "most queued results", most_results);
+      $display("walk stall budgets: longest checked refusal %0d", longest_refusal);
     end
 
     for (genvar walker = 0; walker < Walkers; walker++) begin : gen_walker
@@ -1308,6 +1325,13 @@ module alp_walk_bound_props
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           finish[walker] && rules_kept_q && !rules_broken |->
           hold_q[walker] <= walk_limit(ctx_i[walker]));
+    end
+
+    // A refused request is taken within the refusal bound
+    for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : gen_slice
+      alp_walk_bound_stall_refusal :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rules_kept_q && !rules_broken |-> refused_q[slice] <= refusal_limit());
     end
 
     // A request gets its result within the request bound
