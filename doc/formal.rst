@@ -1697,8 +1697,8 @@ with ``G`` = 0, the segment check with a segment limit of 4 cycles, the walk
 check without the access term of the bound, and the result check with
 4 x (``S`` + 1) alone as the bound. The refusal check failed in
 ``formal_sva_walk_stall_slices`` with a bound of 100 cycles. Two slices with
-stalled ports are checked only in simulation, against the figure that the
-reasoning below gives.
+stalled ports are checked only in simulation, against the figure of "One
+result per walk".
 
 Grant wait under operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

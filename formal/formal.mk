@@ -52,7 +52,8 @@ FORMAL_OPEN :=
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
 FORMAL_LONGEST := slice-link_stall slice-link l2_way-clear slice-link_inv slice-bound_inv \
-  slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv slice-dirty core_front-bound \
+  slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv walk_bound-progress_slices \
+  walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
