@@ -10,6 +10,7 @@ stall_inv
 grant_inv
 reach
 cover
+cover_stall
 
 [options]
 proof: mode prove
@@ -30,6 +31,9 @@ grant_inv: mode prove
 grant_inv: depth 12
 grant_inv: timeout 1500
 cover: depth 26
+cover_stall: mode cover
+cover_stall: depth 20
+cover_stall: timeout 1800
 proof: timeout 900
 reach: timeout 900
 cover: timeout 1800
@@ -49,6 +53,7 @@ reach: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv a
 latency: read_slang -D FORMAL -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0
 latency_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0
 cover: read_slang -D FORMAL -D ALP_WALK_COVER -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=0 -G Narrow=1
+cover_stall: read_slang -D FORMAL -D ALP_WALK_COVER -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=1
 prep -top alp_walk_sched_fv
 flatten
 memory_map
@@ -56,6 +61,7 @@ opt -fast
 progress_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 latency_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 stall_inv: chformal -remove alp_walk_sched_fv/*result_in_bound alp_walk_sched_fv/*segment_in_bound alp_walk_sched_fv/*last_answer_in_bound alp_walk_sched_fv/*walk_in_bound alp_walk_sched_fv/*calm_in_bound alp_walk_sched_fv/*refusal_in_bound
+cover_stall: chformal -remove alp_walk_sched_fv/*cover_two_stage_result alp_walk_sched_fv/*cover_refused_result alp_walk_sched_fv/*cover_both_walking alp_walk_sched_fv/*cover_grant_wait alp_walk_sched_fv/*cover_slow_segment
 grant_inv: chformal -remove alp_walk_sched_fv/*result_in_bound alp_walk_sched_fv/*segment_in_bound alp_walk_sched_fv/*last_answer_in_bound alp_walk_sched_fv/*walk_in_bound alp_walk_sched_fv/*calm_in_bound alp_walk_sched_fv/*refusal_in_bound
 
 [files]
