@@ -1693,8 +1693,9 @@ results, and the longest checked grant wait was one cycle. A full result
 queue and a stalled memory-request port are therefore checked only by the
 proofs. The cover task ``walk_bound-cover_stall`` (BMC from reset with the
 stall settings and the narrowed requests of ``walk_bound-cover``) shows that
-the proofs do not rule them out: the result queue is full at step 15, and a
-ready context has waited three cycles for its grant at step 19. It took
+the proofs do not rule out the first: the result queue is full at step 15,
+and a ready context has waited three cycles for its grant at step 19. No
+cover shows the memory-request port stalling. It took
 1,303 s of wall time and 726 s of CPU time, most of it in writing the two
 traces, and is not part of ``make formal``. Each check was seen to fail in ``formal_sva_walk_stall_random`` on a
 scratch copy of the property module with a tighter figure: the grant check
