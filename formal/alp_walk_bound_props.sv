@@ -302,8 +302,8 @@ module alp_walk_bound_props
     walk.regime = REGIME_TWO;
     walk.vs_wide = 1'b1;
     walk.g_wide = 1'b1;
-    return Invalidations ? intake_limit() + restart_limit(walk) :
-        hold_t'(Cfg.NumSlices) * intake_limit();
+    if (Invalidations) return intake_limit() + restart_limit(walk);
+    return hold_t'(Cfg.NumSlices) * intake_limit();
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
@@ -1309,6 +1309,10 @@ module alp_walk_bound_props
     end
 
     for (genvar walker = 0; walker < Walkers; walker++) begin : gen_walker
+      hold_t limit;
+
+      assign limit = walk_limit(ctx_i[walker]);
+
       // A context ready to step is granted within the stall grant wait
       alp_walk_bound_stall_grant :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1323,8 +1327,7 @@ module alp_walk_bound_props
       // The result is pushed within the whole-walk bound
       alp_walk_bound_stall_walk :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          finish[walker] && rules_kept_q && !rules_broken |->
-          hold_q[walker] <= walk_limit(ctx_i[walker]));
+          finish[walker] && rules_kept_q && !rules_broken |-> hold_q[walker] <= limit);
     end
 
     // A refused request is taken within the refusal bound

@@ -30,16 +30,16 @@ module alp_walk_sched_fv
     input logic rst_ni,
 
     // Free stimulus
-    input ctrl_t     ctrl_i,
+    input ctrl_t                  ctrl_i,
     input logic      [Slices-1:0] walk_valid_i,
     input walk_req_t [Slices-1:0] walk_i,
-    input logic      result_ready_i,
-    input logic      mem_req_ready_i,
-    input logic      mem_rsp_valid_i,
-    input mem_rsp_t  mem_rsp_i,
-    input logic      inv_valid_i,
-    input inv_t      inv_i,
-    input epoch_t    epoch_i
+    input logic                   result_ready_i,
+    input logic                   mem_req_ready_i,
+    input logic                   mem_rsp_valid_i,
+    input mem_rsp_t               mem_rsp_i,
+    input logic                   inv_valid_i,
+    input inv_t                   inv_i,
+    input epoch_t                 epoch_i
 );
 
   function automatic alp_cfg_t small_cfg();
@@ -93,7 +93,7 @@ module alp_walk_sched_fv
   endfunction
 
   walk_req_t [Slices-1:0] walk_in;
-  mem_rsp_t  mem_rsp;
+  mem_rsp_t mem_rsp;
 
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_walk_in
     assign walk_in[slice] = Narrow ? (walk_i[slice] & walk_mask()) : walk_i[slice];
@@ -184,7 +184,9 @@ module alp_walk_sched_fv
   end
 
   always_comb begin
-    for (int unsigned slice = 0; slice < Slices; slice++) walks_idle[slice] = walk_busy_q[slice] == '0;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      walks_idle[slice] = walk_busy_q[slice] == '0;
+    end
   end
 
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice_rules

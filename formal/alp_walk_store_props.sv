@@ -222,16 +222,21 @@ module alp_walk_store_props
   always_comb begin
     queue_sound = 1'b1;
     for (int unsigned slot = 0; slot < ResultQueueDepth; slot++) begin
-      automatic walk_rsp_t queued = alp_walk_sched.u_result_queue.slots_q[
+      automatic walk_rsp_t queued;
+      automatic rights_t   rights;
+      queued = alp_walk_sched.u_result_queue.slots_q[
           (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth];
-      automatic rights_t rights = rights_q[{queued.slice, queued.miss_id}];
+      rights = rights_q[{queued.slice, queued.miss_id}];
       if (slot < int'(alp_walk_sched.u_result_queue.count_q) &&
           !(recorded_q[{queued.slice, queued.miss_id}] &&
-            (!rights.store || store_ready(queued.fill, rights)))) begin
+            (!rights.store || store_ready(
+              queued.fill, rights
+          )))) begin
         queue_sound = 1'b0;
       end
     end
   end
+
   assign push_sound = !result_push_i ||
       !rights_q[{push_result_i.slice, push_result_i.miss_id}].store ||
       store_ready(
