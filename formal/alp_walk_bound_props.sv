@@ -80,8 +80,9 @@ module alp_walk_bound_props
 
   localparam int unsigned KeyWidth = SliceIdWidth + SliceMissIdWidth;
   localparam int unsigned Keys = 1 << KeyWidth;
-  localparam int unsigned CostWidth = 16;
-  localparam int unsigned HoldWidth = 16;
+  // Long result stalls push the request bound past 16 bits
+  localparam int unsigned CostWidth = StallBudgets ? 18 : 16;
+  localparam int unsigned HoldWidth = StallBudgets ? 18 : 16;
   localparam int unsigned SegmentWidth = $clog2(SegmentBound + 2);
   localparam int unsigned WaitWidth = $clog2(GrantBound + 2);
   localparam int unsigned AgeWidth = $clog2(MemLatency + 2);

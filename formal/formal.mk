@@ -40,10 +40,10 @@ FORMAL_PROOFS += walk_bound-grant_inv
 FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link core_front-link_inv
 FORMAL_PROOFS += walk_store-dirty_inv
 
-# Walk bounds and store walk results with stalled result and memory-request ports, and the
-# refused walk request with two slices
+# Walk bounds and store walk results with stalled result and memory-request ports, also at the
+# tag engine's refusal bound, and the refused walk request with two slices
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
-FORMAL_PROOFS += walk_bound-progress_slices
+FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
