@@ -6,7 +6,11 @@ worked concrete cases through it: operations that meet on the same state,
 full queues, errors and resets in mid-operation, and the budgets. Each finding
 below was shown with a failing case and changed the architecture. A second
 reading of the architecture later added the cases S1 to S6. The last column names the
-test or run that covers the case, or says that none exists yet.
+entries of ``make test`` and the proofs of ``make formal`` that cover each case, and the
+runs outside both. The L1 cases named below are cases of the L1 testbench, which every
+L1 entry without ``+TEST`` runs in one simulation: ``l1_seed1``, ``l1_seed2``,
+``l1_seed3``, ``l1_dtlb16_slices1``, ``l1_dtlb64_slices2``, ``l1_waits8_dtlb32`` and
+``l1_random_start``. The rows give ``l1_seed1`` for all of them.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +31,8 @@ test or run that covers the case, or says that none exists yet.
        fences at the leaf size, and way entries from larger leaves carry
        filter bits (size class, leaf-region hash) in flops that a matching
        address fence flash-clears.
-     - L1 unit case ``inv_kinds`` (SFENCE.VMA at the base of a 2 MiB leaf
-       cached as 4 KiB pieces, in every ``l1_*`` entry) and ``slice_inv_race``
+     - ``l1_seed1`` (L1 case inv_kinds, SFENCE.VMA at the base of a 2 MiB leaf
+       cached as 4 KiB pieces) and ``slice_inv_race``
        (address fences over 2 MiB, 64 KiB and 1 GiB leaves held as pieces, with
        another piece looked up after the acknowledgment). At the top level,
        ``sys_r1_gstage_fracture``, ``sys_r1_tag_fracture`` and
@@ -46,9 +50,11 @@ test or run that covers the case, or says that none exists yet.
      - data corruption
      - A fill that fails the epoch check answers nobody. Its waiters go
        back to the parked queue and send the miss again.
-     - L1 unit case ``r2_stale_fill`` (a fill older than a completed fence, one
-       more than the history behind, one during the operation and one in its
-       first cycle). At the top level, ``sys_r2_stale_fill`` and
+     - ``l1_seed1`` (L1 case r2_stale_fill, a fill older than a completed fence,
+       one more than the history behind, one 150 operations behind, one during
+       the operation and one in its first cycle). At the top level,
+       ``sys_r2_stale_fill`` (a fence 0 to 220 cycles after the walk read the
+       moved leaf, with lookups checked from the acknowledgment on) and
        ``sys_leaf_tag_window`` (a global fence in every cycle from the leaf
        read until the fill reaches the core). Proofs ``l1_epoch-receipt`` (an
        older overlapping fill is refused, however many operations later),
@@ -69,7 +75,7 @@ test or run that covers the case, or says that none exists yet.
      - hang
      - Such a miss is marked walk-required and is never answered from the
        slice arrays. The walk supplies the guest-physical address.
-     - ``top_guest_write_protect``, L1 unit case ``walk_required``,
+     - ``top_guest_write_protect``, ``l1_seed1`` (L1 case walk_required),
        ``slice_random`` (walk-required phase)
    * - R4
      - Under Svade a load merged into a store walk that finds D = 0 receives
@@ -88,9 +94,9 @@ test or run that covers the case, or says that none exists yet.
      - hang
      - A store waits only on a store miss entry, and a replayed request that
        misses again takes a new miss entry.
-     - L1 unit case ``r5_load_store`` (Svadu and Svade, checks that the store
-       did not wait on the load's entry), ``top_svadu_svade`` (load then store
-       two cycles apart)
+     - ``l1_seed1`` (L1 case r5_load_store, Svadu on Sv39 and Svade on Sv48,
+       checks that the store sent its own miss before the load's fill),
+       ``top_svadu_svade`` (load then store two cycles apart)
    * - R6
      - A global HFENCE.GVMA sweep passes set 0. A fill for the same VMID
        arrives two cycles later, passes the epoch check because the
@@ -100,9 +106,14 @@ test or run that covers the case, or says that none exists yet.
      - The receipt check counts the operation in progress from the cycle it
        starts. Array reads during an operation carry the epoch before it
        until the acknowledgment.
-     - ``slice_inv_race`` (a fill presented at each offset around the start of
-       every operation kind, and at each sweep position), slice pipeline model
-       (``make model``). The same rule in the L1 is proved by
+     - ``slice_inv_race`` (a fill presented at every offset from 4 cycles
+       before to 14 cycles after the start of every operation kind). At 128
+       sets these offsets meet only the first sets of a sweep, so
+       ``slice_inv_race_4sets`` runs the same races at four sets, where a
+       sweep reads four sets in about ten cycles at two reads in every five
+       slots and the fill meets every sweep position. The slice pipeline
+       model ``slice_pipeline`` of ``make model``, which runs outside
+       ``make test``. The same rule in the L1 is proved by
        ``l1_epoch-receipt`` and ``l1_front-glue`` (no fill taken or installed
        in the first two cycles, the operation in the check from the second). In
        the slice, ``l2_way-receipt`` (a result older than the operation in
@@ -194,9 +205,9 @@ test or run that covers the case, or says that none exists yet.
        and key, in the L1 CAM, the slice set and the superpage CAM. A
        superpage install also clears the way entries whose filter bits name
        the same leaf region.
-     - ``slice_smoke`` (a store walk after D = 0 replaces the old entry), L1
-       unit case ``r5_load_store`` (load and store fills installed back to
-       back), ``top_svadu_svade``, ``sys_s3_remap_d0`` (remap without a fence,
+     - ``slice_smoke`` (a store walk after D = 0 replaces the old entry),
+       ``l1_seed1`` (L1 case r5_load_store, load and store fills installed
+       back to back), ``top_svadu_svade``, ``sys_s3_remap_d0`` (remap without a fence,
        then a store on D = 0), ``sys_s3_superpage_over_pieces`` (a 2 MiB
        install over 4 KiB pieces of the same leaf). Assertions in the L1 CAM and the slice check
        that no lookup meets two entries.
@@ -252,5 +263,5 @@ test or run that covers the case, or says that none exists yet.
        ``core_front-bound`` and ``core_front-matched`` show that the refused
        store is answered within the bound, for stores of any privilege and
        SUM. The L1 miss entries and the slice let a store join only a walk
-       that sets D wherever the leaf allows it (``store_priv`` and
-       ``store_priv_rounds`` at the L1, ``slice_store_priv``).
+       that sets D wherever the leaf allows it (``l1_store_priv`` and
+       ``l1_store_priv_rounds`` at the L1, ``slice_store_priv``).
