@@ -102,70 +102,197 @@ Ports
 -----
 
 Every port is synchronous to the rising edge of ``clk_i``. Arrays are indexed
-by core (and by lookup port for the DTLB). A transfer with a ``ready`` takes
-place in a cycle where ``valid`` and ``ready`` are both high. The block never
-makes a ``valid`` depend on a ``ready`` in the same cycle, and it holds the
-payload of a ``valid`` stable until it is taken. You must do the same.
+by core ``c`` and, for the DTLB, by lookup port ``p`` (0 or 1). A transfer
+with a ``ready`` takes place in a cycle where ``valid`` and ``ready`` are both
+high. The block never makes a ``valid`` depend on a ``ready`` in the same
+cycle, and it holds a ``valid`` and its payload stable until the transfer
+takes place. You must do the same on the inputs. A payload has no meaning in
+a cycle where its ``valid`` is low.
+
+The column "In reset" gives the value of a valid or ready output while
+``rst_ni`` is low, or what the block requires of an input. Payloads have no
+meaning in reset. The column "Open" gives the first
+cycle after ``rst_ni`` rises in which the port can take a transfer.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 8 14 10 8 30
 
    * - Port
-     - Direction
+     - Dir
      - Type
+     - In reset
+     - Open
      - Meaning
    * - ``clk_i``
      - in
      - logic
+     - running
+     -
      - clock, 384 MHz in the reference flow
    * - ``rst_ni``
      - in
      - logic
-     - asynchronous reset, active low
-   * - ``dtlb_req_valid_i[c][p]``, ``dtlb_req_i``, ``dtlb_req_ready_o``
-     - in, in, out
+     - low
+     -
+     - reset, asserted asynchronously, released synchronously to ``clk_i``
+   * - ``dtlb_req_valid_i[c][p]``, ``dtlb_req_i[c][p]``
+     - in
      - ``lookup_req_t``
-     - data lookups, two ports per core
-   * - ``dtlb_rsp_valid_o[c][p]``, ``dtlb_rsp_o``
+     - ignored
+     -
+     - data lookup
+   * - ``dtlb_req_ready_o[c][p]``
+     - out
+     - logic
+     - 0
+     - first
+     - the lookup is accepted (see `Ready`_)
+   * - ``dtlb_rsp_valid_o[c][p]``, ``dtlb_rsp_o[c][p]``
      - out
      - ``lookup_rsp_t``
-     - data responses, no ready
-   * - ``itlb_req_valid_i[c]``, ``itlb_req_i``, ``itlb_req_ready_o``
-     - in, in, out
+     - 0
+     -
+     - data response, one cycle each, no ready
+   * - ``itlb_req_valid_i[c]``, ``itlb_req_i[c]``
+     - in
      - ``lookup_req_t``
-     - instruction lookups
-   * - ``itlb_rsp_valid_o[c]``, ``itlb_rsp_o``
+     - ignored
+     -
+     - instruction lookup
+   * - ``itlb_req_ready_o[c]``
+     - out
+     - logic
+     - 0
+     - first
+     - the lookup is accepted
+   * - ``itlb_rsp_valid_o[c]``, ``itlb_rsp_o[c]``
      - out
      - ``lookup_rsp_t``
-     - instruction responses, no ready
-   * - ``fence_req_valid_i[c]``, ``fence_req_i``, ``fence_req_ready_o``
-     - in, in, out
+     - 0
+     -
+     - instruction response, one cycle each, no ready
+   * - ``fence_req_valid_i[c]``, ``fence_req_i[c]``
+     - in
      - ``fence_req_t``
-     - fence operations
-   * - ``fence_ack_valid_o[c]``, ``fence_ack_o``
+     - ignored
+     -
+     - fence operation
+   * - ``fence_req_ready_o[c]``
+     - out
+     - logic
+     - 0
+     - second
+     - the operation is accepted. It may be low while operations of the core
+       are outstanding, and never depends on ``fence_req_valid_i``
+   * - ``fence_ack_valid_o[c]``, ``fence_ack_o[c]``
      - out
      - ``fence_ack_t``
-     - fence completion, no ready
-   * - ``chk_req_valid_o``, ``chk_req_o``, ``chk_req_ready_i``
-     - out, out, in
+     - 0
+     -
+     - completion of one operation, one cycle each, no ready
+   * - ``chk_req_valid_o``, ``chk_req_o``
+     - out
      - ``chk_req_t``
-     - PMP and PMA check of each memory access
+     - 0
+     -
+     - PMP and PMA check of one memory access
+   * - ``chk_req_ready_i``
+     - in
+     - logic
+     - ignored
+     -
+     - the check is accepted
    * - ``chk_rsp_valid_i``, ``chk_rsp_i``
      - in
      - ``chk_rsp_t``
+     - must be 0
+     -
      - check result, in request order, no ready
-   * - ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``, ``axi_ar_*``, ``axi_r_*``
-     - AXI5 manager
-     - ``axi_aw_t`` and so on
-     - page-table and tag-table accesses
-   * - ``apb_req_i``, ``apb_rsp_o``
-     - APB4 completer
-     - ``apb_req_t``, ``apb_rsp_t``
-     - registers
+   * - ``axi_ar_valid_o``, ``axi_ar_o``
+     - out
+     - ``axi_ar_t``
+     - 0
+     -
+     - AXI5 read address
+   * - ``axi_ar_ready_i``
+     - in
+     - logic
+     - ignored
+     -
+     - read address accepted
+   * - ``axi_r_valid_i``, ``axi_r_i``
+     - in
+     - ``axi_r_t``
+     - must be 0
+     -
+     - read data
+   * - ``axi_r_ready_o``
+     - out
+     - logic
+     - 0
+     - second
+     - read data accepted. It may be low at other times
+   * - ``axi_aw_valid_o``, ``axi_aw_o``
+     - out
+     - ``axi_aw_t``
+     - 0
+     -
+     - AXI5 write address, AtomicCompare only
+   * - ``axi_aw_ready_i``
+     - in
+     - logic
+     - ignored
+     -
+     - write address accepted
+   * - ``axi_w_valid_o``, ``axi_w_o``
+     - out
+     - ``axi_w_t``
+     - 0
+     -
+     - write data of an AtomicCompare
+   * - ``axi_w_ready_i``
+     - in
+     - logic
+     - ignored
+     -
+     - write data accepted
+   * - ``axi_b_valid_i``, ``axi_b_i``
+     - in
+     - ``axi_b_t``
+     - must be 0
+     -
+     - write response
+   * - ``axi_b_ready_o``
+     - out
+     - logic
+     - 0
+     - second
+     - write response accepted. It may be low at other times
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - ignored
+     - second
+     - APB4 request. A setup phase may start in the first cycle, so the
+       first access phase is in the second
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - ``pready`` 0
+     -
+     - APB4 response
    * - ``events_o``
      - out
      - ``events_t``
+     - 0
+     -
      - per-cycle event counts
+
+Lookup responses, fence acknowledgments and check results have no
+``ready``. The core must take every response and acknowledgment in the cycle
+it is valid, and the block takes every check result in the cycle you drive
+it.
 
 Lookups
 -------
@@ -173,10 +300,33 @@ Lookups
 Request
 ~~~~~~~
 
-A lookup carries the request tag, the full virtual address, the access kind
-(load, store, AMO or fetch), the HLVX flag and the translation state of the
-core in ``xlate_ctx_t``. The block keeps no CSR state of its own, so every
-lookup is translated with the state it carries.
+A lookup carries the request tag, the full virtual address, the access kind,
+the HLVX flag and the translation state of the core. The block keeps no CSR
+state of its own, so every lookup is translated with the state it carries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``lookup_req_t``
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 8
+     - request tag, returned in the response
+   * - ``vaddr``
+     - 64
+     - address to translate: the virtual address, the guest-virtual address
+       for V = 1, the guest-physical address in the G-stage-only regime and
+       the physical address in the Bare regime
+   * - ``access``
+     - 2
+     - 0 load, 1 store, 2 AMO, 3 fetch
+   * - ``hlvx``
+     - 1
+     - the load is an HLVX. Set it only with ``access`` 0
+   * - ``ctx``
+     - ``xlate_ctx_t``
+     - translation state, below
 
 .. list-table::
    :header-rows: 1
@@ -184,17 +334,18 @@ lookup is translated with the state it carries.
    * - Field of ``xlate_ctx_t``
      - Meaning
    * - ``priv``
-     - effective privilege of the access (U, S or M), after MPRV and after
-       HLV, HLVX and HSV, which use ``hstatus.SPVP``
+     - effective privilege of the access (0 U, 1 S, 3 M), after MPRV and
+       after HLV, HLVX and HSV, which use ``hstatus.SPVP``. The value 2 must
+       not be sent
    * - ``virt``
      - effective virtualization mode V (MPV under MPRV, 1 for HLV, HLVX and
        HSV)
    * - ``satp_mode``, ``satp_asid``, ``satp_ppn``
-     - ``satp``
+     - ``satp``. The mode is 0 Bare, 8 Sv39 or 9 Sv48
    * - ``vsatp_mode``, ``vsatp_asid``, ``vsatp_ppn``
-     - ``vsatp``
+     - ``vsatp``, with the same mode encoding
    * - ``hgatp_mode``, ``hgatp_vmid``, ``hgatp_ppn``
-     - ``hgatp``
+     - ``hgatp``. The mode is 0 Bare, 8 Sv39x4 or 9 Sv48x4
    * - ``sum``, ``mxr``
      - ``mstatus.SUM`` and ``mstatus.MXR``
    * - ``vs_sum``, ``vs_mxr``
@@ -250,38 +401,57 @@ priority over them.
    :header-rows: 1
 
    * - Field of ``lookup_rsp_t``
+     - Bits
      - Meaning
    * - ``tag``
+     - 8
      - tag of the request
    * - ``fault``
+     - 1
      - 1 when the access traps
    * - ``cause``
-     - exception code when ``fault`` is 1
+     - 5
+     - exception code when ``fault`` is 1 (see `Causes`_)
    * - ``tval``
+     - 64
      - faulting virtual address (the request address) when ``fault`` is 1
    * - ``gpa``
+     - 64
      - guest-physical address for ``htval`` (write ``gpa >> 2``) on a
        guest-page fault, otherwise 0
    * - ``implicit``
-     - the guest-page fault arose on an implicit access to a VS-stage page
-       table (a PTE read or an A/D update), for ``htinst``
+     - 1
+     - on a guest-page fault, 1 when the fault arose on an implicit access to
+       a VS-stage page table (a PTE read or an A/D update), for ``htinst``
    * - ``implicit_write``
-     - that implicit access was an A/D update
+     - 1
+     - on a guest-page fault with ``implicit`` set, 1 when that implicit
+       access was an A/D update
    * - ``paddr``
+     - 56
      - translated address when ``fault`` is 0
    * - ``pbmt``
-     - effective Svpbmt memory type when ``fault`` is 0
+     - 2
+     - effective Svpbmt memory type when ``fault`` is 0 (0 PMA, 1 NC, 2 IO)
    * - ``tag_attr``
-     - tag-check mode, granule and tag-storage-present of the page when
-       ``fault`` is 0
+     - 5
+     - when ``fault`` is 0, the page's tag-check mode (bits 4:3), granule
+       (bits 2:1) and tag-storage-present (bit 0), encoded as in a tag
+       descriptor
+
+Where the table gives a field no meaning for the outcome of a response, the
+field may hold any value.
 
 Ready
 ~~~~~
 
 ``dtlb_req_ready_o`` and ``itlb_req_ready_o`` are low while the logic behind
 them is in reset and while the waiting-request buffer of the core could not
-hold a miss of every lookup in flight. Ready may drop while misses are
-outstanding and never depends on the valid of the same port.
+hold a miss of every lookup in flight. Ready is also low in a cycle in
+which the port replays a waiting request, because a replay takes priority
+over a new lookup and a hit is always answered two cycles after acceptance.
+Ready may drop while misses are outstanding and never depends on the valid
+of the same port.
 
 Translation
 -----------
@@ -437,8 +607,50 @@ itself.
 Fences
 ------
 
-Each core has a fence port. ``fence_req_t`` carries an ID, the operation,
-the global flag and the operands.
+Each core has a fence port that takes one operation per transfer and
+acknowledges it on ``fence_ack_valid_o`` with the ID it was sent with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``fence_req_t``
+     - Bits
+     - Meaning
+   * - ``id``
+     - 4
+     - returned in the acknowledgment
+   * - ``op``
+     - 2
+     - 0 ``FENCE_SFENCE_VMA``, 1 ``FENCE_HFENCE_VVMA``, 2
+       ``FENCE_HFENCE_GVMA``, 3 ``FENCE_INVAL_IR``
+   * - ``global_op``
+     - 1
+     - 1 for the chip's global variant, which clears every core's L1 TLBs
+   * - ``addr_valid``, ``addr``
+     - 1, 64
+     - the operation names one page. ``addr`` is a byte address in that
+       page: virtual for SFENCE.VMA and HFENCE.VVMA, guest-physical (the
+       ISA's ``rs1`` shifted left by two) for HFENCE.GVMA
+   * - ``asid_valid``, ``asid``
+     - 1, 16
+     - the operation names one ASID
+   * - ``vmid_valid``, ``vmid``
+     - 1, 14
+     - the operation names one VMID
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``fence_ack_t``
+     - Bits
+     - Meaning
+   * - ``id``
+     - 4
+     - ID of the operation that completed
+
+The IDs are yours to choose. The block does not need them to be unique,
+because it acknowledges the operations of one core in the order it accepted
+them.
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +663,8 @@ the global flag and the operands.
      - single-stage entries that map ``addr`` at their leaf size (all if no
        address), of ``asid`` and not global (all if no ASID)
    * - ``FENCE_HFENCE_VVMA``
-     - as above, with ``vmid`` (the current ``hgatp.VMID``) in ``vmid``
+     - as above, with the current ``hgatp.VMID`` in ``vmid`` and
+       ``vmid_valid`` set
      - two-stage entries of ``vmid``, by the same address and ASID rules
    * - ``FENCE_HFENCE_GVMA``
      - ``addr`` (guest-physical) if ``addr_valid``, ``vmid`` if
@@ -460,12 +673,13 @@ the global flag and the operands.
        ``addr`` in the G stage (all if no address)
    * - ``FENCE_INVAL_IR``
      - none
-     - none; completes when every earlier operation of this core has
+     - none. It completes when every earlier operation of this core has
 
 SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA are sent as the corresponding fence
 operations, and SFENCE.INVAL.IR as ``FENCE_INVAL_IR``. SFENCE.W.INVAL needs no
 operation at this port. The core decides whether it waits for the
-acknowledgment.
+acknowledgment. Operand fields that an operation does not list are not
+used.
 
 A local operation (``global_op`` = 0) removes entries from the L1 TLBs of the
 issuing core and from every shared structure (L2 slices, walk caches). A
@@ -497,22 +711,84 @@ Memory port
 Page-table and tag-table accesses use the AXI5 manager. Reads are single
 beats (``len`` 0, ``size`` 3, ``burst`` INCR) of an 8-byte aligned word, which
 the subordinate returns in the half of the 128-bit data bus that address bit
-3 selects. A/D updates are AtomicCompare transactions (``atop`` =
-6'b110001) of 16 outbound bytes, ``size`` 4, ``len`` 0, all strobes set, as
-the AMBA AXI protocol specification, section "Atomic transactions", defines
-them for an 8-byte value. The address is that of the PTE, so the compare
-value sits in the half of the beat that address bit 3 selects and the swap
-value in the other half. The burst is INCR when address bit 3 is 0 and WRAP
-when it is 1. Every request carries ``cache`` 4'b0010 and ``prot`` 3'b001. The subordinate returns the original value on R
-and completes the write on B. Responses to different IDs may come back in any
-order, and the block reuses an ID only after its last response. SLVERR and
-DECERR become access faults of the one walk or tag read that issued them.
+3 selects. A tag descriptor is read as the aligned word that holds it. A/D
+updates are AtomicCompare transactions (``atop`` = 6'b110001) of 16 outbound
+bytes, ``size`` 4, ``len`` 0, all strobes set, as the AMBA AXI protocol
+specification, section "Atomic transactions", defines them for an 8-byte
+value. The address is that of the PTE, so the compare value sits in the half
+of the beat that address bit 3 selects and the swap value in the other half.
+The burst is INCR when address bit 3 is 0 and WRAP when it is 1. The
+subordinate returns the original value on R, in the half that address bit 3
+selects, and completes the write on B. R and B of one AtomicCompare may come
+in either order. The block issues no other writes.
 
-Before each access the block sends the physical address, the core whose miss
-started it and the kind of access (PTE read, PTE update, tag read) on the
-check port. You must answer every accepted check exactly once, in order, one
-or more cycles later. ``allow`` = 0 makes the access an access fault without
-any AXI transaction. For a PTE update, ``atomic_ok`` = 0 does the same.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Channels
+     - Value
+   * - ``id``
+     - AR, AW
+     - any ID not in use, 5 bits. An AtomicCompare uses one ID for its AW, R
+       and B
+   * - ``addr``
+     - AR, AW
+     - 56-bit physical address, bits 2:0 zero
+   * - ``len``, ``size``, ``burst``
+     - AR, AW
+     - as above
+   * - ``cache``, ``prot``
+     - AR, AW
+     - 4'b0010 (normal non-cacheable, non-bufferable) and 3'b001
+       (privileged, secure, data)
+   * - ``atop``
+     - AW
+     - 6'b110001
+   * - ``data``, ``strb``, ``last``
+     - W
+     - compare and swap values, all 16 strobes, ``last`` 1
+   * - ``id``, ``data``, ``resp``, ``last``
+     - R
+     - one beat per read or AtomicCompare, ``last`` must be 1
+   * - ``id``, ``resp``
+     - B
+     - one response per AtomicCompare
+
+Responses to different IDs may come back in any order, and the block reuses
+an ID only after its last response (R, and B for an AtomicCompare). SLVERR
+and DECERR on R or B become access faults of the one walk or tag read that
+issued the access. The block may hold ``axi_r_ready_o`` or ``axi_b_ready_o``
+low, and it can have up to 32 accesses outstanding.
+
+Before each access the block sends a check on the check port, in the order
+of the accesses. You must answer every accepted check exactly once, in order,
+one or more cycles later. A check that is denied makes the access an access
+fault without any AXI transaction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``chk_req_o.paddr``
+     - 56
+     - physical address of the access
+   * - ``chk_req_o.core``
+     - 3
+     - core whose miss started the walk or tag read. Merged misses of other
+       cores take its result
+   * - ``chk_req_o.kind``
+     - 2
+     - 0 PTE read, 1 PTE update (AtomicCompare), 2 tag read
+   * - ``chk_rsp_i.allow``
+     - 1
+     - 1 allows the access, 0 makes it an access fault
+   * - ``chk_rsp_i.atomic_ok``
+     - 1
+     - for a PTE update, 0 makes it an access fault as well. It is not used
+       for other kinds
 
 Registers
 ---------
@@ -596,9 +872,43 @@ and change nothing.
      - 0
      - 2:0 queue level, 8 busy, 31:16 completed commands (wraps)
 
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``apb_req_i.psel``, ``penable``, ``pwrite``
+     - 1 each
+     - APB4 select, enable and direction. A transfer is a setup phase
+       (``psel`` alone) followed by one access phase (``psel`` and
+       ``penable``)
+   * - ``apb_req_i.paddr``
+     - 12
+     - byte offset in the 4 KiB register window
+   * - ``apb_req_i.pwdata``, ``pstrb``
+     - 32, 4
+     - write data and its byte strobes
+   * - ``apb_req_i.pprot``
+     - 3
+     - not used
+   * - ``apb_rsp_o.pready``
+     - 1
+     - 1 in every access phase, 0 in every other cycle
+   * - ``apb_rsp_o.pslverr``
+     - 1
+     - in an access phase, 1 when the access is refused
+   * - ``apb_rsp_o.prdata``
+     - 32
+     - in the access phase of a read, the register value, or 0 when the read
+       is refused
+
+A write takes effect at the end of its access phase. A read in a later
+access phase returns the new value, and the units use a new ``CTRL``,
+``TAG_BASE`` or ``TAG_REGIONS`` value from the cycle after the access phase.
+
 Registers are selected by ``paddr[11:2]``, and ``paddr[1:0]`` and ``pprot``
-are ignored. Every access phase completes with ``pready`` = 1, without wait
-states, and read data is 0 on an error. A write changes only the bytes whose
+are ignored. Every access phase completes without wait states. A write changes only the bytes whose
 ``pstrb`` bit is set. Reserved bits read as 0 and ignore writes. A read of
 ``CMD_PUSH`` returns 0 without error. ``CONFIG`` fields hold the counts
 themselves (eight cores read as 8). ``TAG_BASE`` and ``TAG_REGIONS`` take
@@ -637,23 +947,32 @@ Events
 ------
 
 ``events_o`` gives per-cycle counts that you can sum into performance
-counters.
+counters. The arrays are sized for eight cores and four slices, and the
+fields of cores and slices that the configuration does not have are 0. Every
+field is 0 while reset is asserted.
 
 .. list-table::
    :header-rows: 1
 
    * - Field
+     - Bits
      - Meaning
    * - ``l1d_hits[c]``, ``l1d_misses[c]``
+     - 2 each
      - DTLB lookups of core c that hit or missed this cycle (0 to 2)
    * - ``l1i_hits[c]``, ``l1i_misses[c]``
+     - 1 each
      - ITLB lookups of core c that hit or missed this cycle
    * - ``l2_hits[s]``, ``l2_misses[s]``
+     - 1 each
      - lookups of slice s that hit or missed this cycle
    * - ``walks_busy``
-     - walk contexts in use this cycle
+     - 5
+     - walk contexts in use this cycle (0 to ``NumWalkers``)
    * - ``shootdown_start``, ``shootdown_done``
-     - an invalidation started or completed this cycle
+     - 1 each
+     - an invalidation (fence or tag-policy command) started or completed
+       this cycle. A barrier starts no invalidation
 
 Reset
 -----
@@ -661,11 +980,17 @@ Reset
 ``rst_ni`` is asynchronous and active low. The block has one clock and one
 reset, so there is no reset of part of the block. While reset is asserted
 every ready output is low, ``chk_req_valid_o`` and the AXI valids are low,
-``pready`` is low, and no response or acknowledgment is valid. Reset clears
-every cached translation, every queue and every register. Requests in flight
-are lost without a response, so the cores, the check port and the AXI
-subordinate must be reset together with the block. In the first cycle after
-``rst_ni`` rises, the lookup ports accept requests.
+``pready`` is low, no response or acknowledgment is valid and ``events_o`` is
+0. Reset clears every cached translation, every queue and every register.
+Requests in flight are lost without a response, so the cores, the check port
+and the AXI subordinate must be reset together with the block, and must not
+drive a valid while ``rst_ni`` is low.
+
+In the first cycle after ``rst_ni`` rises, the lookup ports accept requests.
+The fence ports, ``axi_r_ready_o`` and ``axi_b_ready_o`` open in the second
+cycle, and an APB transfer whose setup phase is in the first cycle completes
+its access phase in the second without a wait state (the column "Open" of
+the port table).
 
 Requests that meet
 ------------------
@@ -699,6 +1024,9 @@ Requests that meet
    * - A store or AMO that hits an entry with D = 0
      - Treated as a miss. With Svadu the walk sets D and the new entry
        replaces the old one, so two entries never match one page.
+   * - A DTLB and an ITLB lookup of one core to one page, both missing
+     - Each TLB waits on a miss entry of its own. The slice may serve both
+       misses with one walk. The order of the responses is free.
    * - Lookups from several cores to one page, missing in the L2
      - They share one walk in the slice, and every waiting core receives the
        same fill.
@@ -712,9 +1040,21 @@ Requests that meet
    * - A lookup and an overlapping fence
      - Accepted before the acknowledgment: old or new translation.
        Accepted in or after the cycle of the acknowledgment: new.
-   * - A miss in flight and an overlapping fence
-     - A fill from a walk that began before the fence completed is discarded
-       and the walk is repeated, so the response follows the rule above.
+   * - A lookup and an overlapping tag-policy command
+     - Accepted before the command completes: old or new attributes.
+       Accepted after ``CMD_STATUS`` counts the command: new attributes.
+   * - A miss in flight and an overlapping fence or tag-policy command
+     - A fill from a walk that began before the operation completed is
+       discarded and the walk is repeated, so the response follows the two
+       rules above.
+   * - A lookup and a write of ``TAG_ENABLE``, ``TAG_BASE`` or
+       ``TAG_REGIONS``
+     - The lookup may carry attributes from either setting until the
+       tag-policy invalidation that software must push after the write has
+       completed.
+   * - Two accesses to one address outstanding on AXI
+     - They use different IDs, and the subordinate may complete them in
+       either order. The block relies on no order between them.
    * - Two walks that read one PTE
      - Both read it. Two A/D updates of one PTE are two AtomicCompares, and
        the second one fails its compare, reads the PTE again and finds the
@@ -724,6 +1064,14 @@ Requests that meet
        walk repeats the level with the new PTE. If it comes after, the
        update succeeds and software must fence to remove the old
        translation.
+   * - A fence on a port whose core has operations outstanding
+     - The port may hold ``fence_req_ready_o`` low until the core's queue
+       has room. The operation is accepted later and keeps its place in the
+       core's order.
+   * - A push in the cycle the shootdown controller takes a command from a
+       full queue
+     - The push is refused with ``pslverr``, because the queue is full in
+       its access phase. Software pushes again.
    * - Fences from several cores, and tag-policy commands
      - Run one at a time. Operations of one core and commands of the APB
        queue keep their own order. The order between cores and the queue is
