@@ -888,7 +888,8 @@ and change nothing.
      - byte offset in the 4 KiB register window
    * - ``apb_req_i.pwdata``, ``pstrb``
      - 32, 4
-     - write data and its byte strobes
+     - write data and its byte strobes. ``pstrb`` must be 0 in a read, as
+       APB4 requires, and the block asserts this
    * - ``apb_req_i.pprot``
      - 3
      - not used

@@ -617,6 +617,45 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
    * - ``top_bench_l2hit``
      - the L2-hit target and the unloaded 5-cycle latency
 
+Port rules
+~~~~~~~~~~
+
+``iface_ports`` checks the rules of the interface specification that the
+other testbenches leave open, at two cores, two slices, four walkers and 16
+DTLB entries, with a check port that allows every access and a memory that
+answers in order after six cycles. Its expected values come from the
+specification and from its own Sv39 walk of the image.
+``iface_ports_random_start`` runs it with every flop of ``alp_top``
+starting from a random value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``iface_ports``, ``iface_ports_random_start``
+     - ``events_o`` all 0 in reset, and 0 for the cores and slices that the
+       configuration lacks. After each of two resets (the second with a walk
+       in flight), a lookup taken in the first cycle, a barrier and the
+       ``ID`` register read from the first cycle, and the fence ports, R
+       ready and B ready open in the second. ``pready`` only in access
+       phases. Every AR and AW against the fixed field values (``len``,
+       ``size``, ``burst``, ``cache``, ``prot``, ``atop``, aligned address,
+       no ID reused before its last response) and against an earlier
+       allowed check of the same address and kind. W strobes and
+       ``last``. AtomicCompares on even and odd PTE slots that set A for
+       loads and A and D for stores under Svadu, and a page fault for a
+       store to D = 0 under Svade. An L1 hit answered two cycles after
+       acceptance, ``gpa`` 0 outside guest-page faults, PMA and tag mode off
+       with tagging disabled. Bare loads, stores and fetches beyond the
+       56-bit physical space as access faults with ``tval``. ``CONFIG``
+       against the configuration, an unmapped read and a write of ``ID``
+       refused, a read of ``CMD_PUSH`` as 0. A barrier that starts no
+       invalidation, and one start and one completion event each for a
+       global SFENCE.VMA and a tag-policy command, with ``CMD_STATUS``
+       counting the command
+
 System
 ~~~~~~
 
@@ -1202,16 +1241,19 @@ The block has one reset, so each reset alone is ``rst_ni``.
    * - reset in mid-traffic
      - ``top_reset``, ``top_reset_initreg``, ``sys_reset``,
        ``reset_mid_traffic``, ``slice_reset``, ``walk_reset``, ``mem_port``,
-       ``ctrl`` (in an access phase), ``shootdown_reset``, ``tag_reset``
+       ``ctrl`` (in an access phase), ``shootdown_reset``, ``tag_reset``,
+       ``iface_ports``
    * - access in the first cycle after reset
      - ``top_reset``, ``sys_reset``, ``top_smoke_unit``,
        ``reset_first_cycle``, ``reset_mid_traffic``, ``slice_reset``,
-       ``walk_reset``, ``mem_port``, ``ctrl``, ``shootdown_reset``
+       ``walk_reset``, ``mem_port``, ``ctrl``, ``shootdown_reset``,
+       ``iface_ports`` (lookup, fence and APB ports together)
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
-The cases are described in ``doc/design_review.rst``.
+The cases are described in ``doc/design_review.rst``. The L1 cases run in
+``l1_seed1`` and the other L1 entries without ``+TEST``.
 
 .. list-table::
    :header-rows: 1
@@ -1221,25 +1263,28 @@ The cases are described in ``doc/design_review.rst``.
      - Covered by
      - Still to write
    * - R1
-     - ``inv_kinds`` (fractured superpage in the L1), ``slice_inv_race``
+     - L1 case ``inv_kinds`` (fractured superpage), ``slice_inv_race``
        (leaves held as pieces), ``sys_r1_gstage_fracture``,
        ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``, ``sys_terapage_vs``,
        ``sys_terapage_g``, ``slice_leaf512_guest`` (512 GiB leaves)
      - none
    * - R2
-     - ``r2_stale_fill``, ``sys_r2_stale_fill``, ``sys_leaf_tag_window``
+     - L1 case ``r2_stale_fill``, ``sys_r2_stale_fill``,
+       ``sys_leaf_tag_window``
      - none
    * - R3
-     - ``top_guest_write_protect``, ``walk_required``, ``slice_random``
+     - ``top_guest_write_protect``, L1 case ``walk_required``,
+       ``slice_random``
      - none
    * - R4
      - ``top_merged_outcomes``, ``top_svadu_svade``, ``walk_ad``
      - none
    * - R5
-     - ``r5_load_store``, ``top_svadu_svade``
+     - L1 case ``r5_load_store``, ``top_svadu_svade``
      - none
    * - R6
-     - ``slice_inv_race``, the slice pipeline model (``make model``)
+     - ``slice_inv_race``, ``slice_inv_race_4sets`` (every sweep position),
+       the slice pipeline model (``make model``, outside ``make test``)
      - none
    * - R7
      - ``tag_r7_table_end``, ``sys_r7_table_end``
@@ -1257,8 +1302,9 @@ The cases are described in ``doc/design_review.rst``.
      - ``slice_throughput``, ``sys_bench_tag_policy``
      - none
    * - R12
+     - ``make synth`` (the slice report holds two ``fakeram7_128x64`` macros
+       per way, eight in all)
      - none
-     - slice synthesis report (full-size synthesis has not been run)
    * - S1
      - ``tag_s1_region_race``
      - none
@@ -1266,7 +1312,7 @@ The cases are described in ``doc/design_review.rst``.
      - ``walk_two_stage``, ``sys_s2_gstage_dirty``
      - none
    * - S3
-     - ``slice_smoke``, ``r5_load_store``, ``top_svadu_svade``,
+     - ``slice_smoke``, L1 case ``r5_load_store``, ``top_svadu_svade``,
        ``sys_s3_remap_d0``, ``sys_s3_superpage_over_pieces``, and assertions
        in the L1 CAM and the slice that no lookup meets two entries
      - none
@@ -1275,12 +1321,13 @@ The cases are described in ``doc/design_review.rst``.
      - none
    * - S5
      - ``shootdown_starve`` (flag driven by the testbench),
-       ``walk_starving`` (flag after four restarts), ``starving`` in the
-       ``l1_*`` entries (miss-entry flag), ``sys_s5_gvma_stream`` (a stream of
+       ``walk_starving`` (flag after four restarts), ``l1_starving``
+       (miss-entry flag), ``sys_s5_gvma_stream`` (a stream of
        single-page HFENCE.GVMA operations against walks)
      - none
    * - S6
-     - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
+     - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``,
+       ``l1_store_priv``, ``l1_store_priv_rounds``, ``slice_store_priv``
      - none
 
 Requirement corner cases
