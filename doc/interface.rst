@@ -742,6 +742,13 @@ in either order. The block issues no other writes.
      - AR, AW
      - 4'b0010 (normal non-cacheable, non-bufferable) and 3'b001
        (privileged, secure, data)
+   * - ``lock``
+     - AR, AW
+     - 0. The block makes no exclusive accesses, and AXI5 requires 0 for an
+       atomic
+   * - ``qos``
+     - AR, AW
+     - no value is specified, and the subordinate must not depend on it
    * - ``atop``
      - AW
      - 6'b110001

@@ -225,6 +225,7 @@ module tb_iface;
     if (ar.len != 8'd0 || ar.size != ReadSize || ar.burst != AxiBurstIncr) begin
       fail($sformatf("AR %h with len %0d size %0d burst %b", ar.addr, ar.len, ar.size, ar.burst));
     end
+    if (ar.lock != 1'b0) fail($sformatf("AR %h with lock set", ar.addr));
     if (ar.cache != AxiCache || ar.prot != AxiProt) begin
       fail($sformatf("AR %h with cache %b prot %b", ar.addr, ar.cache, ar.prot));
     end
@@ -240,6 +241,7 @@ module tb_iface;
     if (aw.burst != (aw.addr[3] ? AxiBurstWrap : AxiBurstIncr)) begin
       fail($sformatf("AW %h with burst %b", aw.addr, aw.burst));
     end
+    if (aw.lock != 1'b0) fail($sformatf("AW %h with lock set", aw.addr));
     if (aw.cache != AxiCache || aw.prot != AxiProt) begin
       fail($sformatf("AW %h with cache %b prot %b", aw.addr, aw.cache, aw.prot));
     end
