@@ -640,9 +640,9 @@ starting from a random value.
        in flight), a lookup taken in the first cycle, a barrier and the
        ``ID`` register read from the first cycle, and the fence ports, R
        ready and B ready open in the second. ``pready`` only in access
-       phases. Every AR and AW against the fixed field values (``lock``, ``len``,
-       ``size``, ``burst``, ``cache``, ``prot``, ``atop``, aligned address,
-       no ID reused before its last response) and against an earlier
+       phases. Every AR and AW against the fixed field values (``lock``,
+       ``len``, ``size``, ``burst``, ``cache``, ``prot``, ``atop``, aligned
+       address, no ID reused before its last response) and against an earlier
        allowed check of the same address and kind. W strobes and
        ``last``. AtomicCompares on even and odd PTE slots that set A for
        loads and A and D for stores under Svadu, and a page fault for a
