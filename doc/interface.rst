@@ -896,7 +896,7 @@ and change nothing.
    * - ``apb_req_i.pwdata``, ``pstrb``
      - 32, 4
      - write data and its byte strobes. ``pstrb`` must be 0 in a read, as
-       APB4 requires, and the block asserts this
+       APB4 requires, and the block's assertions check it
    * - ``apb_req_i.pprot``
      - 3
      - not used
@@ -916,8 +916,8 @@ access phase returns the new value, and the units use a new ``CTRL``,
 ``TAG_BASE`` or ``TAG_REGIONS`` value from the cycle after the access phase.
 
 Registers are selected by ``paddr[11:2]``, and ``paddr[1:0]`` and ``pprot``
-are ignored. Every access phase completes without wait states. A write changes only the bytes whose
-``pstrb`` bit is set. Reserved bits read as 0 and ignore writes. A read of
+are ignored. Every access phase completes without wait states. A write
+changes only the bytes whose ``pstrb`` bit is set. Reserved bits read as 0 and ignore writes. A read of
 ``CMD_PUSH`` returns 0 without error. ``CONFIG`` fields hold the counts
 themselves (eight cores read as 8). ``TAG_BASE`` and ``TAG_REGIONS`` take
 effect one half at a time as written, so write them while ``TAG_ENABLE`` is 0.
