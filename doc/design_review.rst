@@ -210,7 +210,11 @@ L1 entry without ``+TEST`` runs in one simulation: ``l1_seed1``, ``l1_seed2``,
        back to back), ``top_svadu_svade``, ``sys_s3_remap_d0`` (remap without a fence,
        then a store on D = 0), ``sys_s3_superpage_over_pieces`` (a 2 MiB
        install over 4 KiB pieces of the same leaf). Assertions in the L1 CAM and the slice check
-       that no lookup meets two entries.
+       that no lookup meets two entries. ``iface_super_pieces`` and
+       ``iface_super_pieces_shared`` install a 2 MiB leaf over a global 4 KiB
+       piece of a different leaf, which a fence by ASID leaves in place, and
+       fail on the slice assertion, so the fix does not cover that case.
+       They are known failing tests.
    * - S4
      - Two cores use one ASID for different address spaces, as the ISA
        allows, and receive each other's translations from the shared L2,

@@ -655,6 +655,16 @@ starting from a random value.
        invalidation, and one start and one completion event each for a
        global SFENCE.VMA and a tag-policy command, with ``CMD_STATUS``
        counting the command
+   * - ``iface_super_pieces``, ``iface_super_pieces_shared``
+     - a global 4 KiB leaf cached by core 0, its region then remapped as
+       one 2 MiB leaf and fenced by ASID only, which leaves global entries,
+       and another page of the region walked by core 0. Lookups of the first
+       page from the slice (ITLB) and from the L1 (DTLB) must return the old
+       or the new translation whole, and only the new one after a full
+       global fence. The second entry sets ``CTRL.SHARED_IDS``, so that core
+       1 shares the entries. Both fail on the slice assertion that no lookup
+       meets two entries (known issue "Superpage install over pieces of a
+       smaller leaf"), while every response seen was the new translation
 
 System
 ~~~~~~
@@ -1315,7 +1325,8 @@ The cases are described in ``doc/design_review.rst``. The L1 cases run in
      - ``slice_smoke``, L1 case ``r5_load_store``, ``top_svadu_svade``,
        ``sys_s3_remap_d0``, ``sys_s3_superpage_over_pieces``, and assertions
        in the L1 CAM and the slice that no lookup meets two entries
-     - none
+     - ``iface_super_pieces`` and ``iface_super_pieces_shared`` fail: a
+       2 MiB install over a global 4 KiB piece of another leaf
    * - S4
      - ``slice_merge``, ``slice_random``, ``sys_s4_private_ids``
      - none

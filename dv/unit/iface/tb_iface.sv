@@ -25,6 +25,7 @@ module tb_iface;
   // Register map of the interface specification
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegConfig = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
   localparam logic [11:0] RegCmdBaseLo = 12'h020;
   localparam logic [11:0] RegCmdBaseHi = 12'h024;
   localparam logic [11:0] RegCmdPagesLo = 12'h028;
@@ -49,6 +50,14 @@ module tb_iface;
   localparam vaddr_t PageBase = 64'h0000_0000_4060_0000;
   localparam int unsigned Pages = 6;
   localparam vaddr_t BareAddr = 64'h0000_0023_4567_8a40;
+
+  // A 2 MiB region mapped first by 4 KiB leaves and then by one 2 MiB leaf
+  localparam vaddr_t RegionBase = 64'h0000_0000_4080_0000;
+  localparam paddr_t PieceTable = 56'h0000_0040_0000_3000;
+  localparam ppn_t PieceFirst = 44'h0_0003_4600;
+  localparam ppn_t RegionPpn = 44'h0_0005_6600;
+  localparam int unsigned OldPiece = 3;
+  localparam int unsigned NewPiece = 5;
   localparam vaddr_t BeyondPa = 64'h0100_0000_0000_1000;
 
   logic clk;
@@ -393,6 +402,8 @@ module tb_iface;
     return ctx;
   endfunction
 
+  lookup_rsp_t last_rsp;
+
   // Expected response of a lookup
   typedef struct {
     logic   fault;
@@ -460,7 +471,7 @@ module tb_iface;
   // Send one lookup, wait for its response on the same port and return the latency
   task automatic lookup(input int core, input int port, input req_tag_t tag, input vaddr_t va,
                         input access_e access, input xlate_ctx_t ctx, input expect_t expected,
-                        input string name, output int unsigned latency);
+                        input string name, output int unsigned latency, input bit check = 1'b1);
     int unsigned accepted;
     bit instruction;
     instruction = access == ACC_FETCH;
@@ -483,13 +494,13 @@ module tb_iface;
       accepted = cycle;
       #1 harness.dtlb_req_valid[core][port] = 1'b0;
     end
-    wait_response(core, port, instruction, tag, va, expected, name, accepted, latency);
+    wait_response(core, port, instruction, tag, va, expected, name, accepted, latency, check);
   endtask
 
   task automatic wait_response(input int core, input int port, input bit instruction,
                                input req_tag_t tag, input vaddr_t va, input expect_t expected,
                                input string name, input int unsigned accepted,
-                               output int unsigned latency);
+                               output int unsigned latency, input bit check = 1'b1);
     seen_t seen;
     int unsigned start;
     start = cycle;
@@ -503,9 +514,10 @@ module tb_iface;
     #1;
     seen = instruction ? itlb_seen[core].pop_front() : dtlb_seen[core][port].pop_front();
     latency = seen.cycle - accepted;
+    last_rsp = seen.rsp;
     $display("[%0d] %s: answered %0d cycles after acceptance, fault %b cause %0d paddr %h", cycle,
              name, latency, seen.rsp.fault, seen.rsp.cause, seen.rsp.paddr);
-    check_rsp(name, seen.rsp, tag, va, expected);
+    if (check) check_rsp(name, seen.rsp, tag, va, expected);
   endtask
 
   // APB transfer: setup phase in the current cycle, access phase in the next
@@ -583,6 +595,17 @@ module tb_iface;
     $display("[%0d] %s: acknowledged", cycle, name);
   endtask
 
+  // Send one fence and wait for its acknowledgment
+  task automatic send_fence(input int core, input fence_req_t request, input fence_id_t id,
+                            input string name);
+    request.id = id;
+    harness.fence_req[core] = request;
+    harness.fence_req_valid[core] = 1'b1;
+    do @(posedge clk); while (!harness.fence_req_ready[core]);
+    #1 harness.fence_req_valid[core] = 1'b0;
+    wait_ack(core, id, name);
+  endtask
+
   // Release reset and present a lookup, a barrier and an APB read in the first cycle
   task automatic first_cycle(input string name);
     fence_req_t barrier;
@@ -651,6 +674,108 @@ module tb_iface;
     wait_ack(1, 4'h9, {name, " barrier"});
   endtask
 
+  // Readable, writable and executable leaf with A and D set
+  function automatic pte_t rwx_pte(ppn_t ppn, logic global_page);
+    pte_t pte;
+    pte   = leaf_pte(ppn, 1'b1, 1'b1);
+    pte.x = 1'b1;
+    pte.g = global_page;
+    return pte;
+  endfunction
+
+  function automatic paddr_t piece_addr(int unsigned piece);
+    return paddr_t'(PieceFirst + ppn_t'(piece)) << PageOffsetWidth;
+  endfunction
+
+  function automatic paddr_t region_addr(int unsigned piece);
+    return paddr_t'(RegionPpn + ppn_t'(piece)) << PageOffsetWidth;
+  endfunction
+
+  // A lookup that either translation may answer, but never a mix of the two
+  task automatic lookup_either(input int core, input int port, input req_tag_t tag,
+                               input vaddr_t va, input access_e access, input paddr_t old_addr,
+                               input paddr_t new_addr, input string name, output bit got_old);
+    int unsigned latency;
+    lookup(core, port, tag, va, access, sv39_ctx(1'b0), translated(new_addr), name, latency, 1'b0);
+    got_old = !last_rsp.fault && last_rsp.paddr == old_addr;
+    check_rsp(name, last_rsp, tag, va, translated(got_old ? old_addr : new_addr));
+  endtask
+
+  // A 2 MiB install over a cached global 4 KiB piece of a different, smaller leaf
+  task automatic super_pieces();
+    fence_req_t request;
+    int unsigned latency;
+    bit got_old;
+    vaddr_t old_va;
+    vaddr_t new_va;
+    old_va = RegionBase + vaddr_t'(OldPiece) * 64'h1000;
+    new_va = RegionBase + vaddr_t'(NewPiece) * 64'h1000;
+
+    // Declare the IDs shared, then remove every cached translation as software must
+    if ($test$plusargs("shared_ids")) begin
+      apb_expect(1'b1, RegCtrl, 32'h2, '0, 1'b0, "CTRL.SHARED_IDS");
+      request = '0;
+      request.op = FENCE_SFENCE_VMA;
+      request.global_op = 1'b1;
+      send_fence(0, request, 4'h4, "global SFENCE.VMA");
+      request.op = FENCE_HFENCE_GVMA;
+      send_fence(0, request, 4'h5, "global HFENCE.GVMA");
+    end
+
+    // Cache the global 4 KiB piece in the slice and in core 0
+    $display("[%0d] super_pieces: global 4 KiB piece cached", cycle);
+    memory[MidTable+paddr_t'(RegionBase[29:21])*WordBytes] = table_pte(PieceTable);
+    for (int piece = 0; piece < 8; piece++) begin
+      memory[PieceTable+paddr_t'(piece)*WordBytes] = rwx_pte(PieceFirst + ppn_t'(piece), 1'b1);
+    end
+    lookup(0, 0, 8'h60, old_va + 64'h8, ACC_LOAD, sv39_ctx(1'b0), translated(
+           piece_addr(OldPiece) + 8), "old piece", latency);
+
+    // Remap the region as one 2 MiB leaf, and fence the ASID, which leaves global entries
+    memory[MidTable+paddr_t'(RegionBase[29:21])*WordBytes] = rwx_pte(RegionPpn, 1'b0);
+    request = '0;
+    request.op = FENCE_SFENCE_VMA;
+    request.id = 4'h6;
+    request.asid_valid = 1'b1;
+    request.asid = Asid;
+    harness.fence_req[1] = request;
+    harness.fence_req_valid[1] = 1'b1;
+    do @(posedge clk); while (!harness.fence_req_ready[1]);
+    #1 harness.fence_req_valid[1] = 1'b0;
+    wait_ack(1, 4'h6, "SFENCE.VMA of the ASID");
+
+    // Another piece walks the new table and installs the 2 MiB entry in core 0 and the slice
+    lookup(0, 1, 8'h61, new_va + 64'h10, ACC_LOAD, sv39_ctx(1'b0), translated(
+           region_addr(NewPiece) + 16), "new piece", latency);
+
+    // The cached piece and the 2 MiB entry both cover the old piece, in the slice and in the L1
+    lookup_either(0, 0, 8'h62, old_va + 64'h20, ACC_FETCH, piece_addr(OldPiece) + 32, region_addr(
+                  OldPiece) + 32, "fetch of the old piece from the slice, core 0", got_old);
+    $display("[%0d] super_pieces: the slice answered with the %s translation", cycle,
+             got_old ? "old 4 KiB" : "new 2 MiB");
+    lookup_either(0, 0, 8'h63, old_va + 64'h28, ACC_LOAD, piece_addr(OldPiece) + 40, region_addr(
+                  OldPiece) + 40, "load of the old piece from the L1, core 0", got_old);
+    $display("[%0d] super_pieces: the L1 answered with the %s translation", cycle,
+             got_old ? "old 4 KiB" : "new 2 MiB");
+    lookup_either(1, 0, 8'h64, old_va + 64'h30, ACC_FETCH, piece_addr(OldPiece) + 48, region_addr(
+                  OldPiece) + 48, "fetch of the old piece, core 1", got_old);
+
+    // A full global fence leaves only the new translation
+    request = '0;
+    request.op = FENCE_SFENCE_VMA;
+    request.global_op = 1'b1;
+    request.id = 4'h7;
+    harness.fence_req[0] = request;
+    harness.fence_req_valid[0] = 1'b1;
+    do @(posedge clk); while (!harness.fence_req_ready[0]);
+    #1 harness.fence_req_valid[0] = 1'b0;
+    wait_ack(0, 4'h7, "global SFENCE.VMA");
+    lookup(1, 1, 8'h65, old_va + 64'h38, ACC_LOAD, sv39_ctx(1'b0), translated(
+           region_addr(OldPiece) + 56), "old piece after the full fence, core 1", latency);
+    lookup(0, 0, 8'h66, old_va + 64'h40, ACC_FETCH, sv39_ctx(1'b0), translated(
+           region_addr(OldPiece) + 64), "old piece after the full fence, core 0", latency);
+  endtask
+
   // Stimulus
   initial begin
     int unsigned latency;
@@ -661,6 +786,7 @@ module tb_iface;
     logic slverr;
     vaddr_t pages[Pages];
     pte_t leaf;
+    string test_name;
     cycle = 0;
     errors = 0;
     shootdown_starts = 0;
@@ -682,139 +808,146 @@ module tb_iface;
     rst_n = 1'b0;
     repeat (6) @(posedge clk);
     first_cycle("reset 1");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ports";
+    if (test_name == "super_pieces") begin
+      super_pieces();
+    end else begin
 
-    // Bare miss, then a hit from the L1 exactly two cycles after acceptance
-    $display("[%0d] bare lookups", cycle);
-    lookup(0, 0, 8'h10, BareAddr + 64'h8, ACC_LOAD, machine_ctx(), translated(paddr_t'(BareAddr) + 8
-           ), "bare hit", latency);
-    if (latency != HitLatency) fail($sformatf("L1 hit answered after %0d cycles", latency));
-    lookup(1, 0, 8'h11, BeyondPa, ACC_LOAD, machine_ctx(), faulted(CAUSE_LOAD_ACCESS),
-           "bare load beyond the physical space", latency);
-    lookup(1, 1, 8'h12, BeyondPa + 64'h10, ACC_STORE, machine_ctx(), faulted(CAUSE_STORE_ACCESS),
-           "bare store beyond the physical space", latency);
-    lookup(1, 0, 8'h13, BeyondPa + 64'h20, ACC_FETCH, machine_ctx(), faulted(CAUSE_FETCH_ACCESS),
-           "bare fetch beyond the physical space", latency);
+      // Bare miss, then a hit from the L1 exactly two cycles after acceptance
+      $display("[%0d] bare lookups", cycle);
+      lookup(0, 0, 8'h10, BareAddr + 64'h8, ACC_LOAD, machine_ctx(), translated(
+             paddr_t'(BareAddr) + 8), "bare hit", latency);
+      if (latency != HitLatency) fail($sformatf("L1 hit answered after %0d cycles", latency));
+      lookup(1, 0, 8'h11, BeyondPa, ACC_LOAD, machine_ctx(), faulted(CAUSE_LOAD_ACCESS),
+             "bare load beyond the physical space", latency);
+      lookup(1, 1, 8'h12, BeyondPa + 64'h10, ACC_STORE, machine_ctx(), faulted(CAUSE_STORE_ACCESS),
+             "bare store beyond the physical space", latency);
+      lookup(1, 0, 8'h13, BeyondPa + 64'h20, ACC_FETCH, machine_ctx(), faulted(CAUSE_FETCH_ACCESS),
+             "bare fetch beyond the physical space", latency);
 
-    // Svadu: loads set A, stores set A and D, in both halves of the data bus
-    $display("[%0d] hardware A/D updates", cycle);
-    atomics_before = atomics;
-    for (int page = 0; page < 2; page++) begin
-      lookup(1, page, req_tag_t'(8'h20 + page), pages[page] + 64'h18, ACC_LOAD, sv39_ctx(1'b1),
-             translated(sv39_translate(pages[page] + 64'h18)), $sformatf(
-             "load to page %0d, A clear", page), latency);
-      leaf = pte_t'(read_word(leaf_addr(pages[page])));
-      if (!leaf.a || leaf.d) begin
-        fail($sformatf(
-             "page %0d: PTE %h after a load with Svadu", page, read_word(leaf_addr(pages[page]))));
+      // Svadu: loads set A, stores set A and D, in both halves of the data bus
+      $display("[%0d] hardware A/D updates", cycle);
+      atomics_before = atomics;
+      for (int page = 0; page < 2; page++) begin
+        lookup(1, page, req_tag_t'(8'h20 + page), pages[page] + 64'h18, ACC_LOAD, sv39_ctx(1'b1),
+               translated(sv39_translate(pages[page] + 64'h18)), $sformatf(
+               "load to page %0d, A clear", page), latency);
+        leaf = pte_t'(read_word(leaf_addr(pages[page])));
+        if (!leaf.a || leaf.d) begin
+          fail($sformatf(
+               "page %0d: PTE %h after a load with Svadu", page, read_word(leaf_addr(pages[page]))
+               ));
+        end
       end
-    end
-    for (int page = 2; page < 4; page++) begin
-      lookup(0, page % 2, req_tag_t'(8'h30 + page), pages[page] + 64'h28, ACC_STORE, sv39_ctx(1'b1),
-             translated(sv39_translate(pages[page] + 64'h28)), $sformatf(
-             "store to page %0d, D clear", page), latency);
-      leaf = pte_t'(read_word(leaf_addr(pages[page])));
-      if (!leaf.a || !leaf.d) begin
-        fail($sformatf(
-             "page %0d: PTE %h after a store with Svadu", page, read_word(leaf_addr(pages[page]))));
+      for (int page = 2; page < 4; page++) begin
+        lookup(0, page % 2, req_tag_t'(8'h30 + page), pages[page] + 64'h28, ACC_STORE, sv39_ctx(1'b1
+               ), translated(sv39_translate(pages[page] + 64'h28)), $sformatf(
+               "store to page %0d, D clear", page), latency);
+        leaf = pte_t'(read_word(leaf_addr(pages[page])));
+        if (!leaf.a || !leaf.d) begin
+          fail($sformatf(
+               "page %0d: PTE %h after a store with Svadu", page, read_word(leaf_addr(pages[page]))
+               ));
+        end
       end
-    end
-    if (atomics - atomics_before != 4)
-      fail($sformatf("%0d AtomicCompares for four updates", atomics - atomics_before));
+      if (atomics - atomics_before != 4)
+        fail($sformatf("%0d AtomicCompares for four updates", atomics - atomics_before));
 
-    // Svade: a store to D clear faults, a load does not
-    lookup(0, 0, 8'h40, pages[0] + 64'h40, ACC_LOAD, sv39_ctx(1'b0), translated(
-           sv39_translate(pages[0] + 64'h40)), "Svade load, A set", latency);
-    lookup(0, 1, 8'h41, pages[1] + 64'h48, ACC_STORE, sv39_ctx(1'b0), faulted(CAUSE_STORE_PAGE),
-           "Svade store, D clear", latency);
+      // Svade: a store to D clear faults, a load does not
+      lookup(0, 0, 8'h40, pages[0] + 64'h40, ACC_LOAD, sv39_ctx(1'b0), translated(
+             sv39_translate(pages[0] + 64'h40)), "Svade load, A set", latency);
+      lookup(0, 1, 8'h41, pages[1] + 64'h48, ACC_STORE, sv39_ctx(1'b0), faulted(CAUSE_STORE_PAGE),
+             "Svade store, D clear", latency);
 
-    // Registers at the top
-    $display("[%0d] registers", cycle);
-    apb_expect(1'b0, RegConfig, '0,
-               32'(Cfg.NumCores) | (32'(Cfg.NumSlices) << 4) | (32'(Cfg.NumWalkers) << 8) |
+      // Registers at the top
+      $display("[%0d] registers", cycle);
+      apb_expect(1'b0, RegConfig, '0,
+                 32'(Cfg.NumCores) | (32'(Cfg.NumSlices) << 4) | (32'(Cfg.NumWalkers) << 8) |
                (32'(Cfg.DtlbEntries) << 16),
-               1'b0, "CONFIG");
-    apb_expect(1'b0, RegUnmapped, '0, '0, 1'b1, "unmapped read");
-    apb_expect(1'b0, RegCmdPush, '0, '0, 1'b0, "CMD_PUSH read");
-    apb_expect(1'b1, RegId, 32'h1234_5678, '0, 1'b1, "ID write");
-    apb_expect(1'b0, RegId, '0, IdValue, 1'b0, "ID after the refused write");
+                 1'b0, "CONFIG");
+      apb_expect(1'b0, RegUnmapped, '0, '0, 1'b1, "unmapped read");
+      apb_expect(1'b0, RegCmdPush, '0, '0, 1'b0, "CMD_PUSH read");
+      apb_expect(1'b1, RegId, 32'h1234_5678, '0, 1'b1, "ID write");
+      apb_expect(1'b0, RegId, '0, IdValue, 1'b0, "ID after the refused write");
 
-    // A barrier starts no invalidation, a global fence and a command start one each
-    $display("[%0d] operations and their events", cycle);
-    cycles(4);
-    starts_before = shootdown_starts;
-    request = '0;
-    request.op = FENCE_INVAL_IR;
-    request.id = 4'h2;
-    harness.fence_req[0] = request;
-    harness.fence_req_valid[0] = 1'b1;
-    do @(posedge clk); while (!harness.fence_req_ready[0]);
-    #1 harness.fence_req_valid[0] = 1'b0;
-    wait_ack(0, 4'h2, "barrier");
-    cycles(8);
-    if (shootdown_starts != starts_before) fail("a barrier started an invalidation");
-    request = '0;
-    request.op = FENCE_SFENCE_VMA;
-    request.global_op = 1'b1;
-    request.id = 4'h5;
-    harness.fence_req[1] = request;
-    harness.fence_req_valid[1] = 1'b1;
-    do @(posedge clk); while (!harness.fence_req_ready[1]);
-    #1 harness.fence_req_valid[1] = 1'b0;
-    wait_ack(1, 4'h5, "global SFENCE.VMA");
-    cycles(4);
-    if (shootdown_starts != starts_before + 1 || shootdown_dones != starts_before + 1) begin
-      fail($sformatf(
-           "%0d starts and %0d completions for one fence",
-           shootdown_starts - starts_before,
-           shootdown_dones - starts_before
-           ));
-    end
-    apb_expect(1'b1, RegCmdBaseLo, 32'h0020_0000, '0, 1'b0, "CMD_BASE_LO");
-    apb_expect(1'b1, RegCmdBaseHi, 32'h0000_0000, '0, 1'b0, "CMD_BASE_HI");
-    apb_expect(1'b1, RegCmdPagesLo, 32'd512, '0, 1'b0, "CMD_PAGES_LO");
-    apb_expect(1'b1, RegCmdPagesHi, '0, '0, 1'b0, "CMD_PAGES_HI");
-    apb_expect(1'b1, RegCmdPush, 32'h1, '0, 1'b0, "CMD_PUSH");
-    begin
-      int unsigned polls;
-      polls = 0;
-      do begin
-        apb(1'b0, RegCmdStatus, '0, rdata, slverr);
-        polls++;
-      end while (rdata[31:16] != 16'd1 && polls < 200);
-      if (rdata !== 32'h0001_0000) fail($sformatf("CMD_STATUS %h after one command", rdata));
-    end
-    cycles(4);
-    if (shootdown_starts != starts_before + 2 || shootdown_dones != starts_before + 2) begin
-      fail("a tag-policy command did not start and complete one invalidation");
-    end
+      // A barrier starts no invalidation, a global fence and a command start one each
+      $display("[%0d] operations and their events", cycle);
+      cycles(4);
+      starts_before = shootdown_starts;
+      request = '0;
+      request.op = FENCE_INVAL_IR;
+      request.id = 4'h2;
+      harness.fence_req[0] = request;
+      harness.fence_req_valid[0] = 1'b1;
+      do @(posedge clk); while (!harness.fence_req_ready[0]);
+      #1 harness.fence_req_valid[0] = 1'b0;
+      wait_ack(0, 4'h2, "barrier");
+      cycles(8);
+      if (shootdown_starts != starts_before) fail("a barrier started an invalidation");
+      request = '0;
+      request.op = FENCE_SFENCE_VMA;
+      request.global_op = 1'b1;
+      request.id = 4'h5;
+      harness.fence_req[1] = request;
+      harness.fence_req_valid[1] = 1'b1;
+      do @(posedge clk); while (!harness.fence_req_ready[1]);
+      #1 harness.fence_req_valid[1] = 1'b0;
+      wait_ack(1, 4'h5, "global SFENCE.VMA");
+      cycles(4);
+      if (shootdown_starts != starts_before + 1 || shootdown_dones != starts_before + 1) begin
+        fail($sformatf(
+             "%0d starts and %0d completions for one fence",
+             shootdown_starts - starts_before,
+             shootdown_dones - starts_before
+             ));
+      end
+      apb_expect(1'b1, RegCmdBaseLo, 32'h0020_0000, '0, 1'b0, "CMD_BASE_LO");
+      apb_expect(1'b1, RegCmdBaseHi, 32'h0000_0000, '0, 1'b0, "CMD_BASE_HI");
+      apb_expect(1'b1, RegCmdPagesLo, 32'd512, '0, 1'b0, "CMD_PAGES_LO");
+      apb_expect(1'b1, RegCmdPagesHi, '0, '0, 1'b0, "CMD_PAGES_HI");
+      apb_expect(1'b1, RegCmdPush, 32'h1, '0, 1'b0, "CMD_PUSH");
+      begin
+        int unsigned polls;
+        polls = 0;
+        do begin
+          apb(1'b0, RegCmdStatus, '0, rdata, slverr);
+          polls++;
+        end while (rdata[31:16] != 16'd1 && polls < 200);
+        if (rdata !== 32'h0001_0000) fail($sformatf("CMD_STATUS %h after one command", rdata));
+      end
+      cycles(4);
+      if (shootdown_starts != starts_before + 2 || shootdown_dones != starts_before + 2) begin
+        fail("a tag-policy command did not start and complete one invalidation");
+      end
 
-    // Reset with a walk and its AtomicCompare in flight, then the first cycle again
-    $display("[%0d] reset in mid-traffic", cycle);
-    memory[leaf_addr(pages[5])] = leaf_pte(ppn_t'(44'h3_4523), 1'b0, 1'b0);
-    harness.dtlb_req[1][0] = '{
-        tag: 8'h50,
-        vaddr: pages[5],
-        access : ACC_STORE,
-        hlvx: 1'b0,
-        ctx: sv39_ctx(1'b1)
-    };
-    harness.dtlb_req_valid[1][0] = 1'b1;
-    do @(posedge clk); while (!harness.dtlb_req_ready[1][0]);
-    #1 harness.dtlb_req_valid[1][0] = 1'b0;
-    while (!(harness.axi_ar_valid || harness.axi_aw_valid)) @(posedge clk);
-    repeat (2) @(posedge clk);
-    #2 rst_n = 1'b0;
-    idle_inputs();
-    repeat (5) @(posedge clk);
-    for (int core = 0; core < Cfg.NumCores; core++) begin
-      for (int port = 0; port < DtlbLookupPorts; port++) dtlb_seen[core][port].delete();
-      itlb_seen[core].delete();
-      acks[core].delete();
-    end
-    first_cycle("reset 2");
-    lookup(1, 0, 8'h51, pages[4] + 64'h8, ACC_LOAD, sv39_ctx(1'b1), translated(
-           sv39_translate(pages[4] + 64'h8)), "load after the second reset", latency);
+      // Reset with a walk and its AtomicCompare in flight, then the first cycle again
+      $display("[%0d] reset in mid-traffic", cycle);
+      memory[leaf_addr(pages[5])] = leaf_pte(ppn_t'(44'h3_4523), 1'b0, 1'b0);
+      harness.dtlb_req[1][0] = '{
+          tag: 8'h50,
+          vaddr: pages[5],
+          access : ACC_STORE,
+          hlvx: 1'b0,
+          ctx: sv39_ctx(1'b1)
+      };
+      harness.dtlb_req_valid[1][0] = 1'b1;
+      do @(posedge clk); while (!harness.dtlb_req_ready[1][0]);
+      #1 harness.dtlb_req_valid[1][0] = 1'b0;
+      while (!(harness.axi_ar_valid || harness.axi_aw_valid)) @(posedge clk);
+      repeat (2) @(posedge clk);
+      #2 rst_n = 1'b0;
+      idle_inputs();
+      repeat (5) @(posedge clk);
+      for (int core = 0; core < Cfg.NumCores; core++) begin
+        for (int port = 0; port < DtlbLookupPorts; port++) dtlb_seen[core][port].delete();
+        itlb_seen[core].delete();
+        acks[core].delete();
+      end
+      first_cycle("reset 2");
+      lookup(1, 0, 8'h51, pages[4] + 64'h8, ACC_LOAD, sv39_ctx(1'b1), translated(
+             sv39_translate(pages[4] + 64'h8)), "load after the second reset", latency);
 
+    end
     cycles(10);
     errors += harness.errors;
     if (harness.reset_checks == 0) fail("no output was checked in reset");
