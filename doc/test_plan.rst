@@ -996,6 +996,9 @@ Entries without defines use the default configuration (8 cores, 4 slices,
        smoke, PTE faults, guest faults, superpages, exhaustion, AXI error,
        random and reset. The G-stage PTE test also runs at 2/2/4/16, and the
        AXI ID test with ``ALP_AXI_IDS`` at 8
+   * - port rules
+     - none. ``tb_iface`` fixes two cores, two slices, four walkers and 16
+       DTLB entries
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
        review, tag-policy, register and reset tests, and 1/1/4/16 for the
