@@ -449,13 +449,14 @@ module alp_l2_slice
   assign ram_set   = ram_write ? s3_set_q : s1_row;
   assign ram_way   = target_way;
 
-  // Report events a cycle late, from registers
+  // Report events a cycle late, from registers. A retried parked miss was counted on its
+  // first pass, so it counts neither a hit nor a miss again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_o  <= 1'b0;
       miss_o <= 1'b0;
     end else begin
-      hit_o  <= s3_usable;
+      hit_o  <= s3_usable && !s3_retry_q;
       miss_o <= s3_lookup && !s3_usable && !s3_retry_q;
     end
   end

@@ -60,6 +60,29 @@ module tb_iface;
   localparam int unsigned NewPiece = 5;
   localparam vaddr_t BeyondPa = 64'h0100_0000_0000_1000;
 
+  // Pages of the rules test, one leaf table, one slice
+  localparam vaddr_t RulesBase = 64'h0000_0000_40A0_0000;
+  localparam paddr_t RulesTable = 56'h0000_0040_0000_4000;
+  localparam ppn_t RulesFirst = 44'h0_0001_2300;
+  localparam int unsigned RulesPages = 14;
+  localparam int unsigned NoExecPage = 10;
+  localparam int unsigned ExecOnlyPage = 11;
+  localparam int unsigned ParkDelay = 12;
+  localparam int unsigned FenceBurst = 12;
+
+  // Tag tables of the rules test: a non-uniform region, and a page whose descriptor is the
+  // second halfword of its word
+  localparam logic [11:0] RegTagBaseLo = 12'h010;
+  localparam logic [11:0] RegTagBaseHi = 12'h014;
+  localparam logic [11:0] RegTagRegionsLo = 12'h018;
+  localparam paddr_t TagTable = 56'h0000_0040_0010_0000;
+  localparam paddr_t DescArray = 56'h0000_0040_0020_0000;
+  localparam int unsigned TagPage = 'h45;
+  localparam ppn_t TagPpn = 44'h0_0001_2345;
+  localparam int unsigned TagRegion = int'(TagPpn >> 9);
+  localparam logic [8:0] TagDescIndex = TagPpn[8:0];
+  localparam logic [15:0] TagDescriptor = 16'h0015;
+
   logic clk;
   logic rst_n;
   int unsigned cycle;
@@ -178,6 +201,7 @@ module tb_iface;
   } check_t;
   check_t checks_due[$];
   chk_req_t checks_allowed[$];
+  paddr_t tag_checks[$];
 
   assign harness.chk_req_ready = rst_n;
 
@@ -196,6 +220,14 @@ module tb_iface;
         harness.chk_rsp <= '{allow: 1'b1, atomic_ok: 1'b1};
       end
       if (harness.chk_req_valid && harness.chk_req_ready) begin
+        if (harness.chk_req.paddr[2:0] != 3'b000) begin
+          fail($sformatf(
+               "check of kind %0d at %h, not an aligned word",
+               harness.chk_req.kind,
+               harness.chk_req.paddr
+               ));
+        end
+        if (harness.chk_req.kind == CHK_TAG_READ) tag_checks.push_back(harness.chk_req.paddr);
         checks_due.push_back('{req: harness.chk_req, due: cycle + 1});
       end
     end
@@ -204,7 +236,8 @@ module tb_iface;
   // Take the oldest allowed check of an access, which must precede it
   function automatic void match_check(paddr_t addr, chk_kind_e kind, string channel);
     foreach (checks_allowed[index]) begin
-      if (checks_allowed[index].paddr == addr && checks_allowed[index].kind == kind) begin
+      if (checks_allowed[index].paddr == addr && (checks_allowed[index].kind == kind ||
+          (kind == CHK_PTE_READ && checks_allowed[index].kind == CHK_TAG_READ))) begin
         checks_allowed.delete(index);
         return;
       end
@@ -224,6 +257,7 @@ module tb_iface;
   axi_aw_t aw_queue[$];
   axi_w_t w_queue[$];
   int unsigned id_pending[1<<AxiIdWidth];
+  paddr_t read_log[$];
 
   assign harness.axi_ar_ready = rst_n;
   assign harness.axi_aw_ready = rst_n;
@@ -238,6 +272,7 @@ module tb_iface;
     if (ar.cache != AxiCache || ar.prot != AxiProt) begin
       fail($sformatf("AR %h with cache %b prot %b", ar.addr, ar.cache, ar.prot));
     end
+    if (ar.qos != 4'd0) fail($sformatf("AR %h with qos %0d", ar.addr, ar.qos));
     if (ar.addr[2:0] != 3'b000) fail($sformatf("AR address %h not aligned", ar.addr));
     if (id_pending[ar.id] != 0) fail($sformatf("AR reuses ID %0d before its last response", ar.id));
   endfunction
@@ -254,6 +289,7 @@ module tb_iface;
     if (aw.cache != AxiCache || aw.prot != AxiProt) begin
       fail($sformatf("AW %h with cache %b prot %b", aw.addr, aw.cache, aw.prot));
     end
+    if (aw.qos != 4'd0) fail($sformatf("AW %h with qos %0d", aw.addr, aw.qos));
     if (aw.addr[2:0] != 3'b000) fail($sformatf("AW address %h not aligned", aw.addr));
     if (id_pending[aw.id] != 0) fail($sformatf("AW reuses ID %0d before its last response", aw.id));
   endfunction
@@ -325,6 +361,7 @@ module tb_iface;
         match_check(paddr_t'(harness.axi_ar.addr), CHK_PTE_READ, "AR");
         id_pending[harness.axi_ar.id] = 1;
         reads++;
+        read_log.push_back(paddr_t'(harness.axi_ar.addr));
         r_queue.push_back('{id: harness.axi_ar.id, addr: paddr_t'(harness.axi_ar.addr),
                           word: read_word(paddr_t'(harness.axi_ar.addr)),
                           due: cycle + MemoryLatency});
@@ -776,6 +813,527 @@ module tb_iface;
            region_addr(OldPiece) + 64), "old piece after the full fence, core 0", latency);
   endtask
 
+  // Event outputs of every cycle that has one
+  typedef struct {
+    int unsigned cycle;
+    events_t events;
+  } event_record_t;
+  event_record_t event_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && harness.events !== '0) begin
+      event_log.push_back('{cycle: cycle, events: harness.events});
+    end
+  end
+
+  function automatic events_t events_at(int unsigned at);
+    foreach (event_log[index]) if (event_log[index].cycle == at) return event_log[index].events;
+    return '0;
+  endfunction
+
+  // Event totals of one core and of every slice over a window of cycles
+  typedef struct {
+    int unsigned l1d_hits[DtlbLookupPorts];
+    int unsigned l1d_misses[DtlbLookupPorts];
+    int unsigned l1i_hits;
+    int unsigned l1i_misses;
+    int unsigned l2_hits;
+    int unsigned l2_misses;
+  } tally_t;
+
+  function automatic tally_t tally(int core, int unsigned first, int unsigned last);
+    tally_t sum;
+    sum = '{default: 0};
+    foreach (event_log[index]) begin
+      if (event_log[index].cycle >= first && event_log[index].cycle <= last) begin
+        for (int port = 0; port < DtlbLookupPorts; port++) begin
+          sum.l1d_hits[port] += event_log[index].events.l1d_hits[core][port];
+          sum.l1d_misses[port] += event_log[index].events.l1d_misses[core][port];
+        end
+        sum.l1i_hits += event_log[index].events.l1i_hits[core];
+        sum.l1i_misses += event_log[index].events.l1i_misses[core];
+        for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
+          sum.l2_hits += event_log[index].events.l2_hits[slice];
+          sum.l2_misses += event_log[index].events.l2_misses[slice];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic void expect_tally(string name, tally_t seen, tally_t expected);
+    if (seen.l1d_hits != expected.l1d_hits || seen.l1d_misses != expected.l1d_misses ||
+        seen.l1i_hits != expected.l1i_hits || seen.l1i_misses != expected.l1i_misses ||
+        seen.l2_hits != expected.l2_hits || seen.l2_misses != expected.l2_misses) begin
+      fail($sformatf(
+           "%s: events D hits %0d/%0d misses %0d/%0d, I %0d/%0d, L2 %0d/%0d, expected D hits %0d/%0d misses %0d/%0d, I %0d/%0d, L2 %0d/%0d",
+           name,
+           seen.l1d_hits[0],
+           seen.l1d_hits[1],
+           seen.l1d_misses[0],
+           seen.l1d_misses[1],
+           seen.l1i_hits,
+           seen.l1i_misses,
+           seen.l2_hits,
+           seen.l2_misses,
+           expected.l1d_hits[0],
+           expected.l1d_hits[1],
+           expected.l1d_misses[0],
+           expected.l1d_misses[1],
+           expected.l1i_hits,
+           expected.l1i_misses,
+           expected.l2_hits,
+           expected.l2_misses
+           ));
+    end
+  endfunction
+
+  // Fence ports: ready while fewer than FenceOutstanding operations wait for their
+  // acknowledgment, an operation counting as done in the cycle of its acknowledgment
+  localparam int unsigned FenceOutstanding = 6;
+  bit fence_watch;
+  int unsigned fence_accepted[Cfg.NumCores];
+  int unsigned fence_acked[Cfg.NumCores];
+  int unsigned fence_peak;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && fence_watch) begin
+      for (int core = 0; core < Cfg.NumCores; core++) begin
+        int unsigned outstanding;
+        outstanding = fence_accepted[core] - fence_acked[core] - int'(harness.fence_ack_valid[core]);
+        if (harness.fence_req_ready[core] !== (outstanding < FenceOutstanding)) begin
+          fail($sformatf(
+               "fence ready %b on core %0d with %0d operations outstanding",
+               harness.fence_req_ready[core],
+               core,
+               outstanding
+               ));
+        end
+        if (harness.fence_req_valid[core] && harness.fence_req_ready[core]) fence_accepted[core]++;
+        if (harness.fence_ack_valid[core]) fence_acked[core]++;
+        if (fence_accepted[core] - fence_acked[core] > fence_peak) begin
+          fence_peak = fence_accepted[core] - fence_acked[core];
+        end
+      end
+    end
+  end
+
+  // Present a lookup on a chosen TLB port and return the cycle it was accepted in
+  task automatic issue(input int core, input bit instruction, input int port, input req_tag_t tag,
+                       input vaddr_t va, input access_e access, input logic hlvx,
+                       input xlate_ctx_t ctx, output int unsigned accepted);
+    lookup_req_t request;
+    request = '{tag: tag, vaddr: va, access : access, hlvx: hlvx, ctx: ctx};
+    if (instruction) begin
+      harness.itlb_req[core] = request;
+      harness.itlb_req_valid[core] = 1'b1;
+      do @(posedge clk); while (!harness.itlb_req_ready[core]);
+      accepted = cycle;
+      #1 harness.itlb_req_valid[core] = 1'b0;
+    end else begin
+      harness.dtlb_req[core][port] = request;
+      harness.dtlb_req_valid[core][port] = 1'b1;
+      do @(posedge clk); while (!harness.dtlb_req_ready[core][port]);
+      accepted = cycle;
+      #1 harness.dtlb_req_valid[core][port] = 1'b0;
+    end
+  endtask
+
+  task automatic lookup_on(input int core, input bit instruction, input int port,
+                           input req_tag_t tag, input vaddr_t va, input access_e access,
+                           input logic hlvx, input xlate_ctx_t ctx, input expect_t expected,
+                           input string name, output int unsigned latency);
+    int unsigned accepted;
+    issue(core, instruction, port, tag, va, access, hlvx, ctx, accepted);
+    wait_response(core, port, instruction, tag, va, expected, name, accepted, latency);
+  endtask
+
+  // Wait for the responses to a set of tags on one port, in any order
+  task automatic collect(input int core, input bit instruction, input int port,
+                         input req_tag_t tags[$], input vaddr_t vas[$], input string name);
+    int unsigned start;
+    seen_t seen;
+    start = cycle;
+    while ((instruction ? itlb_seen[core].size() : dtlb_seen[core][port].size()) < tags.size()) begin
+      @(posedge clk);
+      if (cycle - start > ResponseCycles) begin
+        $display("FAIL tb_iface: %s got too few responses", name);
+        $fatal(1, "no response");
+      end
+    end
+    #1;
+    repeat (tags.size()) begin
+      int found[$];
+      seen  = instruction ? itlb_seen[core].pop_front() : dtlb_seen[core][port].pop_front();
+      found = tags.find_first_index(tag) with (tag == seen.rsp.tag);
+      if (found.size() == 0) begin
+        fail($sformatf("%s: response with tag %h", name, seen.rsp.tag));
+      end else begin
+        check_rsp($sformatf("%s, tag %h", name, seen.rsp.tag), seen.rsp, seen.rsp.tag,
+                  vas[found[0]], translated(sv39_translate(vas[found[0]])));
+        tags.delete(found[0]);
+        vas.delete(found[0]);
+      end
+    end
+  endtask
+
+  function automatic vaddr_t rules_page(int unsigned page);
+    return RulesBase + vaddr_t'(page) * 64'h1000;
+  endfunction
+
+  function automatic paddr_t rules_leaf(int unsigned page);
+    return RulesTable + paddr_t'(page) * WordBytes;
+  endfunction
+
+  // Context fields that a single-stage or Bare lookup does not use, set to arbitrary values
+  function automatic xlate_ctx_t with_unused(xlate_ctx_t ctx);
+    ctx.vsatp_mode = AtpSv48;
+    ctx.vsatp_asid = 16'h5a5a;
+    ctx.vsatp_ppn = 44'h0_0777_7000;
+    ctx.hgatp_mode = AtpSv39;
+    ctx.hgatp_vmid = 14'h1234;
+    ctx.hgatp_ppn = 44'h0_0888_8000;
+    ctx.vs_sum = 1'b1;
+    ctx.vs_mxr = 1'b1;
+    ctx.vs_adue = 1'b1;
+    ctx.vs_pbmte = 1'b1;
+    if (ctx.priv == PRIV_M) begin
+      ctx.satp_mode = AtpSv48;
+      ctx.satp_asid = 16'h3c3c;
+      ctx.satp_ppn = 44'h0_0999_9000;
+      ctx.sum = 1'b1;
+      ctx.mxr = 1'b1;
+      ctx.adue = 1'b1;
+      ctx.pbmte = 1'b1;
+    end
+    return ctx;
+  endfunction
+
+  // Events, access kinds on other ports, unused context fields, fence flow control and tag
+  // descriptor reads
+  task automatic rules();
+    int unsigned latency;
+    int unsigned first;
+    int unsigned accepted[4];
+    int unsigned leaf_reads;
+    tally_t expected;
+    tally_t seen;
+    events_t events;
+    fence_req_t request;
+    pte_t pte;
+    logic [31:0] rdata;
+    logic slverr;
+    req_tag_t tags[$];
+    vaddr_t vas[$];
+
+    // Tables of the rules region: leaves with A and D set, X clear on one page, X alone on
+    // the next
+    memory[MidTable+paddr_t'(RulesBase[29:21])*WordBytes] = table_pte(RulesTable);
+    for (int unsigned page = 0; page < RulesPages; page++) begin
+      memory[rules_leaf(page)] = rwx_pte(RulesFirst + ppn_t'(page), 1'b0);
+    end
+    memory[rules_leaf(NoExecPage)] = leaf_pte(RulesFirst + ppn_t'(NoExecPage), 1'b1, 1'b1);
+    pte = '0;
+    pte.v = 1'b1;
+    pte.x = 1'b1;
+    pte.a = 1'b1;
+    pte.ppn = RulesFirst + ppn_t'(ExecOnlyPage);
+    memory[rules_leaf(ExecOnlyPage)] = pte;
+
+    // A cold miss on DTLB port 1: one miss event on its bit two cycles after acceptance, one
+    // L2 miss, and nothing for the replay that answers it
+    $display("[%0d] rules: events of a miss, a hit and an ITLB miss that hits in the L2", cycle);
+    issue(0, 1'b0, 1, 8'h80, rules_page(0), ACC_LOAD, 1'b0, sv39_ctx(1'b0), first);
+    wait_response(0, 1, 1'b0, 8'h80, rules_page(0), translated(sv39_translate(rules_page(0))),
+                  "cold load on DTLB port 1", first, latency);
+    events = events_at(first + HitLatency);
+    if (events.l1d_misses[0] !== 2'b10 || events.l1d_hits[0] !== 2'b00) begin
+      fail($sformatf(
+           "cold load: DTLB events hit %b miss %b two cycles after acceptance",
+           events.l1d_hits[0],
+           events.l1d_misses[0]
+           ));
+    end
+    cycles(4);
+    expected = '{default: 0};
+    expected.l1d_misses[1] = 1;
+    expected.l2_misses = 1;
+    expect_tally("cold load", tally(0, first, cycle), expected);
+
+    // The same page on port 0 hits in the L1
+    issue(0, 1'b0, 0, 8'h81, rules_page(0) + 64'h8, ACC_LOAD, 1'b0, sv39_ctx(1'b0), first);
+    wait_response(0, 0, 1'b0, 8'h81, rules_page(0) + 64'h8, translated(
+                  sv39_translate(rules_page(0) + 64'h8)), "load hit on DTLB port 0", first,
+                  latency);
+    if (latency != HitLatency) fail($sformatf("load hit answered after %0d cycles", latency));
+    events = events_at(first + HitLatency);
+    if (events.l1d_hits[0] !== 2'b01 || events.l1d_misses[0] !== 2'b00) begin
+      fail($sformatf(
+           "load hit: DTLB events hit %b miss %b two cycles after acceptance",
+           events.l1d_hits[0],
+           events.l1d_misses[0]
+           ));
+    end
+    cycles(4);
+    expected = '{default: 0};
+    expected.l1d_hits[0] = 1;
+    expect_tally("load hit", tally(0, first, cycle), expected);
+
+    // A fetch of the page misses in the ITLB and hits the slice entry of the core
+    issue(0, 1'b1, 0, 8'h82, rules_page(0) + 64'h10, ACC_FETCH, 1'b0, sv39_ctx(1'b0), first);
+    wait_response(0, 0, 1'b1, 8'h82, rules_page(0) + 64'h10, translated(
+                  sv39_translate(rules_page(0) + 64'h10)), "fetch, L2 hit", first, latency);
+    events = events_at(first + HitLatency);
+    if (events.l1i_misses[0] !== 1'b1) begin
+      fail("fetch: no ITLB miss event two cycles after acceptance");
+    end
+    cycles(4);
+    expected = '{default: 0};
+    expected.l1i_misses = 1;
+    expected.l2_hits = 1;
+    expect_tally("fetch, L2 hit", tally(0, first, cycle), expected);
+
+    // Two misses to one page in one cycle: both bits set, one L2 lookup
+    $display("[%0d] rules: two DTLB misses to one page in one cycle", cycle);
+    fork
+      issue(0, 1'b0, 0, 8'h83, rules_page(1), ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[0]);
+      issue(0, 1'b0, 1, 8'h84, rules_page(1) + 64'h8, ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[1]);
+    join
+    if (accepted[0] != accepted[1]) fail("the two lookups were not accepted in one cycle");
+    first = accepted[0];
+    wait_response(0, 0, 1'b0, 8'h83, rules_page(1), translated(sv39_translate(rules_page(1))),
+                  "port 0 of the pair", accepted[0], latency);
+    wait_response(0, 1, 1'b0, 8'h84, rules_page(1) + 64'h8, translated(
+                  sv39_translate(rules_page(1) + 64'h8)), "port 1 of the pair", accepted[1],
+                  latency);
+    events = events_at(first + HitLatency);
+    if (events.l1d_misses[0] !== 2'b11) begin
+      fail("pair: both miss bits not set two cycles after acceptance");
+    end
+    cycles(4);
+    expected = '{default: 0};
+    expected.l1d_misses[0] = 1;
+    expected.l1d_misses[1] = 1;
+    expected.l2_misses = 1;
+    expect_tally("pair", tally(0, first, cycle), expected);
+    // The access kind decides the check and the cause on any port, and HLVX is ignored on
+    // anything but a load
+    $display("[%0d] rules: access kinds on other ports and HLVX", cycle);
+    lookup_on(0, 1'b0, 0, 8'h85, rules_page(NoExecPage), ACC_FETCH, 1'b0, sv39_ctx(1'b0), faulted(
+              CAUSE_FETCH_PAGE), "fetch on DTLB port 0, X clear", latency);
+    lookup_on(0, 1'b0, 1, 8'h86, rules_page(ExecOnlyPage) + 64'h4, ACC_FETCH, 1'b0, sv39_ctx(1'b0),
+              translated(sv39_translate(rules_page(ExecOnlyPage) + 64'h4)),
+              "fetch on DTLB port 1, X set", latency);
+    lookup_on(0, 1'b1, 0, 8'h87, rules_page(NoExecPage) + 64'h20, ACC_LOAD, 1'b0, sv39_ctx(1'b0),
+              translated(sv39_translate(rules_page(NoExecPage) + 64'h20)),
+              "load on the ITLB port, R set", latency);
+    lookup_on(0, 1'b1, 0, 8'h88, rules_page(ExecOnlyPage) + 64'h28, ACC_LOAD, 1'b0, sv39_ctx(1'b0),
+              faulted(CAUSE_LOAD_PAGE), "load on the ITLB port, R clear", latency);
+    lookup_on(1, 1'b0, 0, 8'h89, rules_page(NoExecPage) + 64'h30, ACC_STORE, 1'b1, sv39_ctx(1'b0),
+              translated(sv39_translate(rules_page(NoExecPage) + 64'h30)),
+              "store with HLVX set, X clear", latency);
+    lookup_on(1, 1'b0, 1, 8'h8a, rules_page(NoExecPage) + 64'h38, ACC_AMO, 1'b1, sv39_ctx(1'b0),
+              translated(sv39_translate(rules_page(NoExecPage) + 64'h38)),
+              "AMO with HLVX set, X clear", latency);
+    lookup_on(1, 1'b1, 0, 8'h8b, rules_page(NoExecPage) + 64'h40, ACC_FETCH, 1'b1, sv39_ctx(1'b0),
+              faulted(CAUSE_FETCH_PAGE), "fetch with HLVX set, X clear", latency);
+
+    // Context fields that the regime does not use: a hit on the entry made without them, and
+    // one walk for two misses that differ only there
+    $display("[%0d] rules: context fields the regime does not use", cycle);
+    lookup_on(1, 1'b0, 0, 8'h8c, rules_page(12), ACC_LOAD, 1'b0, sv39_ctx(1'b0), translated(
+              sv39_translate(rules_page(12))), "load, plain context", latency);
+    lookup_on(1, 1'b0, 1, 8'h8d, rules_page(12) + 64'h8, ACC_LOAD, 1'b0, with_unused(sv39_ctx(1'b0)
+              ), translated(sv39_translate(rules_page(12) + 64'h8)), "load, unused fields set",
+              latency);
+    if (latency != HitLatency) fail("unused context fields missed the entry of the plain context");
+    lookup_on(1, 1'b0, 1, 8'h8e, BareAddr + 64'h100, ACC_LOAD, 1'b0, machine_ctx(), translated(
+              paddr_t'(BareAddr) + 64'h100), "M-mode load, plain context", latency);
+    lookup_on(1, 1'b0, 0, 8'h8f, BareAddr + 64'h108, ACC_LOAD, 1'b0, with_unused(machine_ctx()),
+              translated(paddr_t'(BareAddr) + 64'h108), "M-mode load, unused fields set", latency);
+    if (latency != HitLatency) fail("unused context fields missed the Bare entry");
+    first = read_log.size();
+    fork
+      issue(1, 1'b0, 0, 8'h90, rules_page(13), ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[0]);
+      issue(1, 1'b0, 1, 8'h91, rules_page(13) + 64'h8, ACC_LOAD, 1'b0, with_unused(sv39_ctx(1'b0)),
+            accepted[1]);
+    join
+    wait_response(1, 0, 1'b0, 8'h90, rules_page(13), translated(sv39_translate(rules_page(13))),
+                  "pair, plain context", accepted[0], latency);
+    wait_response(1, 1, 1'b0, 8'h91, rules_page(13) + 64'h8, translated(
+                  sv39_translate(rules_page(13) + 64'h8)), "pair, unused fields set", accepted[1],
+                  latency);
+    leaf_reads = 0;
+    for (int unsigned index = first; index < read_log.size(); index++) begin
+      if (read_log[index] == rules_leaf(13)) leaf_reads++;
+    end
+    if (leaf_reads != 1)
+      fail($sformatf("pair with unused fields: %0d reads of the leaf", leaf_reads));
+
+    // Share the IDs, then remove every cached translation as software must
+    $display("[%0d] rules: a miss parked behind full slice miss entries", cycle);
+    apb_expect(1'b1, RegCtrl, 32'h2, '0, 1'b0, "CTRL.SHARED_IDS");
+    request = '0;
+    request.op = FENCE_SFENCE_VMA;
+    request.global_op = 1'b1;
+    send_fence(0, request, 4'h1, "global SFENCE.VMA");
+    request.op = FENCE_HFENCE_GVMA;
+    send_fence(0, request, 4'h2, "global HFENCE.GVMA");
+    cycles(4);
+
+    // Eight walks of one slice from core 0, the first alone, then a store from core 1 to the
+    // first page, which cannot join a load walk and finds no free miss entry
+    first = cycle;
+    issue(0, 1'b0, 0, 8'ha0, rules_page(2), ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[0]);
+    fork
+      begin
+        issue(0, 1'b0, 0, 8'ha1, rules_page(3), ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[1]);
+        issue(0, 1'b0, 0, 8'ha2, rules_page(4), ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[1]);
+      end
+      issue(0, 1'b0, 1, 8'ha3, rules_page(5), ACC_LOAD, 1'b0, sv39_ctx(1'b0), accepted[2]);
+      for (int unsigned page = 6; page < 10; page++) begin
+        issue(0, 1'b1, 0, req_tag_t'(8'ha4 + page - 6), rules_page(page), ACC_FETCH, 1'b0, sv39_ctx(
+              1'b0), accepted[3]);
+      end
+    join
+    cycles(ParkDelay);
+    lookup_on(1, 1'b0, 0, 8'ha8, rules_page(2) + 64'h18, ACC_STORE, 1'b0, sv39_ctx(1'b0),
+              translated(sv39_translate(rules_page(2) + 64'h18)), "store behind full miss entries",
+              latency);
+    tags = {8'ha0, 8'ha1, 8'ha2};
+    vas  = {rules_page(2), rules_page(3), rules_page(4)};
+    collect(0, 1'b0, 0, tags, vas, "loads on port 0");
+    tags = {8'ha3};
+    vas  = {rules_page(5)};
+    collect(0, 1'b0, 1, tags, vas, "load on port 1");
+    tags = {8'ha4, 8'ha5, 8'ha6, 8'ha7};
+    vas  = {rules_page(6), rules_page(7), rules_page(8), rules_page(9)};
+    collect(0, 1'b1, 0, tags, vas, "fetches");
+    cycles(4);
+    expected = '{default: 0};
+    expected.l1d_misses[0] = 3;
+    expected.l1d_misses[1] = 1;
+    expected.l1i_misses = 4;
+    expected.l2_misses = 9;
+    expect_tally("eight walks and a parked store, core 0 and slices", tally(0, first, cycle),
+                 expected);
+    expected = '{default: 0};
+    expected.l1d_misses[0] = 1;
+    expected.l2_misses = 9;
+    expect_tally("eight walks and a parked store, core 1 and slices", tally(1, first, cycle),
+                 expected);
+
+    // Fences offered back to back: long sweeps, barriers and single pages
+    $display("[%0d] rules: fence flow control", cycle);
+    fence_accepted = '{default: 0};
+    fence_acked = '{default: 0};
+    fence_peak = 0;
+    acks[0].delete();
+    fence_watch = 1'b1;
+    for (int unsigned index = 0; index < FenceBurst; index++) begin
+      request = '0;
+      request.id = fence_id_t'(index);
+      case (index % 3)
+        0: begin
+          request.op = FENCE_SFENCE_VMA;
+          request.global_op = 1'b1;
+        end
+        1: request.op = FENCE_INVAL_IR;
+        default: begin
+          request.op = FENCE_SFENCE_VMA;
+          request.addr_valid = 1'b1;
+          request.addr = rules_page(index);
+        end
+      endcase
+      harness.fence_req[0] = request;
+      harness.fence_req_valid[0] = 1'b1;
+      do @(posedge clk); while (!harness.fence_req_ready[0]);
+      #1;
+    end
+    harness.fence_req_valid[0] = 1'b0;
+    begin
+      int unsigned start;
+      start = cycle;
+      while (acks[0].size() < FenceBurst && cycle - start < ResponseCycles) @(posedge clk);
+    end
+    cycles(4);
+    fence_watch = 1'b0;
+    if (acks[0].size() != FenceBurst) begin
+      fail($sformatf("%0d acknowledgments for %0d fences", acks[0].size(), FenceBurst));
+    end
+    for (int index = 0; index < acks[0].size(); index++) begin
+      if (acks[0][index] !== fence_id_t'(index)) begin
+        fail($sformatf("acknowledgment %0d carries ID %0d", index, acks[0][index]));
+      end
+    end
+    acks[0].delete();
+    if (fence_peak != FenceOutstanding) begin
+      fail($sformatf(
+           "at most %0d fences outstanding, expected the port to fill at %0d",
+           fence_peak,
+           FenceOutstanding
+           ));
+    end
+    $display("[%0d] rules: at most %0d fences outstanding", cycle, fence_peak);
+
+    // Tagging on, a non-uniform region, and a page whose descriptor sits in the second
+    // halfword of its word: checks and reads of the summary word and the aligned word
+    $display("[%0d] rules: tag descriptor reads", cycle);
+    memory[TagTable+paddr_t'(TagRegion)*WordBytes] = 64'(DescArray);
+    memory[DescArray+paddr_t'(TagDescIndex[8:2])*WordBytes] =
+        64'(TagDescriptor) << (16 * TagDescIndex[1:0]);
+    apb_expect(1'b1, RegTagBaseLo, 32'(TagTable), '0, 1'b0, "TAG_BASE_LO");
+    apb_expect(1'b1, RegTagBaseHi, 32'(TagTable >> 32), '0, 1'b0, "TAG_BASE_HI");
+    apb_expect(1'b1, RegTagRegionsLo, 32'(TagRegion + 1), '0, 1'b0, "TAG_REGIONS_LO");
+    apb_expect(1'b1, RegCtrl, 32'h3, '0, 1'b0, "CTRL.TAG_ENABLE");
+    apb_expect(1'b1, RegCmdBaseLo, '0, '0, 1'b0, "CMD_BASE_LO");
+    apb_expect(1'b1, RegCmdBaseHi, '0, '0, 1'b0, "CMD_BASE_HI");
+    apb_expect(1'b1, RegCmdPagesLo, '1, '0, 1'b0, "CMD_PAGES_LO");
+    apb_expect(1'b1, RegCmdPagesHi, 32'hfff, '0, 1'b0, "CMD_PAGES_HI");
+    apb_expect(1'b1, RegCmdPush, 32'h1, '0, 1'b0, "CMD_PUSH");
+    begin
+      int unsigned polls;
+      polls = 0;
+      do begin
+        apb(1'b0, RegCmdStatus, '0, rdata, slverr);
+        polls++;
+      end while (rdata[31:16] != 16'd1 && polls < 400);
+      if (rdata[31:16] != 16'd1)
+        fail($sformatf("CMD_STATUS %h after the full-range command", rdata));
+    end
+    tag_checks.delete();
+    memory[rules_leaf(TagPage)] = rwx_pte(TagPpn, 1'b0);
+    issue(0, 1'b0, 0, 8'hb0, rules_page(TagPage) + 64'h48, ACC_LOAD, 1'b0, sv39_ctx(1'b0), first);
+    wait_response(0, 0, 1'b0, 8'hb0, rules_page(TagPage) + 64'h48, translated(
+                  sv39_translate(rules_page(TagPage) + 64'h48)), "load of a page with a descriptor",
+                  first, latency, 1'b0);
+    begin
+      tag_attr_t attr;
+      attr.mode = TAG_SYNC;
+      attr.granule = GRANULE_32;
+      attr.storage = 1'b1;
+      if (last_rsp.fault !== 1'b0 || last_rsp.paddr !== sv39_translate(
+              rules_page(TagPage) + 64'h48
+          ) || last_rsp.tag_attr !== attr) begin
+        fail($sformatf(
+             "descriptor page: fault %b paddr %h tag %b",
+             last_rsp.fault,
+             last_rsp.paddr,
+             last_rsp.tag_attr
+             ));
+      end
+    end
+    if (tag_checks.size() != 2 || tag_checks[0] != TagTable + paddr_t'(TagRegion) * WordBytes ||
+        tag_checks[1] != DescArray + paddr_t'(TagDescIndex[8:2]) * WordBytes) begin
+      fail($sformatf(
+           "%0d tag read checks, first %h, last %h",
+           tag_checks.size(),
+           tag_checks.size() ? tag_checks[0] : '0,
+           tag_checks.size() ? tag_checks[$] : '0
+           ));
+    end
+  endtask
+
   // Stimulus
   initial begin
     int unsigned latency;
@@ -811,6 +1369,8 @@ module tb_iface;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ports";
     if (test_name == "super_pieces") begin
       super_pieces();
+    end else if (test_name == "rules") begin
+      rules();
     end else begin
 
       // Bare miss, then a hit from the L1 exactly two cycles after acceptance
