@@ -183,8 +183,7 @@ cycle after ``rst_ni`` rises in which the port can take a transfer.
      - logic
      - 0
      - second
-     - the operation is accepted. It may be low while operations of the core
-       are outstanding, and never depends on ``fence_req_valid_i``
+     - the operation is accepted (see `Fences`_)
    * - ``fence_ack_valid_o[c]``, ``fence_ack_o[c]``
      - out
      - ``fence_ack_t``
@@ -323,7 +322,7 @@ state of its own, so every lookup is translated with the state it carries.
      - 0 load, 1 store, 2 AMO, 3 fetch
    * - ``hlvx``
      - 1
-     - the load is an HLVX. Set it only with ``access`` 0
+     - the load is an HLVX. It is ignored unless ``access`` is 0
    * - ``ctx``
      - ``xlate_ctx_t``
      - translation state, below
@@ -365,21 +364,38 @@ The regime of a lookup follows from this state:
    * - Regime
      - Condition
      - Address space identifier
+     - Other fields used
    * - Bare
      - M-mode, or V = 0 with ``satp`` Bare
+     - none
      - none
    * - single-stage
      - V = 0, not M-mode, ``satp`` Sv39 or Sv48
      - ``satp.ASID``
+     - ``priv``, ``satp``, ``sum``, ``mxr``, ``adue``, ``pbmte``
    * - G-stage only
      - V = 1 with ``vsatp`` Bare
      - ``hgatp.VMID``
+     - ``hgatp``, ``mxr``, ``adue``, ``pbmte``
    * - two-stage
      - V = 1 with ``vsatp`` Sv39 or Sv48
      - ``vsatp.ASID`` and ``hgatp.VMID``
+     - ``priv``, ``vsatp``, ``hgatp``, ``vs_sum``, ``vs_mxr``, ``mxr``,
+       ``vs_adue``, ``vs_pbmte``, ``adue``, ``pbmte``
 
 ``hgatp`` may be Bare, Sv39x4 or Sv48x4. Other modes are treated as Bare
 translation by the core and must not be sent.
+
+Fields of ``ctx`` that the regime does not use may hold any value (for
+example ``vsatp`` and ``hgatp`` while V is 0). They change neither the
+response nor the cached entries that a lookup hits, and misses to one page
+that differ only in such fields share one walk. Note that they can take
+separate miss entries in the L1.
+
+The access kind, not the port, selects the permission check and the cause.
+A fetch sent on a DTLB port is checked and answered as a fetch, and a load
+sent on the ITLB port as a load. Each TLB caches the translations of the
+lookups on its own ports.
 
 The request tag must be unique among the requests of one core that have not
 been answered. The core may reuse a tag in the cycle after its response.
@@ -652,6 +668,12 @@ The IDs are yours to choose. The block does not need them to be unique,
 because it acknowledges the operations of one core in the order it accepted
 them.
 
+A core can have six operations accepted and not yet acknowledged. From the
+second cycle after reset, ``fence_req_ready_o`` is high in every cycle in
+which the core has fewer than six, counting an operation as done in the
+cycle its acknowledgment is valid, and low while it has six. It never
+depends on ``fence_req_valid_i``.
+
 .. list-table::
    :header-rows: 1
 
@@ -680,6 +702,14 @@ operations, and SFENCE.INVAL.IR as ``FENCE_INVAL_IR``. SFENCE.W.INVAL needs no
 operation at this port. The core decides whether it waits for the
 acknowledgment. Operand fields that an operation does not list are not
 used.
+
+The address of an SFENCE.VMA or HFENCE.VVMA must be a valid virtual address,
+sign-extended above the top bit of its translation mode (bits 63:39 equal
+under Sv39, bits 63:48 under Sv48), and the address of an HFENCE.GVMA must
+lie within the Sv39x4 or Sv48x4 guest-physical range. The core must not
+send any other address. The block does not check this. It acknowledges such
+an operation as usual, but which entries the operation removes is not
+specified.
 
 A local operation (``global_op`` = 0) removes entries from the L1 TLBs of the
 issuing core and from every shared structure (L2 slices, walk caches). A
@@ -748,7 +778,7 @@ in either order. The block issues no other writes.
        atomic
    * - ``qos``
      - AR, AW
-     - no value is specified, and the subordinate must not depend on it
+     - 0
    * - ``atop``
      - AW
      - 6'b110001
@@ -781,7 +811,9 @@ fault without any AXI transaction.
      - Meaning
    * - ``chk_req_o.paddr``
      - 56
-     - physical address of the access
+     - physical address of the 8-byte word accessed, bits 2:0 zero. For a
+       tag descriptor it is the aligned word that holds the descriptor. It
+       equals the address of the AR or AW that follows an allowed check
    * - ``chk_req_o.core``
      - 3
      - core whose miss started the walk or tag read. Merged misses of other
@@ -967,13 +999,14 @@ field is 0 while reset is asserted.
      - Meaning
    * - ``l1d_hits[c]``, ``l1d_misses[c]``
      - 2 each
-     - DTLB lookups of core c that hit or missed this cycle (0 to 2)
+     - one bit per DTLB port of core c. Bit p is 1 when the lookup of port
+       p hit or missed
    * - ``l1i_hits[c]``, ``l1i_misses[c]``
      - 1 each
-     - ITLB lookups of core c that hit or missed this cycle
+     - the ITLB lookup of core c hit or missed
    * - ``l2_hits[s]``, ``l2_misses[s]``
      - 1 each
-     - lookups of slice s that hit or missed this cycle
+     - a miss from an L1 hit or missed in slice s
    * - ``walks_busy``
      - 5
      - walk contexts in use this cycle (0 to ``NumWalkers``)
@@ -981,6 +1014,26 @@ field is 0 while reset is asserted.
      - 1 each
      - an invalidation (fence or tag-policy command) started or completed
        this cycle. A barrier starts no invalidation
+
+The L1 bits are not counts, so the DTLB events of a core in one cycle are
+the number of bits set. An accepted lookup is counted at most once, two
+cycles after it is accepted (the cycle in which a hit is answered). It is a
+hit when it is answered from the L1, with a translation or a permission
+fault, and a miss when it must wait for a fill, which includes a store or
+AMO that finds D = 0 and a lookup that needs a walk for its guest-physical
+address. A lookup answered with a fault for its address alone (a
+non-canonical virtual address, or an address beyond the range of a Bare or
+G-stage-only translation) is neither. A miss is not counted again when it
+is answered from its fill, when it misses again on that answer, or when its
+miss entry sends it again after a discarded fill.
+
+A slice counts each miss that reaches it from an L1 once, after that
+lookup's L1 miss event and before its response. It is a hit when the slice
+answers it from its own entries, and a miss otherwise. Misses that wait on
+one L1 miss entry reach the slice once. A miss that the slice parks behind
+busy miss entries is not counted again when it is retried, nor is a walk
+that is repeated after an invalidation. A miss that an L1 sends again after
+a discarded fill reaches the slice again and is counted again.
 
 Reset
 -----
@@ -1072,10 +1125,10 @@ Requests that meet
        walk repeats the level with the new PTE. If it comes after, the
        update succeeds and software must fence to remove the old
        translation.
-   * - A fence on a port whose core has operations outstanding
-     - The port may hold ``fence_req_ready_o`` low until the core's queue
-       has room. The operation is accepted later and keeps its place in the
-       core's order.
+   * - A fence on a port whose core has six operations outstanding
+     - The operation waits while ``fence_req_ready_o`` is low (see
+       `Fences`_). It is accepted later and keeps its place in the core's
+       order.
    * - A push in the cycle the shootdown controller takes a command from a
        full queue
      - The push is refused with ``pslverr``, because the queue is full in

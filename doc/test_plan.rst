@@ -626,7 +626,9 @@ DTLB entries, with a check port that allows every access and a memory that
 answers in order after six cycles. Its expected values come from the
 specification and from its own Sv39 walk of the image.
 ``iface_ports_random_start`` runs it with every flop of ``alp_top``
-starting from a random value.
+starting from a random value. ``iface_rules`` and the superpage entries run
+other sequences on the same testbench, with the same checks at the AXI,
+check and APB ports.
 
 .. list-table::
    :header-rows: 1
@@ -641,9 +643,10 @@ starting from a random value.
        ``ID`` register read from the first cycle, and the fence ports, R
        ready and B ready open in the second. ``pready`` only in access
        phases. Every AR and AW against the fixed field values (``lock``,
-       ``len``, ``size``, ``burst``, ``cache``, ``prot``, ``atop``, aligned
-       address, no ID reused before its last response) and against an earlier
-       allowed check of the same address and kind. W strobes and
+       ``len``, ``size``, ``burst``, ``cache``, ``prot``, ``qos``, ``atop``,
+       aligned address, no ID reused before its last response) and against
+       an earlier allowed check of the same address and kind, and every check
+       address an aligned word. W strobes and
        ``last``. AtomicCompares on even and odd PTE slots that set A for
        loads and A and D for stores under Svadu, and a page fault for a
        store to D = 0 under Svade. An L1 hit answered two cycles after
@@ -655,6 +658,25 @@ starting from a random value.
        invalidation, and one start and one completion event each for a
        global SFENCE.VMA and a tag-policy command, with ``CMD_STATUS``
        counting the command
+   * - ``iface_rules``
+     - Events: a cold miss on DTLB port 1 sets only bit 1 of
+       ``l1d_misses`` two cycles after acceptance and counts one L2 miss and
+       no hit for its replay, an L1 hit on port 0 sets bit 0 of ``l1d_hits``,
+       an ITLB miss that hits the slice counts one L2 hit, and two misses to
+       one page in one cycle set both bits and count one L2 miss. Eight walks
+       fill the miss entries of one slice and a store to the first page
+       parks behind them, and the nine misses count nine L2 misses and no hit
+       (with ``CTRL.SHARED_IDS`` set). A fetch on a DTLB port and a load on
+       the ITLB port checked and answered by their kind, and ``hlvx`` ignored
+       on a store, an AMO and a fetch. Lookups whose unused ``ctx`` fields
+       (``vsatp``, ``hgatp``, the ``vs_`` bits, and ``satp`` in M-mode) hold
+       other values hit the entries made without them, and two such misses
+       share one leaf read. Twelve fences offered back to back against
+       ``fence_req_ready_o``, high below six operations outstanding and low
+       at six, with their acknowledgments in order. With tagging enabled, a
+       descriptor in the second halfword of its word: the check requests of
+       the summary and the descriptor carry their aligned words, and the
+       response carries the descriptor's attributes
    * - ``iface_super_pieces``, ``iface_super_pieces_shared``
      - a global 4 KiB leaf cached by core 0, its region then remapped as
        one 2 MiB leaf and fenced by ASID only, which leaves global entries,
