@@ -1009,8 +1009,7 @@ module tb_iface;
     return ctx;
   endfunction
 
-  // Events, access kinds on other ports, unused context fields, fence flow control and tag
-  // descriptor reads
+  // Event, port, context, fence and tag descriptor rules
   task automatic rules();
     int unsigned latency;
     int unsigned first;
