@@ -134,6 +134,53 @@ module alp_tag_engine_fv
   assume property (@(posedge clk_i) !mem_rsp_valid_i || (mem_rsp_i.src[MemSrcIdWidth-1] &&
       int'(response_context) < int'(FvCfg.TagContexts) && owed_q[response_context]));
 
+`ifdef ALP_TAG_TIME
+  // Memory takes every read at once and answers it within MemLatency cycles
+  localparam int unsigned MemLatency = `ALP_TAG_MEM_LATENCY;
+  localparam int unsigned ResultStall = `ALP_TAG_RESULT_STALL;
+
+  logic [7:0] read_age_q[FvCfg.TagContexts];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < FvCfg.TagContexts; index++) begin
+      if (!rst_ni || !owed_q[index]) read_age_q[index] <= 8'd1;
+      else if (read_age_q[index] != '1) read_age_q[index] <= read_age_q[index] + 1'b1;
+    end
+  end
+
+  logic [FvCfg.TagContexts-1:0] read_due;
+
+  always_comb begin
+    for (int unsigned index = 0; index < FvCfg.TagContexts; index++) begin
+      read_due[index] = owed_q[index] && 32'(read_age_q[index]) >= MemLatency;
+    end
+  end
+
+  assume_mem_ready :
+  assume property (@(posedge clk_i) mem_req_ready_i);
+  for (genvar index = 0; index < FvCfg.TagContexts; index++) begin : gen_latency
+    assume_mem_latency :
+    assume property (@(posedge clk_i)
+        !read_due[index] || (mem_rsp_valid_i && response_context == index));
+  end
+
+  // The slice takes an offered result within ResultStall cycles
+  logic [7:0] stall_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !fill_valid || fill_ready_i) stall_q <= '0;
+    else if (stall_q != '1) stall_q <= stall_q + 1'b1;
+  end
+
+  assume_result_stall :
+  assume property (@(posedge clk_i) !fill_valid || 32'(stall_q) < ResultStall || fill_ready_i);
+
+`ifdef ALP_TAG_OPS_OFF
+  assume_no_operations :
+  assume property (@(posedge clk_i) !inv_valid_i);
+`endif
+`endif
+
 `ifdef ALP_TAG_STALE
   // Follow one tag-policy operation
   assume_watch_once :
