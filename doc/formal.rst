@@ -1889,6 +1889,169 @@ simulation form ``alp_walk_store_result_ready`` fails with the same copy in
 ``formal_sva_top_store_random``. The top-level A/D race test does not reach
 the fault.
 
+Tag engine time and pass-through
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk result that the tag engine takes from the walk scheduler either needs
+a table read and goes to a context, or needs none (a fault, tagging off or a
+page outside the table) and goes to the two-place bypass queue. A context
+makes at most four passes through the cache pipeline and two table reads (a
+summary and a descriptor), and then waits for the output register, which
+takes from the bypass queue and the finished contexts in turn. Four tasks
+prove, without a depth limit, that every result taken is offered at the
+result port (``fill_valid_o``) within a bound, and ``tag_engine-passthrough``
+proves what the offered fill carries.
+
+The time tasks run in the tag engine harness with two contexts and four cache
+entries, with any walk result, control register and table data. Memory takes
+every read at once and answers it one to ``N`` cycles later, with data or an
+error, which is the memory rule of the walk proofs. The result port may hold
+an offered fill back for up to ``H`` cycles. The slice's result port is its
+walk fill, which takes a result only when it is idle, and
+``slice-bound_stall`` proves that it holds a result for at most
+``hold_in_time`` = 12 + 3 x ``S`` cycles, so the fill-link stall ``S`` = 6 of
+the slice proofs gives ``H`` = 30. The tasks run at ``H`` = 30, not at 6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Result
+     - Offered within
+     - Where the terms come from
+   * - needs a table read
+     - ``T`` = 2 x ``N`` + 4 x ``H`` + 27 cycles of acceptance
+     - The context is done by cycle 2 x ``N`` + 23: four passes of up to
+       four cycles (one lost to the other context, three in the pipeline),
+       two reads of up to ``N`` + 3 cycles (one lost to the other context,
+       one in the request register, ``N`` for the answer, one to take it)
+       and the cycle of acceptance. It then leaves within 4 x ``H`` + 3
+       cycles: up to ``H`` for the fill in the register, then at most three
+       fills ahead of it (bypass, the other context, bypass) of up to
+       ``H`` + 1 cycles each. It is offered in the next cycle.
+   * - needs no table read
+     - 4 x ``H`` + 5 cycles of acceptance
+     - up to ``H`` for the fill in the register and three fills ahead (the
+       other bypass result and two contexts)
+   * - needs a table read, tag-policy operations on
+     - 3 x ``N`` + 4 x ``H`` + 26 cycles of the acknowledgment of the last
+       tag-policy operation, or of acceptance if later
+     - The operation restarts the context in its first cycle, one cycle
+       before the acknowledgment, and a read already sent must return
+       (up to ``N`` cycles) before the context starts again.
+
+Other operations on the channel do not hold the engine up, so the
+bound with operations on counts only from tag-policy operations, and the
+bound of a bypassed result holds whatever the channel does. The figures are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 18 14 24
+
+   * - Task
+     - ``N``
+     - ``H``
+     - Table read, bypass
+     - Depth
+     - Wall time
+   * - ``tag_engine-time``
+     - 2
+     - 30
+     - 151, 125
+     - k = 4
+     - 13 s
+   * - ``tag_engine-time_mem15``
+     - 15
+     - 30
+     - 177, 125
+     - k = 4
+     - 15 s
+   * - ``tag_engine-time_inv``
+     - 2
+     - 30
+     - 152, 125
+     - k = 4
+     - 14 s
+   * - ``tag_engine-time_inv15``
+     - 15
+     - 30
+     - 191, 125
+     - k = 4
+     - 14 s
+
+Each task ran with one other proof beside it at a load average of 21 to 36 on
+eight cores (smtbmc with Bitwuzla).
+
+The property module ``formal/alp_tag_time_props.sv`` keeps an age for every
+context and bypass slot and asserts that a held result is taken for the
+output register before its bound runs out (``context_in_time`` and
+``bypass_in_time``). The age of a context starts at acceptance and again in
+the first cycle of every tag-policy operation. The induction rests on
+``helper_time_budget``, which states for every held result that its age
+plus the cycles it can still take stays within the bound. The cycles left
+are read off the context's step, its descriptor flag, its place in the
+pipeline, its read and whether it lost an arbitration in the cycle before,
+and for the output register off the stall so far, the turn flag of the
+register and the priority mark of the context arbiter. The flow invariants of
+``formal/alp_tag_flow_props.sv`` are proved with it: passes in flight belong
+to a context that waits for them, a read in flight belongs to exactly one
+waiting context, the bypass queue keeps its shape, and every arbiter has one
+priority mark. A k-induction proves a bound only at the parameters it runs
+with, so the formulas are proved at the four points above.
+
+With either bound one cycle lower, the induction fails on that bound, so the
+helper admits no slack. That is not a proof that the figures are reached.
+The proofs were checked against this fault in a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Result
+   * - the output register always prefers the bypass queue
+       (``prefer_bypass_q`` held at 1)
+     - ``tag_engine-time`` and ``tag_engine-time_inv`` fail in the induction
+       on ``helper_time_budget``. BMC of the same copy at ``H`` = 0 without
+       the helper finds ``context_in_time`` failing at step 33,
+       where results that need no read keep a context from the output
+
+``tag_engine-passthrough`` shows that every offered fill carries the
+permissions, D bits, store fault, page, PBMT and identity (slice, miss
+entry, core and address) of the walk result it came from, at the same size
+or smaller, and with the same fault or, for a result without one, an access
+fault added after the leaf. The property module
+``formal/alp_tag_pass_props.sv`` keeps a copy of every result taken beside
+the context or bypass slot that holds it and moves it with the result to the
+output register. Its invariant ``helper_pass_copies`` states that every held
+result still matches its copy. The harness leaves memory, the result port and
+the invalidation channel free under the channel rules. It is a k-induction of
+depth 3 (smtbmc with Bitwuzla) that took 21 s of wall time.
+The proof was checked against two faults in scratch copies of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Result
+   * - a bypassed result leaves with its first-stage D bit set
+     - the induction fails on ``helper_pass_copies``, and BMC without the
+       helper finds ``pass_unchanged`` failing at step 4
+   * - the output register takes the bypass slot at the tail instead of
+       the head
+     - BMC finds ``pass_unchanged`` failing at step 4
+
+Both properties run in the tag engine testbench through
+``formal/sim/tag_engine_sva.f``, where ``formal/sim/tests.list`` runs the
+random test with eight and with two contexts, the epoch test and the bypass
+test. The testbench's memory and result port stall at random, so the time
+bounds there are 65,535 cycles unless ``ALP_TAG_CONTEXT_BOUND`` or
+``ALP_TAG_BYPASS_BOUND`` sets them. With a bound of 5 the small random test
+fails on ``alp_tag_context_in_time``, and both faults above make the random
+test fail on ``alp_tag_pass_unchanged`` once the testbench's own check is
+kept from stopping the run first.
+
 Slice fills
 -----------
 
@@ -2294,8 +2457,10 @@ scheduler pushes the result of a request within 2,279 cycles of taking it at
 ``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
 ``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
 side are not discharged by them. The tag engine lies between the push and
-the slice's result port, and its time is not proved, so the two cycles in
-``W`` + 2 cover it only if it takes no longer. The slice harness takes a walk
+the slice's result port. ``tag_engine-time`` bounds its time from its intake
+(see "Tag engine time and pass-through"), but the two cycles in ``W`` + 2
+cover it only if it takes no longer, and the wait in the walk scheduler's
+result queue for that intake is not bounded. The slice harness takes a walk
 request within two cycles, while ``refusal_in_bound`` allows a refusal of up
 to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
 assume a result port that is always ready, and the slice takes one result at
@@ -2374,10 +2539,12 @@ discharges it, or says that none does.
      - The figures of ``slice-bound`` and its stall and walk variants are
        for a miss that is never parked. ``S`` = 6 is the front end's
        held-fill bound plus one, by reasoning (see "Stalled fill links and
-       walk time"). ``W`` is the walk scheduler's bound of step 7, but the
-       tag engine's time after the push, a refused walk request (the
-       harness takes every request within two cycles) and the always-ready
-       result port of the walk proofs are not discharged. The bound of
+       walk time"). ``W`` is the walk scheduler's bound of step 7, to which
+       the tag engine adds up to 151 cycles from its intake at ``N`` = 2
+       and 177 at ``N`` = 15 (``tag_engine-time``), which these tasks do
+       not yet include, and the wait for that intake, a refused walk
+       request (the harness takes every request within two cycles) and the
+       always-ready result port of the walk proofs are not discharged. The bound of
        ``slice-park`` holds only with fill links that are always ready and
        a walk side that answers within ``W`` + 2 = 4 cycles. With
        invalidations on, and with ``S`` = 0 and ``W`` = 2,
@@ -2399,8 +2566,8 @@ discharges it, or says that none does.
      - ``slice-dirty``, without bound
      - every result of a store walk has the same form (step 8), and the
        tag engine passes the result's permissions, D bits and faults on
-       unchanged or adds an access fault. The tag engine part is read from
-       the RTL and not proved.
+       unchanged or adds an access fault, which ``tag_engine-passthrough``
+       proves without bound.
    * - 7
      - Every walk request gets exactly one result, within 2,279 cycles of
        acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
@@ -2429,9 +2596,10 @@ for up to 6 cycles, and step 4 takes the walk time as a parameter. With
 2, or 3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its
 figure also bounds the cycles in which the front end's fill buffer is free,
 which is what step 2 counts. Three assumptions of the slice's walk side stay
-open: the tag engine's time from the walk scheduler's push to the slice's
-result port, a refused walk request, and the result port that the walk
-proofs keep ready. The front-end bound has not been run at these values of
+open: the tag engine's time, which ``tag_engine-time`` bounds from the
+engine's intake but which ``W`` does not yet include, with the wait for that
+intake, a refused walk request, and the result port that the walk proofs keep
+ready. The front-end bound has not been run at these values of
 ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4),
@@ -2713,8 +2881,9 @@ Not covered by the response and walk proofs
 * ``walk_store-dirty`` and ``walk_store-dirty_inv`` allow at most one
   refused compare a walk and keep the result and memory-request ports
   ready. The simulation form also covers walks restarted by invalidations.
-* The tag engine's pass-through of a walk result's permissions, D bits and
-  faults to the slice is read from the RTL and not proved.
+* The tag engine's time is proved at two contexts and a result-port stall of
+  30 cycles only, counted from its intake. The wait of a walk result for that
+  intake is not bounded, and the figures for eight contexts are not derived.
 * The pop bound of a request link holds only while no miss is parked or
   retried, and with invalidations on only while no operation is on the
   channel. With stalled fill links it is proved at a stall of 6 cycles

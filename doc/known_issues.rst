@@ -41,14 +41,15 @@ Features and checks not yet built
        and P = 16, F = 44 only. The chain is still open in these places: the
        pop while a miss is parked, the parked bound with stalled links or
        long walks, S = 6 (which follows from the front end's held-fill bound
-       by reasoning only), the tag engine's time, a refused walk request
-       (which the slice harness takes within two cycles, while
+       by reasoning only), the tag engine's time (``tag_engine-time`` bounds
+       it from the engine's intake, but the slice tasks' walk time does not
+       include it and the wait for that intake is not bounded), a refused
+       walk request (which the slice harness takes within two cycles, while
        ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
        result port. ``slice-dirty`` holds the privilege and SUM of every
        store fixed, while ``core_front-bound`` and ``core_front-matched``
        take them free, so the store step holds only for stores of one
-       privilege and SUM. The tag engine's pass-through of permissions, D
-       bits and faults is read from the RTL, not proved.
+       privilege and SUM.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the

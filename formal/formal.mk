@@ -40,6 +40,10 @@ FORMAL_PROOFS += walk_bound-grant_inv
 FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link core_front-link_inv
 FORMAL_PROOFS += walk_store-dirty_inv
 
+# Tag engine time to the result port, without and with invalidations, and pass-through
+FORMAL_PROOFS += tag_engine-time tag_engine-time_mem15 tag_engine-time_inv tag_engine-time_inv15
+FORMAL_PROOFS += tag_engine-passthrough
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
