@@ -1910,7 +1910,8 @@ an offered fill back for up to ``H`` cycles. The slice's result port is its
 walk fill, which takes a result only when it is idle, and
 ``slice-bound_stall`` proves that it holds a result for at most
 ``hold_in_time`` = 12 + 3 x ``S`` cycles, so the fill-link stall ``S`` = 6 of
-the slice proofs gives ``H`` = 30. The tasks run at ``H`` = 30, not at 6.
+the slice proofs gives ``H`` = 30, and fill links that never stall give
+``H`` = 12. The tasks run at these values, not at 6.
 
 .. list-table::
    :header-rows: 1
@@ -1978,9 +1979,16 @@ bound of a bypassed result holds whatever the channel does. The figures are:
      - 191, 125
      - k = 4
      - 14 s
+   * - ``tag_engine-time_hold12``
+     - 2
+     - 12
+     - 79, 53
+     - k = 4
+     - 8 s
 
-Each task ran with one other proof beside it at a load average of 21 to 36 on
-eight cores (smtbmc with Bitwuzla).
+The tasks ran one at a time, with at most one other proof of this document
+beside them, at a load average of 21 to 42 on eight cores (smtbmc with
+Bitwuzla).
 
 The property module ``formal/alp_tag_time_props.sv`` keeps an age for every
 context and bypass slot and asserts that a held result is taken for the
@@ -1997,7 +2005,7 @@ register and the priority mark of the context arbiter. The flow invariants of
 to a context that waits for them, a read in flight belongs to exactly one
 waiting context, the bypass queue keeps its shape, and every arbiter has one
 priority mark. A k-induction proves a bound only at the parameters it runs
-with, so the formulas are proved at the four points above.
+with, so the formulas are proved at the five points above.
 
 With either bound one cycle lower, the induction fails on that bound, so the
 helper admits no slack. That is not a proof that the figures are reached.
@@ -2016,11 +2024,13 @@ The proofs were checked against this fault in a scratch copy of the RTL:
        the helper finds ``context_in_time`` failing at step 33,
        where results that need no read keep a context from the output
 
-``tag_engine-passthrough`` shows that every offered fill carries the
-permissions, D bits, store fault, page, PBMT and identity (slice, miss
-entry, core and address) of the walk result it came from, at the same size
-or smaller, and with the same fault or, for a result without one, an access
-fault added after the leaf. The property module
+``tag_engine-passthrough`` shows that every offered fill carries every
+field of the walk result it came from unchanged (permissions with their D
+bits, store fault, page, leaf size, PBMT, guest page, address space, slice,
+miss entry, core and address) with four exceptions. Its size may be smaller,
+its tag attributes are joined, a result without a fault may get an access
+fault after the leaf, and its epoch is not compared, because the stale
+attribute proof covers it. The property module
 ``formal/alp_tag_pass_props.sv`` keeps a copy of every result taken beside
 the context or bypass slot that holds it and moves it with the result to the
 output register. Its invariant ``helper_pass_copies`` states that every held
@@ -2881,9 +2891,10 @@ Not covered by the response and walk proofs
 * ``walk_store-dirty`` and ``walk_store-dirty_inv`` allow at most one
   refused compare a walk and keep the result and memory-request ports
   ready. The simulation form also covers walks restarted by invalidations.
-* The tag engine's time is proved at two contexts and a result-port stall of
-  30 cycles only, counted from its intake. The wait of a walk result for that
-  intake is not bounded, and the figures for eight contexts are not derived.
+* The tag engine's time is proved at two contexts and result-port stalls of
+  12 and 30 cycles only, counted from its intake. The wait of a walk result
+  for that intake is not bounded, and the figures for eight contexts are not
+  derived.
 * The pop bound of a request link holds only while no miss is parked or
   retried, and with invalidations on only while no operation is on the
   channel. With stalled fill links it is proved at a stall of 6 cycles

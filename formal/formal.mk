@@ -42,6 +42,7 @@ FORMAL_PROOFS += walk_store-dirty_inv
 
 # Tag engine time to the result port, without and with invalidations, and pass-through
 FORMAL_PROOFS += tag_engine-time tag_engine-time_mem15 tag_engine-time_inv tag_engine-time_inv15
+FORMAL_PROOFS += tag_engine-time_hold12
 FORMAL_PROOFS += tag_engine-passthrough
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its

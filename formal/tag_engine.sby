@@ -1,7 +1,7 @@
 [tasks]
 clear
 stale
-time time_mem15 time_inv time_inv15: bound
+time time_mem15 time_inv time_inv15 time_hold12: bound
 passthrough
 
 [options]
@@ -28,7 +28,7 @@ stale: read_slang -D FORMAL -D ALP_TAG_STALE alp_pkg.sv alp_fv_pkg.sv alp_tag_pk
 # Memory latency N, result-port stall S and whether operations run, with the bounds they give
 settings = {
     "time": (2, 30, False), "time_mem15": (15, 30, False),
-    "time_inv": (2, 30, True), "time_inv15": (15, 30, True),
+    "time_inv": (2, 30, True), "time_inv15": (15, 30, True), "time_hold12": (2, 12, False),
 }
 if task in settings:
     latency, stall, operations = settings[task]
