@@ -1944,9 +1944,10 @@ the slice proofs gives ``H`` = 30, and fill links that never stall give
 Other operations on the channel do not hold the engine up, so the
 bound with operations on counts only from tag-policy operations, and the
 bound of a bypassed result holds whatever the channel does. Note that the
-slice proves its hold bound with invalidations on only from the last cycle
-in which an operation was on the channel, so ``H`` = 30 holds on the slice
-side from that cycle. The figures are:
+slice proves ``H`` = 30 with invalidations off only. With invalidations on,
+``slice-bound_inv`` runs with fill links that never stall and counts its
+bounds from the last cycle in which an operation was on the channel. The
+figures are:
 
 .. list-table::
    :header-rows: 1
