@@ -2040,7 +2040,7 @@ the context or bypass slot that holds it and moves it with the result to the
 output register. Its invariant ``helper_pass_copies`` states that every held
 result still matches its copy. The harness leaves memory, the result port and
 the invalidation channel free under the channel rules. It is a k-induction of
-depth 3 (smtbmc with Bitwuzla) that took 21 s of wall time.
+depth 3 (smtbmc with Bitwuzla) that took 12 to 21 s of wall time.
 The proof was checked against two faults in scratch copies of the RTL:
 
 .. list-table::
@@ -2054,7 +2054,8 @@ The proof was checked against two faults in scratch copies of the RTL:
        helper finds ``pass_unchanged`` failing at step 4
    * - the output register takes the bypass slot at the tail instead of
        the head
-     - BMC finds ``pass_unchanged`` failing at step 4
+     - the induction fails on ``pass_unchanged``, and BMC finds it failing
+       at step 4
 
 Both properties run in the tag engine testbench through
 ``formal/sim/tag_engine_sva.f``, where ``formal/sim/tests.list`` runs the

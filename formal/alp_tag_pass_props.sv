@@ -67,11 +67,15 @@ module alp_tag_pass_props
   end
 
   // Compare the offered fill with the result it came from
+  logic fields_kept;
+  logic size_kept;
+  logic fault_ok;
   logic changed;
 
-  assign changed = fill_valid_i && (kept(fill_i) != kept(out_copy_q) ||
-      fill_i.fill.entry.size > out_copy_q.fill.entry.size ||
-      !fault_kept(out_copy_q.fill.fault, fill_i.fill.fault));
+  assign fields_kept = kept(fill_i) == kept(out_copy_q);
+  assign size_kept = fill_i.fill.entry.size <= out_copy_q.fill.entry.size;
+  assign fault_ok = fault_kept(out_copy_q.fill.fault, fill_i.fill.fault);
+  assign changed = fill_valid_i && !(fields_kept && size_kept && fault_ok);
 
 `ifdef FORMAL
   // Held items still match their copies
@@ -80,27 +84,30 @@ module alp_tag_pass_props
   always_comb begin
     helper_copies = 1'b1;
     for (int unsigned index = 0; index < Contexts; index++) begin
+      walk_rsp_t held;
+      page_size_e taken_size;
+      logic sized;
+      held = alp_tag_engine.item_q[index];
+      taken_size = context_copy_q[index].fill.entry.size;
+      sized = held.fill.entry.size <= taken_size && (alp_tag_engine.step_q[index] != STEP_DONE ||
+          alp_tag_engine.size_q[index] <= taken_size);
       if (alp_tag_engine.step_q[index] != STEP_FREE) begin
-        helper_copies = helper_copies &&
-            kept(alp_tag_engine.item_q[index]) == kept(context_copy_q[index]) &&
-            alp_tag_engine.item_q[index].fill.entry.size <= context_copy_q[index].fill.entry.size &&
-            (alp_tag_engine.step_q[index] != STEP_DONE ||
-             alp_tag_engine.size_q[index] <= context_copy_q[index].fill.entry.size) &&
-            alp_tag_engine.item_q[index].fill.fault == context_copy_q[index].fill.fault &&
+        helper_copies = helper_copies && kept(held) == kept(context_copy_q[index]) && sized &&
+            held.fill.fault == context_copy_q[index].fill.fault &&
             context_copy_q[index].fill.fault.kind == FAULT_NONE;
       end
     end
     for (int unsigned slot = 0; slot < BypassDepth; slot++) begin
+      walk_rsp_t   held;
       int unsigned offset;
       offset = (slot >= 32'(alp_tag_engine.u_out.head_q)) ?
           slot - 32'(alp_tag_engine.u_out.head_q) :
           slot + BypassDepth - 32'(alp_tag_engine.u_out.head_q);
+      held = alp_tag_engine.u_out.slots_q[slot];
       if (offset < 32'(alp_tag_engine.u_out.count_q)) begin
-        helper_copies = helper_copies &&
-            kept(alp_tag_engine.u_out.slots_q[slot]) == kept(slot_copy_q[slot]) &&
-            alp_tag_engine.u_out.slots_q[slot].fill.entry.size <=
-            slot_copy_q[slot].fill.entry.size &&
-            alp_tag_engine.u_out.slots_q[slot].fill.fault == slot_copy_q[slot].fill.fault;
+        helper_copies = helper_copies && kept(held) == kept(slot_copy_q[slot]) &&
+            held.fill.entry.size <= slot_copy_q[slot].fill.entry.size &&
+            held.fill.fault == slot_copy_q[slot].fill.fault;
       end
     end
   end

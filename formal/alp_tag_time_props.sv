@@ -103,12 +103,13 @@ module alp_tag_time_props
   end
 
 `ifdef FORMAL
-  // Steps left of a context, counted at the worst memory latency, arbitration and stalls
+  // Cycle budgets at the worst latency, arbitration and stalls
   localparam int unsigned N = MemLatency;
   localparam int unsigned S = ResultStall;
   localparam int unsigned ProcessBound = Operations ? 3 * N + 23 : 2 * N + 23;
   localparam int unsigned OutputBound = 4 * S + 3;
 
+  // Cycles after the pass in hand, four for each pass and N + 3 for each read
   function automatic int unsigned after_pass(tag_step_e step, logic desc);
     if (step == STEP_LOOKUP && !desc) return 2 * N + 18;
     if (step == STEP_FILL && !desc) return N + 11;
@@ -121,14 +122,14 @@ module alp_tag_time_props
   logic [Contexts-1:0] want_read;
   logic [Contexts-1:0] lost_pass_q;
   logic [Contexts-1:0] lost_read_q;
-  logic [Contexts-1:0] done_q;
+  logic [Contexts-1:0] context_done;
   age_t done_age_q[Contexts];
 
   always_comb begin
     for (int unsigned index = 0; index < Contexts; index++) begin
       want_pass[index] = alp_tag_engine.want_pass[index];
       want_read[index] = alp_tag_engine.want_read[index];
-      done_q[index] = alp_tag_engine.step_q[index] == STEP_DONE;
+      context_done[index] = alp_tag_engine.step_q[index] == STEP_DONE;
     end
   end
 
@@ -143,7 +144,7 @@ module alp_tag_time_props
             !(alp_tag_engine.pick_take && alp_tag_engine.pick_index == index);
         lost_read_q[index] <= want_read[index] && !alp_tag_engine.flush &&
             !(alp_tag_engine.issue_take && alp_tag_engine.issue_index == index);
-        if (!done_q[index]) done_age_q[index] <= '0;
+        if (!context_done[index]) done_age_q[index] <= '0;
         else if (done_age_q[index] != '1) done_age_q[index] <= done_age_q[index] + 1'b1;
       end
     end
@@ -221,11 +222,11 @@ module alp_tag_time_props
       if (want_read[index] && lost_read_q[index]) begin
         helper_budget = helper_budget && alp_tag_engine.issue_index == index;
       end
-      if (context_busy[index] && !done_q[index]) begin
+      if (context_busy[index] && !context_done[index]) begin
         helper_budget = helper_budget &&
             32'(context_age_q[index]) + remaining[index] <= ProcessBound;
       end
-      if (done_q[index]) begin
+      if (context_done[index]) begin
         helper_budget = helper_budget &&
             32'(context_age_q[index]) <= ProcessBound + 32'(done_age_q[index]) &&
             32'(done_age_q[index]) + first_free + done_turns[index] * (S + 1) <= OutputBound;
