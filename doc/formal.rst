@@ -1897,10 +1897,12 @@ a table read and goes to a context, or needs none (a fault, tagging off or a
 page outside the table) and goes to the two-place bypass queue. A context
 makes at most four passes through the cache pipeline and two table reads (a
 summary and a descriptor), and then waits for the output register, which
-takes from the bypass queue and the finished contexts in turn. Four tasks
-prove, without a depth limit, that every result taken is offered at the
-result port (``fill_valid_o``) within a bound, and ``tag_engine-passthrough``
-proves what the offered fill carries.
+takes from the bypass queue and the finished contexts in turn. The engine
+refuses a result (``walk_ready_o`` low) while every context is busy, or the
+bypass queue is full, whichever the result needs. Five tasks prove, without a
+depth limit, that every result on offer is taken within a bound and every
+result taken is offered at the result port (``fill_valid_o``) within a
+bound, and ``tag_engine-passthrough`` proves what the offered fill carries.
 
 The time tasks run in the tag engine harness with two contexts and four cache
 entries, with any walk result, control register and table data. Memory takes
@@ -1940,6 +1942,15 @@ the slice proofs gives ``H`` = 30, and fill links that never stall give
      - The operation restarts the context in its first cycle, one cycle
        before the acknowledgment, and a read already sent must return
        (up to ``N`` cycles) before the context starts again.
+   * - on offer and refused
+     - taken within ``R`` = 2 x ``N`` + 2 x ``H`` + 24 cycles of the offer,
+       or 3 x ``N`` + 2 x ``H`` + 24 cycles of the acknowledgment of the last
+       tag-policy operation if later
+     - While a result is refused, nothing else is taken, so every held
+       result that blocks it was taken before the offer and leaves within
+       its own bound. The least figure that the induction proves was found
+       by lowering it until the induction failed, and the formula fits it at
+       all five points below.
 
 Other operations on the channel do not hold the engine up, so the
 bound with operations on counts only from tag-policy operations, and the
@@ -1956,51 +1967,53 @@ figures are:
    * - Task
      - ``N``
      - ``H``
-     - Table read, bypass
+     - Table read, bypass, refusal
      - Depth
      - Wall time
    * - ``tag_engine-time``
      - 2
      - 30
-     - 151, 125
+     - 151, 125, 88
      - k = 4
-     - 13 s
+     - 17 s
    * - ``tag_engine-time_mem15``
      - 15
      - 30
-     - 177, 125
+     - 177, 125, 114
      - k = 4
-     - 15 s
+     - 10 s
    * - ``tag_engine-time_inv``
      - 2
      - 30
-     - 152, 125
+     - 152, 125, 90
      - k = 4
-     - 14 s
+     - 8 s
    * - ``tag_engine-time_inv15``
      - 15
      - 30
-     - 191, 125
+     - 191, 125, 129
      - k = 4
-     - 14 s
+     - 9 s
    * - ``tag_engine-time_hold12``
      - 2
      - 12
-     - 79, 53
+     - 79, 53, 52
      - k = 4
-     - 8 s
+     - 9 s
 
-The tasks ran one at a time, with at most one other proof of this document
-beside them, at a load average of 21 to 42 on eight cores (smtbmc with
-Bitwuzla).
+The tasks ran one at a time, with at most one other proof beside them, at a
+load average of 38 to 40 on eight cores (smtbmc with Bitwuzla).
 
 The property module ``formal/alp_tag_time_props.sv`` keeps an age for every
 context and bypass slot and asserts that a held result is taken for the
 output register before its bound runs out (``context_in_time`` and
-``bypass_in_time``). The age of a context starts at acceptance and again in
-the first cycle of every tag-policy operation. The induction rests on
+``bypass_in_time``), and that a result on offer is not refused for longer
+than ``R`` cycles (``refusal_in_time``). The age of a context and the count
+of refused cycles start again in the first cycle of every tag-policy
+operation. The induction rests on
 ``helper_time_budget``, which states for every held result that its age
-plus the cycles it can still take stays within the bound. The cycles left
+plus the cycles it can still take stays within the bound, and that every
+held result is older than the refusal of the result on offer. The cycles left
 are read off the context's step, its descriptor flag, its place in the
 pipeline, its read and whether it lost an arbitration in the cycle before,
 and for the output register off the stall so far, the turn flag of the
@@ -2011,9 +2024,10 @@ waiting context, the bypass queue keeps its shape, and every arbiter has one
 priority mark. A k-induction proves a bound only at the parameters it runs
 with, so the formulas are proved at the five points above.
 
-With either bound one cycle lower, the induction fails on that bound, so the
-helper admits no slack. That is not a proof that the figures are reached.
-The proofs were checked against this fault in a scratch copy of the RTL:
+With the bound of a held result one cycle lower (tried at ``N`` = 2 and
+``H`` = 30), or the refusal bound one cycle lower (at all five points), the
+induction fails on that bound, so the helper admits no slack. That is not a proof that the figures are reached. The proofs were
+checked against these faults in scratch copies of the RTL:
 
 .. list-table::
    :header-rows: 1
@@ -2027,6 +2041,9 @@ The proofs were checked against this fault in a scratch copy of the RTL:
        on ``helper_time_budget``. BMC of the same copy at ``H`` = 0 without
        the helper finds ``context_in_time`` failing at step 33,
        where results that need no read keep a context from the output
+   * - the intake takes a result that needs a read only when every
+       context is free
+     - ``tag_engine-time`` fails in the induction on ``refusal_in_time``
 
 ``tag_engine-passthrough`` shows that every offered fill carries every
 field of the walk result it came from unchanged (permissions with their D
@@ -2040,7 +2057,7 @@ the context or bypass slot that holds it and moves it with the result to the
 output register. Its invariant ``helper_pass_copies`` states that every held
 result still matches its copy. The harness leaves memory, the result port and
 the invalidation channel free under the channel rules. It is a k-induction of
-depth 3 (smtbmc with Bitwuzla) that took 12 to 21 s of wall time.
+depth 3 (smtbmc with Bitwuzla) that took 10 s of wall time in the same run.
 The proof was checked against two faults in scratch copies of the RTL:
 
 .. list-table::
@@ -2061,9 +2078,10 @@ Both properties run in the tag engine testbench through
 ``formal/sim/tag_engine_sva.f``, where ``formal/sim/tests.list`` runs the
 random test with eight and with two contexts, the epoch test and the bypass
 test. The testbench's memory and result port stall at random, so the time
-bounds there are 65,535 cycles unless ``ALP_TAG_CONTEXT_BOUND`` or
-``ALP_TAG_BYPASS_BOUND`` sets them. With a bound of 5 the small random test
-fails on ``alp_tag_context_in_time``, and both faults above make the random
+bounds there are 65,535 cycles unless ``ALP_TAG_CONTEXT_BOUND``,
+``ALP_TAG_BYPASS_BOUND`` or ``ALP_TAG_REFUSAL_BOUND`` sets them. The small
+random test fails on ``alp_tag_context_in_time`` with a bound of 5 and on
+``alp_tag_refusal_in_time`` with a bound of 2, and both faults above make the random
 test fail on ``alp_tag_pass_unchanged`` once the testbench's own check is
 kept from stopping the run first.
 
@@ -2472,10 +2490,12 @@ scheduler pushes the result of a request within 2,279 cycles of taking it at
 ``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
 ``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
 side are not discharged by them. The tag engine lies between the push and
-the slice's result port. ``tag_engine-time`` bounds its time from its intake
-(see "Tag engine time and pass-through"), but the two cycles in ``W`` + 2
-cover it only if it takes no longer, and the wait in the walk scheduler's
-result queue for that intake is not bounded. The slice harness takes a walk
+the slice's result port. ``tag_engine-time`` bounds the time that it takes
+an offered result and the time from its intake to the result port (see "Tag
+engine time and pass-through"), but the two cycles in ``W`` + 2 cover it only
+if it takes no longer, and the walk proofs, which keep their result port
+ready, do not bound the wait of a result in the walk scheduler's result
+queue while the engine refuses. The slice harness takes a walk
 request within two cycles, while ``refusal_in_bound`` allows a refusal of up
 to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
 assume a result port that is always ready, and the slice takes one result at
@@ -2556,10 +2576,11 @@ discharges it, or says that none does.
        held-fill bound plus one, by reasoning (see "Stalled fill links and
        walk time"). ``W`` is the walk scheduler's bound of step 7, to which
        the tag engine adds up to 151 cycles from its intake at ``N`` = 2
-       and 177 at ``N`` = 15 (``tag_engine-time``), which these tasks do
-       not yet include, and the wait for that intake, a refused walk
-       request (the harness takes every request within two cycles) and the
-       always-ready result port of the walk proofs are not discharged. The bound of
+       and 177 at ``N`` = 15 and refuses an offered result for up to 88 or
+       114 cycles (``tag_engine-time``), which these tasks do not yet
+       include, and a refused walk request (the harness takes every request
+       within two cycles) and the always-ready result port of the walk
+       proofs are not discharged. The bound of
        ``slice-park`` holds only with fill links that are always ready and
        a walk side that answers within ``W`` + 2 = 4 cycles. With
        invalidations on, and with ``S`` = 0 and ``W`` = 2,
@@ -2611,10 +2632,9 @@ for up to 6 cycles, and step 4 takes the walk time as a parameter. With
 2, or 3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its
 figure also bounds the cycles in which the front end's fill buffer is free,
 which is what step 2 counts. Three assumptions of the slice's walk side stay
-open: the tag engine's time, which ``tag_engine-time`` bounds from the
-engine's intake but which ``W`` does not yet include, with the wait for that
-intake, a refused walk request, and the result port that the walk proofs keep
-ready. The front-end bound has not been run at these values of
+open: the tag engine's time, which ``tag_engine-time`` bounds but ``W``
+does not yet include, a refused walk request, and the result port that the
+walk proofs keep ready. The front-end bound has not been run at these values of
 ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4),
@@ -2896,10 +2916,11 @@ Not covered by the response and walk proofs
 * ``walk_store-dirty`` and ``walk_store-dirty_inv`` allow at most one
   refused compare a walk and keep the result and memory-request ports
   ready. The simulation form also covers walks restarted by invalidations.
-* The tag engine's time is proved at two contexts and result-port stalls of
-  12 and 30 cycles only, counted from its intake. The wait of a walk result
-  for that intake is not bounded, and the figures for eight contexts are not
-  derived.
+* The tag engine's bounds are proved at two contexts and result-port stalls
+  of 12 and 30 cycles only, and the figures for eight contexts are not
+  derived. The walk proofs keep their result port ready, so the wait of a
+  result in the walk scheduler's result queue while the engine refuses is
+  not bounded.
 * The pop bound of a request link holds only while no miss is parked or
   retried, and with invalidations on only while no operation is on the
   channel. With stalled fill links it is proved at a stall of 6 cycles

@@ -42,8 +42,8 @@ Features and checks not yet built
        pop while a miss is parked, the parked bound with stalled links or
        long walks, S = 6 (which follows from the front end's held-fill bound
        by reasoning only), the tag engine's time (``tag_engine-time`` bounds
-       it from the engine's intake, but the slice tasks' walk time does not
-       include it and the wait for that intake is not bounded), a refused
+       its refusal of an offered result and its time from intake to the
+       slice, but the slice tasks' walk time does not include them), a refused
        walk request (which the slice harness takes within two cycles, while
        ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
        result port. ``slice-dirty`` holds the privilege and SUM of every

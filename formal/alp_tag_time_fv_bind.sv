@@ -8,6 +8,7 @@ bind alp_tag_engine alp_tag_time_props #(
     .Cfg         (Cfg),
     .ContextBound(`ALP_TAG_CONTEXT_BOUND),
     .BypassBound (`ALP_TAG_BYPASS_BOUND),
+    .RefusalBound(`ALP_TAG_REFUSAL_BOUND),
     .MemLatency  (`ALP_TAG_MEM_LATENCY),
     .ResultStall (`ALP_TAG_RESULT_STALL),
     .Operations  (`ALP_TAG_OPERATIONS)

@@ -8,11 +8,13 @@ module alp_tag_time_props
     parameter int unsigned BypassDepth = 2,
     parameter int unsigned ContextBound = 65535,
     parameter int unsigned BypassBound = 65535,
+    parameter int unsigned RefusalBound = 65535,
     parameter int unsigned MemLatency = 2,
     parameter int unsigned ResultStall = 0,
     parameter bit Operations = 1'b1,
     localparam int unsigned Contexts = Cfg.TagContexts,
-    localparam int unsigned LongestBound = (ContextBound > BypassBound) ? ContextBound : BypassBound,
+    localparam int unsigned LongerBound = (ContextBound > BypassBound) ? ContextBound : BypassBound,
+    localparam int unsigned LongestBound = (LongerBound > RefusalBound) ? LongerBound : RefusalBound,
     localparam int unsigned AgeWidth = $clog2(LongestBound + 1)
 ) (
     input logic clk_i,
@@ -87,9 +89,25 @@ module alp_tag_time_props
     end
   end
 
+  // Cycles for which the result on offer has been refused
+  age_t refused_q;
+  logic refused;
+
+  assign refused = alp_tag_engine.walk_valid_i && !alp_tag_engine.walk_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) refused_q <= '0;
+    else if (!refused || restart) refused_q <= '0;
+    else if (refused_q != '1) refused_q <= refused_q + 1'b1;
+  end
+
   // An item still held when its bound runs out
   logic context_late;
   logic slot_late;
+
+  logic refused_late;
+
+  assign refused_late = refused && 32'(refused_q) >= RefusalBound;
 
   always_comb begin
     context_late = 1'b0;
@@ -232,7 +250,15 @@ module alp_tag_time_props
             32'(done_age_q[index]) + first_free + done_turns[index] * (S + 1) <= OutputBound;
       end
     end
+    for (int unsigned index = 0; index < Contexts; index++) begin
+      if (refused_q != '0 && context_busy[index]) begin
+        helper_budget = helper_budget && context_age_q[index] > refused_q;
+      end
+    end
     for (int unsigned slot = 0; slot < BypassDepth; slot++) begin
+      if (refused_q != '0 && slot_busy[slot]) begin
+        helper_budget = helper_budget && slot_age_q[slot] > refused_q;
+      end
       if (slot_busy[slot]) begin
         helper_budget = helper_budget && slot_age_q[slot] != '0 &&
             32'(slot_age_q[slot]) + first_free + slot_turns[slot] * (S + 1) <= 4 * S + 4;
@@ -249,6 +275,8 @@ module alp_tag_time_props
   assert property (@(posedge clk_i) !rst_ni || !context_late);
   bypass_in_time :
   assert property (@(posedge clk_i) !rst_ni || !slot_late);
+  refusal_in_time :
+  assert property (@(posedge clk_i) !rst_ni || !refused_late);
 `else
   // An item that needs a table read leaves its context for the output within its bound, and
   // one that needs none leaves the bypass queue within its own
@@ -256,6 +284,10 @@ module alp_tag_time_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) !context_late);
   alp_tag_bypass_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_late);
+
+  // A result on offer is refused for no more cycles than the longest hold of a context
+  alp_tag_refusal_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !refused_late);
 `endif
 
 endmodule

@@ -36,6 +36,7 @@ if task in settings:
     bypass_bound = 4 * stall + 5
     defines = "-D ALP_TAG_TIME -D ALP_TAG_MEM_LATENCY=%d -D ALP_TAG_RESULT_STALL=%d" % (latency, stall)
     defines += " -D ALP_TAG_CONTEXT_BOUND=%d -D ALP_TAG_BYPASS_BOUND=%d" % (context_bound, bypass_bound)
+    defines += " -D ALP_TAG_REFUSAL_BOUND=%d" % ((3 if operations else 2) * latency + 2 * stall + 24)
     if not operations:
         defines += " -D ALP_TAG_OPS_OFF"
     output("read_slang -D FORMAL %s alp_pkg.sv alp_fv_pkg.sv alp_tag_pkg.sv alp_tag_arb.sv alp_tag_cache.sv alp_tag_epoch.sv alp_tag_out.sv alp_tag_engine.sv alp_tag_flow_props.sv alp_tag_flow_fv_bind.sv alp_tag_time_props.sv alp_tag_time_fv_bind.sv alp_tag_engine_fv.sv --top alp_tag_engine_fv" % defines)
