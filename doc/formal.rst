@@ -2044,6 +2044,13 @@ checked against these faults in scratch copies of the RTL:
    * - the intake takes a result that needs a read only when every
        context is free
      - ``tag_engine-time`` fails in the induction on ``refusal_in_time``
+   * - a context whose discarded read returns stays waiting instead of
+       starting again
+     - ``tag_engine-time_inv`` fails in the induction, and BMC finds a
+       context waiting with no read in flight (``helper_flow_reads``) at
+       step 9, after which it would never finish. ``tag_engine-time``
+       passes on the same copy, because without operations no read is
+       discarded
 
 ``tag_engine-passthrough`` shows that every offered fill carries every
 field of the walk result it came from unchanged (permissions with their D
