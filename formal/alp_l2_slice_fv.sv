@@ -14,6 +14,7 @@ module alp_l2_slice_fv
     parameter int unsigned FillStall = 0,
     parameter int unsigned FillBound = 64,
     parameter bit DirtyFree = 1'b0,
+    parameter bit RightsFree = 1'b0,
     parameter bit InvOn = 1'b0,
     localparam int unsigned NumCores = 2,
     localparam int unsigned PageBits = 2,
@@ -30,6 +31,9 @@ module alp_l2_slice_fv
     input logic                       req_walk_i  [NumCores],
     input logic                       req_virt_i  [NumCores],
     input logic                       req_asid_i  [NumCores],
+    input priv_e                      req_priv_i  [NumCores],
+    input logic                       req_sum_i   [NumCores],
+    input logic                       req_vs_sum_i[NumCores],
     input logic                       watch_core_i,
     input l1_miss_id_t                watch_miss_i,
     input logic                       pair_core_i,
@@ -108,9 +112,28 @@ module alp_l2_slice_fv
 
   for (genvar core = 0; core < NumCores; core++) begin : gen_link
     logic free;
+    miss_req_t built;
 
     assign free = !req_valid_q[core] || req_pop[core];
     assign req_new[core] = free && req_load_i[core];
+
+    // Take privilege and SUM free when asked, else keep those of miss_of
+    always_comb begin
+      built = miss_of(
+          core,
+          req_miss_i[core],
+          req_page_i[core],
+          req_access_i[core],
+          req_walk_i[core],
+          req_virt_i[core],
+          req_asid_i[core]
+      );
+      if (RightsFree) begin
+        built.ctx.priv = req_priv_i[core];
+        built.ctx.sum = req_sum_i[core];
+        built.ctx.vs_sum = req_vs_sum_i[core];
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -118,17 +141,7 @@ module alp_l2_slice_fv
       end else if (free) begin
         req_valid_q[core] <= req_load_i[core];
       end
-      if (req_new[core]) begin
-        req_q[core] <= miss_of(
-            core,
-            req_miss_i[core],
-            req_page_i[core],
-            req_access_i[core],
-            req_walk_i[core],
-            req_virt_i[core],
-            req_asid_i[core]
-        );
-      end
+      if (req_new[core]) req_q[core] <= built;
     end
 
     // The L1 sends a miss entry again only after its fill
@@ -460,7 +473,7 @@ module alp_l2_slice_fv
   assume_result_dirty :
   assume property (@(posedge clk_i)
       !result_new || !result_store ||
-      u_props.store_ready(result_fill, fixed_ctx));
+      u_props.store_ready(result_fill, RightsFree ? result_ctx : fixed_ctx));
   assume_result_late :
   assume property (@(posedge clk_i)
       !result_free || walk_late == '0 || (result_load_i && walk_late[result_miss_i]));
@@ -831,20 +844,39 @@ module alp_l2_slice_fv
     assign watch_store = u_props.watch_pending_q[0] && u_props.watch_store_q[0];
     assign head = watch_core_i ? dut.gen_queue[1].u_queue.head_q : dut.gen_queue[0].u_queue.head_q;
 
+    // With free rights, a fill must be ready for the store that waits on it, and a store
+    // waits only on a walk of its regime whose store class serves its own
+    function automatic xlate_ctx_t rights_of(xlate_ctx_t ctx);
+      return RightsFree ? ctx : fixed_ctx;
+    endfunction
+
+    function automatic logic serves(xlate_ctx_t walked, xlate_ctx_t other);
+      return !RightsFree || (alp_regime(walked) == alp_regime(other) &&
+                             alp_store_walk_serves(alp_store_class(walked), alp_store_class(other)));
+    endfunction
+
+    xlate_ctx_t watch_ctx;
+    xlate_ctx_t [MissEntries-1:0] entry_ctx;
+
+    assign watch_ctx = rights_of(u_props.watch_ctx_q[0]);
+
     for (genvar slot = 0; slot < QueueDepth - 1; slot++) begin : gen_tail
       assign tail[slot] = watch_core_i ? dut.gen_queue[1].u_queue.tail_q[slot] :
           dut.gen_queue[0].u_queue.tail_q[slot];
       assign tail_ready[slot] = !gen_watch_helpers[0].at_tail[slot] ||
-          u_props.store_ready(tail[slot].fill, fixed_ctx);
+          u_props.store_ready(tail[slot].fill, watch_ctx);
     end
 
     // Tie the recorded access of the watched miss to its copies in the pipeline
     logic [ParkSlots-1:0] park_store_ok;
+    logic [ParkSlots-1:0] park_ctx_ok;
 
     always_comb begin
       for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
         park_store_ok[slot] = !gen_watch_helpers[0].at_park[slot] ||
             alp_l2_pkg::access_writes(dut.u_miss.park_q[slot].access) == u_props.watch_store_q[0];
+        park_ctx_ok[slot] = !gen_watch_helpers[0].at_park[slot] ||
+            dut.u_miss.park_q[slot].ctx == u_props.watch_ctx_q[0];
       end
     end
 
@@ -863,17 +895,27 @@ module alp_l2_slice_fv
       return ctx.priv == fixed_ctx.priv && ctx.sum == fixed_ctx.sum && ctx.vs_sum == fixed_ctx.vs_sum;
     endfunction
 
-    helper_store_rights :
-    assert property (@(posedge clk_i)
-        !rst_ni || ((!req_valid_q[0] || fixed_rights(req_q[0].ctx)) &&
-                    (!req_valid_q[1] || fixed_rights(req_q[1].ctx)) &&
-                    (!u_props.watch_pending_q[0] || fixed_rights(u_props.watch_ctx_q[0]))));
+    if (RightsFree) begin : gen_free_rights
+      helper_store_rights :
+      assert property (@(posedge clk_i)
+          !rst_ni || !u_props.watch_pending_q[0] ||
+          ((!gen_watch_helpers[0].at_s2 || dut.s2_req_q.ctx == u_props.watch_ctx_q[0]) &&
+           (!gen_watch_helpers[0].at_s3 || dut.s3_req_q.ctx == u_props.watch_ctx_q[0]) &&
+           (!gen_watch_helpers[0].at_s4 || dut.s4_req_q.ctx == u_props.watch_ctx_q[0]) &&
+           park_ctx_ok == '1));
+    end else begin : gen_fixed_rights
+      helper_store_rights :
+      assert property (@(posedge clk_i)
+          !rst_ni || ((!req_valid_q[0] || fixed_rights(req_q[0].ctx)) &&
+                      (!req_valid_q[1] || fixed_rights(req_q[1].ctx)) &&
+                      (!u_props.watch_pending_q[0] || fixed_rights(u_props.watch_ctx_q[0]))));
+    end
 
     helper_store_queue :
     assert property (@(posedge clk_i)
         !rst_ni || !watch_store ||
         ((!gen_watch_helpers[0].at_head ||
-          u_props.store_ready(head.fill, fixed_ctx)) && tail_ready == '1));
+          u_props.store_ready(head.fill, watch_ctx)) && tail_ready == '1));
 
     for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_entry
       logic valid;
@@ -881,8 +923,11 @@ module alp_l2_slice_fv
       logic held;
       access_e access;
       access_e walked;
+      xlate_ctx_t rights;
 
       assign valid = dut.u_miss.valid_q[entry];
+      assign entry_ctx[entry] = dut.u_miss.req_q[entry].ctx;
+      assign rights = rights_of(entry_ctx[entry]);
       assign access = dut.u_miss.req_q[entry].access;
       assign walked = walk_held_q[entry].access;
       assign store = dut.u_miss.store_q[entry];
@@ -896,25 +941,28 @@ module alp_l2_slice_fv
       assert property (@(posedge clk_i)
           !rst_ni || !valid || !store ||
           !(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
-          u_props.store_ready(result_q.fill, fixed_ctx));
+          u_props.store_ready(result_q.fill, rights));
       helper_store_held :
       assert property (@(posedge clk_i)
           !rst_ni || !valid || !store || !held ||
-          u_props.store_ready(dut.u_fill.rsp_q.fill, fixed_ctx));
+          u_props.store_ready(dut.u_fill.rsp_q.fill, rights));
       helper_store_waiter :
       assert property (@(posedge clk_i)
-          !rst_ni || !watch_store || !gen_watch_helpers[0].at_entry[entry] || store);
+          !rst_ni || !watch_store || !gen_watch_helpers[0].at_entry[entry] ||
+          (store && serves(entry_ctx[entry], u_props.watch_ctx_q[0])));
       helper_store_match :
       assert property (@(posedge clk_i)
           !rst_ni || !dut.s4_valid_q || !dut.s4_match_q[entry] ||
-          !alp_l2_pkg::access_writes(dut.s4_req_q.access) || (valid && store));
+          !alp_l2_pkg::access_writes(dut.s4_req_q.access) ||
+          (valid && store && serves(entry_ctx[entry], dut.s4_req_q.ctx)));
     end
 
     helper_store_last :
     assert property (@(posedge clk_i)
         !rst_ni || !dut.s4_valid_q || !dut.s4_same_as_last_q || !dut.u_miss.last_alloc_q ||
         !alp_l2_pkg::access_writes(dut.s4_req_q.access) ||
-        dut.u_miss.store_q[dut.u_miss.last_index_q]);
+        (dut.u_miss.store_q[dut.u_miss.last_index_q] &&
+         serves(entry_ctx[dut.u_miss.last_index_q], dut.s4_req_q.ctx)));
   end
 
   // Time bounds of the miss entries and the walk fill, which grow by the walk latency and

@@ -64,7 +64,7 @@ stall_reach: smtbmc yices
 
 [script]
 --pycode-begin--
-dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
+dirty_free = " -G DirtyFree=1 -G RightsFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
 chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
          "link_stall": " -G FillStall=6",
