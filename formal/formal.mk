@@ -40,6 +40,9 @@ FORMAL_PROOFS += walk_bound-grant_inv
 FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link core_front-link_inv
 FORMAL_PROOFS += walk_store-dirty_inv
 
+# Slice fill epoch rule that the front-end bound with invalidations on assumes
+FORMAL_PROOFS += slice_epoch-fill
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
