@@ -1042,11 +1042,8 @@ one rule:
   epoch counter. Any other fill carries any epoch, so the receipt check may
   refuse it.
 
-No proof on the slice side shows this rule. The slice stamps a walk result
-with its applied epoch at its check, refreshes the stamp at every
-acknowledgment of an operation that does not cover the result, and stamps a
-hit with the applied epoch, which is where the rule comes from (read from
-the RTL).
+``slice_epoch-fill`` proves this rule on the slice (see "Fill epoch on the
+slice" below).
 
 The proof rests on two facts. Every miss entry that was allocated before the
 channel went quiet is filled within ``E`` cycles of that cycle, whether its
@@ -1175,6 +1172,105 @@ With the first fault the simulation form also fails, in
 ``formal_sva_front_inv_r2``, where lookups after a local fence are never
 answered. ``formal_sva_front_inv_fence`` stops on the testbench's own
 watchdog first, because its fences keep restarting the count.
+
+Fill epoch on the slice
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``slice_epoch-fill`` proves on the slice, without depth limit, the fill
+epoch rule that the front-end bound with invalidations on assumes. The slice
+does not see when an L1 allocates a miss entry, so the property names a miss
+by its pop (``fill_epoch`` in ``formal/alp_l2_slice_epoch_props.sv``):
+
+* A fill that the slice pushes onto a fill link while no operation is on
+  the channel, and that names a miss popped after the channel had been idle
+  for a whole cycle, carries the epoch counter.
+
+A miss reaches the slice through the receive buffer of its link, so the
+slice pops it at least one cycle after the L1 allocated its miss entry. A
+miss entry allocated since the last operation left the channel is therefore
+popped after a whole idle cycle. The front-end harness loads a fill in the
+cycle in which the slice pushes it onto the link, so this form gives the
+front end's rule. That the crossbar's fill link passes fills in order and
+unchanged is read from the RTL and not part of either proof.
+
+The slice stamps a hit with its applied epoch, which is the counter while
+the channel is idle. It stamps a walk result with the applied epoch at its
+check and refreshes the stamp at every acknowledgment of an operation that
+does not cover the result. A result that is checked in the cycle of an
+acknowledgment keeps the epoch from before that operation until the next
+acknowledgment. Such a result is installed and closed to new misses within
+two cycles after the operation leaves, before a miss popped after a whole
+idle cycle can reach S4, so only misses popped earlier wait on it, and the
+front end lets their fills carry any epoch.
+
+The slice harness holds an operation on the channel for at least one cycle
+after the slice's acknowledgment. ``shootdown-channel`` also allows the
+channel to go idle in the cycle right after the last acknowledgment. A miss
+popped in that first idle cycle could then join a result checked in the
+acknowledgment cycle, which is why the rule leaves out misses popped in the
+first idle cycle. The controller and the invalidation network register the
+acknowledgments and the broadcast, so the targets see an operation for two
+cycles after the last acknowledgment (read from the RTL).
+
+The proof runs the harness of ``slice-bound_inv`` with the same
+environment, so the fill links are always ready and the walk side answers
+within four cycles. It adds one assumption, that a walk result at the
+slice's port trails the epoch counter by at most 126 epochs or carries the
+operation in progress, because the 8-bit epochs compare modulo 256. The way
+array proofs of the slice make the same assumption, and no proof discharges
+it. The helper invariants of ``slice-bound_inv`` are proved again, and the
+file ``formal/alp_l2_slice_epoch_fv_bind.sv`` adds these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_epoch_check``
+     - a result under check is ahead of the counter only when it carries
+       the operation in progress
+   * - ``helper_epoch_held``
+     - a checked result that is not stale carries the counter while the
+       channel is idle, the counter or the operation in progress before the
+       slice acknowledges it, and the operation after. A result checked in
+       the cycle of an acknowledgment carries the counter from before that
+       operation until the next acknowledgment, waits for its install only
+       in the cycle after the acknowledgment, and has its install in S2 or
+       S3 no later than the first or second idle cycle
+   * - ``helper_epoch_late``
+     - a result checked in the cycle of an acknowledgment has left the
+       check
+   * - ``helper_epoch_stage``
+     - the watched miss, popped after a whole idle cycle, is in S2, S3 or
+       S4 no earlier than the second, third or fourth idle cycle
+   * - ``helper_epoch_joined``
+     - such a watched miss waits only on a result that was not checked in
+       the cycle of an acknowledgment, and that is not stale unless it has
+       yet to be installed
+   * - ``helper_epoch_queue``
+     - the fills queued for such a watched miss carry the counter
+
+It is a k-induction of depth 4 (smtbmc with Bitwuzla) and took 98 s of CPU
+time and 92 s of wall time beside one other proof at a load average of
+about 20.
+
+The proof was seen to fail on a scratch copy of the RTL whose walk fill
+keeps the walk's own epoch at its check instead of stamping the applied
+epoch. The induction fails at ``helper_epoch_held``, and a BMC run of the
+same harness without the helper invariants and time bounds finds
+``fill_epoch`` failing from reset at step 14. In simulation the same copy
+fails ``alp_l2_slice_fill_epoch`` in ``formal_sva_slice_epoch_random`` and
+``formal_sva_slice_epoch_random_2cores``, while the testbench's own checks
+pass.
+
+The simulation form ``alp_l2_slice_fill_epoch`` follows every miss of every
+core (``formal/sim/slice_epoch_sva.f``). ``formal/sim/tests.list`` runs it in
+the slice random and invalidation race tests, at one and two cores. The
+slice testbench takes an operation off the channel in the cycle after the
+slice's acknowledgment, the quickest timing that ``shootdown-channel``
+allows, so these tests also check the rule where the harness does not
+reach.
 
 Memory port responses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1912,9 +2008,12 @@ not taken (``WalkLatency``, ``W`` = 2 unless a task sets it). The fill links
 are always ready unless a task sets ``FillStall`` (``S``), and then each
 link takes an offered fill within ``S`` cycles. Shared IDs are on or off for
 the whole run, and invalidations are off. In ``slice-dirty`` the D
-bits and the store fault of a result are free as well, except that a result
-of a store walk must fault, carry a store fault, refuse the store, or have
-D set in every stage that its regime uses.
+bits and the store fault of a result are free as well, and so are the
+privilege, SUM and VS-stage SUM of every miss, so that stores of different
+rights meet on one page. A result of a store walk must fault, carry a store
+fault, refuse the store, or have D set in every stage that its regime uses,
+checked with the privilege and SUM of the walk request. This is the rule
+that ``walk_store-dirty`` proves on the walk scheduler.
 
 The tasks whose names end in ``_inv`` turn invalidations on. The harness
 then drives the channel by the rules that ``shootdown-channel`` proves: one
@@ -1954,7 +2053,7 @@ not drawn.
    * - ``slice-dirty``
      - A fill that names a watched store miss faults, carries a store
        fault, refuses the store, or has D set in every stage that its
-       regime uses.
+       regime uses, checked with the privilege and SUM of that miss.
      - k-induction (Bitwuzla), unbounded, 60 to 80 s
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
@@ -2021,8 +2120,14 @@ on helper invariants that place each watched miss in exactly one of the
 stages, the parked queue, the waiter masks of the valid entries (less the
 cores that the walk fill has already answered) and the fill queues while it
 is owed a fill, and in none otherwise. For ``slice-dirty`` a watched store
-miss waits only on store entries, and the result, the walk fill and the
-queued fills of a store entry are ready for a store. Each valid miss entry
+miss waits only on store entries of its regime whose walk serves it: for
+either value of the leaf's U bit, the leaf allows the watched store only
+where it allows the store that opened the entry. The harness evaluates this
+from the U check alone, apart from the design's store classes. The result
+and the walk fill of a store entry are ready for the store that opened the
+entry, the queued fills that name the watched store are ready for the
+watched store, and every copy of the watched miss in S2 to S4 and in the
+parked queue carries its context. Each valid miss entry
 is in exactly one step of its walk (pending, walk register, walk taken,
 result register, walk fill), and each step has a time bound in cycles since
 the entry was allocated.
@@ -2348,7 +2453,13 @@ discharges it, or says that none does.
      - ``core_front-bound_inv``, ``core_front-matched_inv``, without bound
      - as step 2, with ``P`` and ``F`` counted from that cycle as well
        (``slice-link_inv`` and ``slice-bound_inv``), and the fill epoch rule
-       of "Bound with invalidations on", which no proof discharges
+       of "Bound with invalidations on". ``slice_epoch-fill`` proves it on
+       the slice, without bound, for every miss popped after the channel
+       had been idle for a whole cycle, with fill links that are always
+       ready and walk results that trail the epoch counter by at most 126
+       epochs. That a miss entry allocated while the channel is idle is
+       popped only after such a cycle, and that the fill link passes fills
+       unchanged, is read from the RTL.
    * - 3
      - The head of the request link is popped within ``P`` cycles.
      - ``slice-link`` gives ``P`` = 16
@@ -2395,12 +2506,13 @@ discharges it, or says that none does.
    * - 6
      - A fill that names a store miss faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
-       regime uses.
+       regime uses, for the privilege and SUM of that store, whatever they
+       are.
      - ``slice-dirty``, without bound
-     - every result of a store walk has the same form (step 8), and the
-       tag engine passes the result's permissions, D bits and faults on
-       unchanged or adds an access fault. The tag engine part is read from
-       the RTL and not proved.
+     - every result of a store walk has the same form for the privilege
+       and SUM of the walk request (step 8), and the tag engine passes the
+       result's permissions, D bits and faults on unchanged or adds an
+       access fault (``tag_engine-passthrough``).
    * - 7
      - Every walk request gets exactly one result, within 2,279 cycles of
        acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
@@ -2434,10 +2546,10 @@ result port, a refused walk request, and the result port that the walk
 proofs keep ready. The front-end bound has not been run at these values of
 ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
-last cycle in which an operation was on the channel (steps 2a, 3 and 4),
-except that the fill epoch rule of step 2a is not shown on the slice side,
-and the slice tasks with stalled links and long walks run with
-invalidations off. The front-end bound counts from the last cycle in which
+last cycle in which an operation was on the channel (steps 2a, 3 and 4).
+The fill epoch rule of step 2a is proved on the slice with fill links that
+are always ready, and the slice tasks with stalled links and long walks run
+with invalidations off. The front-end bound counts from the last cycle in which
 any operation was on the channel, not from the last one that overlaps the
 lookup. A non-overlapping operation can still refuse a fill whose epoch has
 fallen more than the history behind, so only this stronger restart is
@@ -2696,19 +2808,21 @@ Not covered by the response and walk proofs
   slice's walk side takes every request within two cycles. With
   invalidations on the front-end bound is counted from the last cycle in
   which any operation was on the channel, so it bounds nothing while
-  operations keep arriving, and it assumes the fill epoch rule of "Bound
-  with invalidations on", which no slice proof shows.
+  operations keep arriving. The fill epoch rule that it assumes is proved
+  on the slice (``slice_epoch-fill``) only with fill links that are always
+  ready and walk results that trail the epoch counter by at most 126
+  epochs.
   ``core_front-link`` and ``core_front-link_inv`` take ``F`` in cycles in
   which the two-place fill link has a credit, the form that a slice proof
   with stalling fill links would give, but no such slice proof is joined to
   them yet. In simulation the bounds are 65,535 cycles.
-* ``slice-dirty`` holds the privilege and SUM of every store fixed, so
-  step 6 of the chain is discharged only for stores of one privilege and
-  SUM, while the front-end bound takes them free. The slice rule that a
-  store joins only a store walk of the same privilege and SUM, or of an
-  S-mode store with SUM set, is not proved. It is checked in simulation by
-  ``slice_store_priv`` and by the assertions ``alp_l2_miss_merge_store``
-  and ``alp_l2_miss_open_unique``. The same rule in the L1 miss entries is
+* ``slice-dirty`` takes the privilege and SUM of every miss free, but runs
+  with invalidations off. It proves the slice's merge rule in the form
+  that step 6 needs (a store waits only on a store walk whose leaf allows
+  it only where it allows the walked store), not the design's store
+  classes as such. Those are checked in simulation by ``slice_store_priv``
+  and by the assertions ``alp_l2_miss_merge_store`` and
+  ``alp_l2_miss_open_unique``. The same rule in the L1 miss entries is
   what the front-end bound relies on, through its helper on waiting stores.
 * ``walk_store-dirty`` and ``walk_store-dirty_inv`` allow at most one
   refused compare a walk and keep the result and memory-request ports

@@ -44,10 +44,7 @@ Features and checks not yet built
        by reasoning only), the tag engine's time, a refused walk request
        (which the slice harness takes within two cycles, while
        ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
-       result port. ``slice-dirty`` holds the privilege and SUM of every
-       store fixed, while ``core_front-bound`` and ``core_front-matched``
-       take them free, so the store step holds only for stores of one
-       privilege and SUM. The tag engine's pass-through of permissions, D
+       result port. The tag engine's pass-through of permissions, D
        bits and faults is read from the RTL, not proved.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
@@ -59,8 +56,12 @@ Features and checks not yet built
        arriving, which only the interface specification's lookup bound under
        operation streams covers, in simulation (``sys_walk_op_stream``). The
        front-end proof assumes that a fill naming a miss entry allocated since
-       the last operation carries the epoch counter, which is read from the
-       slice RTL and not proved. ``walk_store-dirty_inv`` proves the store
+       the last operation carries the epoch counter. ``slice_epoch-fill``
+       proves this on the slice for misses popped after the channel had been
+       idle for a whole cycle, with fill links that are always ready. That
+       such a miss entry is popped only after a whole idle cycle, and that
+       the fill link passes fills unchanged, is read from the RTL.
+       ``walk_store-dirty_inv`` proves the store
        walk rule with invalidations on. A replay from a stale copy is
        exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports

@@ -845,14 +845,25 @@ module alp_l2_slice_fv
     assign head = watch_core_i ? dut.gen_queue[1].u_queue.head_q : dut.gen_queue[0].u_queue.head_q;
 
     // With free rights, a fill must be ready for the store that waits on it, and a store
-    // waits only on a walk of its regime whose store class serves its own
+    // waits only on a walk of its regime whose leaf, for either U bit, allows the waiting
+    // store only where it allows the walked one. The U check is written here, apart from the
+    // design's store classes.
     function automatic xlate_ctx_t rights_of(xlate_ctx_t ctx);
       return RightsFree ? ctx : fixed_ctx;
     endfunction
 
+    function automatic logic user_ok(xlate_ctx_t ctx, logic user_page);
+      logic sum;
+      sum = alp_regime(ctx) == REGIME_TWO ? ctx.vs_sum : ctx.sum;
+      return ctx.priv == PRIV_U ? user_page : (!user_page || sum);
+    endfunction
+
     function automatic logic serves(xlate_ctx_t walked, xlate_ctx_t other);
+      logic checked;
+      checked = alp_regime(walked) inside {REGIME_SINGLE, REGIME_TWO};
       return !RightsFree || (alp_regime(walked) == alp_regime(other) &&
-                             alp_store_walk_serves(alp_store_class(walked), alp_store_class(other)));
+                             (!checked || ((!user_ok(other, 1'b0) || user_ok(walked, 1'b0)) &&
+                                           (!user_ok(other, 1'b1) || user_ok(walked, 1'b1)))));
     endfunction
 
     xlate_ctx_t watch_ctx;
@@ -950,6 +961,15 @@ module alp_l2_slice_fv
       assert property (@(posedge clk_i)
           !rst_ni || !watch_store || !gen_watch_helpers[0].at_entry[entry] ||
           (store && serves(entry_ctx[entry], u_props.watch_ctx_q[0])));
+
+      // Reachability of a store that waits on the walk of a store with other rights
+      if (RightsFree) begin : gen_other_rights
+        cover_store_other_rights :
+        cover property (@(posedge clk_i)
+            rst_ni && watch_store && gen_watch_helpers[0].at_entry[entry] &&
+            (entry_ctx[entry].priv != u_props.watch_ctx_q[0].priv ||
+             entry_ctx[entry].sum != u_props.watch_ctx_q[0].sum));
+      end
       helper_store_match :
       assert property (@(posedge clk_i)
           !rst_ni || !dut.s4_valid_q || !dut.s4_match_q[entry] ||

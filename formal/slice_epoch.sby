@@ -1,31 +1,42 @@
 [tasks]
 fill
+rights_reach
 
 [options]
 fill: mode prove
 fill: depth 4
-fill: timeout 1500
+rights_reach: mode cover
+rights_reach: depth 20
+timeout 1500
 
 [engines]
 fill: smtbmc bitwuzla
+rights_reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv alp_l2_slice_epoch_props.sv alp_l2_slice_epoch_fv_bind.sv --top alp_l2_slice_fv -G FillBound=36 -G InvOn=1
+fill: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv alp_l2_slice_epoch_props.sv alp_l2_slice_epoch_fv_bind.sv --top alp_l2_slice_fv -G FillBound=36 -G InvOn=1
+rights_reach: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36 -G DirtyFree=1 -G RightsFree=1
 prep -top alp_l2_slice_fv
 flatten
 memory_map
 opt -fast
 # The fill rule needs the invariants of the bound proof with invalidations on, not the
 # checks of the other slice proofs
-chformal -remove alp_l2_slice_fv/*store_fill_dirty
-chformal -remove alp_l2_slice_fv/*expected
-chformal -remove alp_l2_slice_fv/*merge_same*
-chformal -remove alp_l2_slice_fv/u_props.fill_in_time
-chformal -remove alp_l2_slice_fv/*link_pop_in_time
-chformal -remove alp_l2_slice_fv/*retry_*
-chformal -remove alp_l2_slice_fv/park_reserved
-chformal -remove alp_l2_slice_fv/*order_*
-chformal -remove -cover
+fill: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+fill: chformal -remove alp_l2_slice_fv/*expected
+fill: chformal -remove alp_l2_slice_fv/*merge_same*
+fill: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+fill: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+fill: chformal -remove alp_l2_slice_fv/*retry_*
+fill: chformal -remove alp_l2_slice_fv/park_reserved
+fill: chformal -remove alp_l2_slice_fv/*order_*
+fill: chformal -remove -cover
+# Stores of other rights meeting on one walk, under the rules of slice-dirty
+rights_reach: chformal -remove -assert
+rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
+rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
+rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
+rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
 
 [files]
 ../rtl/alp_pkg.sv
