@@ -1255,11 +1255,19 @@ It is a k-induction of depth 4 (smtbmc with Bitwuzla) and took 98 s of CPU
 time and 92 s of wall time beside one other proof at a load average of
 about 20.
 
+The cover task ``slice_epoch-fill_reach`` (Yices, 24 steps, 42 s, not part
+of ``make formal``) reaches a walk fill about to be sent to the watched
+miss, popped after a whole idle cycle, after an operation has moved the
+counter, at step 12.
+
 The proof was seen to fail on a scratch copy of the RTL whose walk fill
 keeps the walk's own epoch at its check instead of stamping the applied
 epoch. The induction fails at ``helper_epoch_held``, and a BMC run of the
 same harness without the helper invariants and time bounds finds
-``fill_epoch`` failing from reset at step 14. In simulation the same copy
+``fill_epoch`` failing 13 cycles after reset: a walk is requested while an
+operation is on the channel, its result is checked after the operation has
+left, a miss popped after a whole idle cycle joins the entry, and the fill
+carries epoch 0 while the counter is 1. In simulation the same copy
 fails ``alp_l2_slice_fill_epoch`` in ``formal_sva_slice_epoch_random`` and
 ``formal_sva_slice_epoch_random_2cores``, while the testbench's own checks
 pass.
@@ -2013,7 +2021,10 @@ privilege, SUM and VS-stage SUM of every miss, so that stores of different
 rights meet on one page. A result of a store walk must fault, carry a store
 fault, refuse the store, or have D set in every stage that its regime uses,
 checked with the privilege and SUM of the walk request. This is the rule
-that ``walk_store-dirty`` proves on the walk scheduler.
+that ``walk_store-dirty`` proves on the walk scheduler. The cover task
+``slice_epoch-rights_reach`` (Yices, 20 steps, 57 s, not part of ``make
+formal``) runs the harness of ``slice-dirty`` and reaches a watched store
+that waits on the walk of a store with another privilege or SUM at step 8.
 
 The tasks whose names end in ``_inv`` turn invalidations on. The harness
 then drives the channel by the rules that ``shootdown-channel`` proves: one
@@ -2054,7 +2065,8 @@ not drawn.
      - A fill that names a watched store miss faults, carries a store
        fault, refuses the store, or has D set in every stage that its
        regime uses, checked with the privilege and SUM of that miss.
-     - k-induction (Bitwuzla), unbounded, 60 to 80 s
+     - k-induction (Bitwuzla), unbounded, 87 s beside one other proof
+       (load near 23) and 276 s at a load near 45
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.
@@ -2098,7 +2110,8 @@ not drawn.
 All slice tasks of ``make formal`` were run again on the present design,
 with the parked queue in its present form, two at a time at a load average
 of 13 to 24 on eight cores. Their wall times were 52 s (``slice-safety``),
-46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``), 39 s
+46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``, before
+its privilege and SUM were freed), 39 s
 (``slice-link``), 131 s (``slice-park``), 64 s (``slice-merge_inv``), 74 s
 (``slice-bound_inv``), 73 s (``slice-link_inv``), 114 s
 (``slice-bound_stall``), 71 s (``slice-bound_walk2``), 68 s
@@ -2170,6 +2183,9 @@ can fail:
      - ``store_fill_dirty`` fails (induction)
    * - the harness drops the assumption on store walk results
      - ``helper_store_result`` fails (induction)
+   * - a store merges into any store miss entry of its page, whatever the
+       privilege and SUM of the two stores
+     - ``slice-dirty`` fails in the induction at ``helper_store_match``
    * - lookups of core 1 wait while miss entry 0 is valid, with the link
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design

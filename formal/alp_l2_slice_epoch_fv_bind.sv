@@ -45,6 +45,7 @@ module alp_l2_slice_epoch_helpers
   localparam logic [2:0] HoldCheck = 3'd1;
   localparam logic [2:0] HoldRead = 3'd2;
   localparam logic [2:0] HoldFlight = 3'd3;
+  localparam logic [2:0] HoldSend = 3'd5;
 
   logic calm;
   assign calm = !inv_valid_i;
@@ -126,6 +127,18 @@ module alp_l2_slice_epoch_helpers
         !rst_ni || !calm || !watch_fresh_i || !at_entry_i[entry] || !held ||
         (!late_q && (!stale_i || hold_state_i inside {HoldRead, HoldFlight})));
   end
+
+  // Reachability of a walk fill sent to a fresh watched miss after an operation
+  logic [MissEntries-1:0] sending;
+
+  for (genvar entry = 0; entry < MissEntries; entry++) begin : gen_sending
+    assign sending[entry] = at_entry_i[entry] && hold_busy_i &&
+        hold_index_i == slice_miss_id_t'(entry) && hold_state_i == HoldSend;
+  end
+
+  cover_fresh_walk_fill :
+  cover property (@(posedge clk_i)
+      rst_ni && calm && watch_fresh_i && sending != '0 && epoch_i != '0);
 
   // Fills queued for a fresh watched miss carry the counter
   logic [QueueDepth-2:0] tail_ok;

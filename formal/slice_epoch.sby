@@ -1,20 +1,23 @@
 [tasks]
-fill
+fill fill_reach: epoch
 rights_reach
 
 [options]
 fill: mode prove
 fill: depth 4
 rights_reach: mode cover
+fill_reach: mode cover
+fill_reach: depth 24
 rights_reach: depth 20
 timeout 1500
 
 [engines]
 fill: smtbmc bitwuzla
 rights_reach: smtbmc yices
+fill_reach: smtbmc yices
 
 [script]
-fill: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv alp_l2_slice_epoch_props.sv alp_l2_slice_epoch_fv_bind.sv --top alp_l2_slice_fv -G FillBound=36 -G InvOn=1
+epoch: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv alp_l2_slice_epoch_props.sv alp_l2_slice_epoch_fv_bind.sv --top alp_l2_slice_fv -G FillBound=36 -G InvOn=1
 rights_reach: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36 -G DirtyFree=1 -G RightsFree=1
 prep -top alp_l2_slice_fv
 flatten
@@ -32,7 +35,9 @@ fill: chformal -remove alp_l2_slice_fv/park_reserved
 fill: chformal -remove alp_l2_slice_fv/*order_*
 fill: chformal -remove -cover
 # Stores of other rights meeting on one walk, under the rules of slice-dirty
+fill_reach: chformal -remove -assert
 rights_reach: chformal -remove -assert
+fill_reach: chformal -remove -cover alp_l2_slice_fv/cover_*
 rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
 rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
 rights_reach: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
