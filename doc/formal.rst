@@ -1198,10 +1198,11 @@ the channel is idle. It stamps a walk result with the applied epoch at its
 check and refreshes the stamp at every acknowledgment of an operation that
 does not cover the result. A result that is checked in the cycle of an
 acknowledgment keeps the epoch from before that operation until the next
-acknowledgment. Such a result is installed and closed to new misses within
-two cycles after the operation leaves, before a miss popped after a whole
-idle cycle can reach S4, so only misses popped earlier wait on it, and the
-front end lets their fills carry any epoch.
+acknowledgment. Such a result is installed and closed to new misses in the
+fourth cycle after the acknowledgment, and a miss popped after a whole idle
+cycle reaches S3, where misses are compared with the entries, no earlier
+than that. Only misses popped earlier wait on such a result, and the front
+end lets their fills carry any epoch.
 
 The slice harness holds an operation on the channel for at least one cycle
 after the slice's acknowledgment. ``shootdown-channel`` also allows the
@@ -1251,9 +1252,9 @@ file ``formal/alp_l2_slice_epoch_fv_bind.sv`` adds these:
    * - ``helper_epoch_queue``
      - the fills queued for such a watched miss carry the counter
 
-It is a k-induction of depth 4 (smtbmc with Bitwuzla) and took 98 s of CPU
-time and 92 s of wall time beside one other proof at a load average of
-about 20.
+It is a k-induction of depth 4 (smtbmc with Bitwuzla) and took 116 s of CPU
+time and 230 s of wall time beside one other proof at a load average near
+40.
 
 The cover task ``slice_epoch-fill_reach`` (Yices, 24 steps, 42 s, not part
 of ``make formal``) reaches a walk fill about to be sent to the watched
@@ -2065,8 +2066,8 @@ not drawn.
      - A fill that names a watched store miss faults, carries a store
        fault, refuses the store, or has D set in every stage that its
        regime uses, checked with the privilege and SUM of that miss.
-     - k-induction (Bitwuzla), unbounded, 87 s beside one other proof
-       (load near 23) and 276 s at a load near 45
+     - k-induction (Bitwuzla), unbounded, 225 s (110 s of CPU time) beside
+       one other proof at a load average near 40
    * - ``slice-link``
      - A miss that waits in a request-link buffer is popped within 16
        cycles, counted while no miss is parked or being retried.

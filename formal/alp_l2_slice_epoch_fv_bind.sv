@@ -3,7 +3,7 @@ module alp_l2_slice_epoch_helpers
   import alp_pkg::*;
 #(
     parameter int unsigned MissEntries = 2,
-    parameter int unsigned QueueDepth = 3
+    parameter int unsigned QueueDepth  = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,26 +20,26 @@ module alp_l2_slice_epoch_helpers
     input epoch_t result_epoch_i,
 
     // Walk fill
-    input logic           hold_busy_i,
-    input logic     [2:0] hold_state_i,
-    input slice_miss_id_t hold_index_i,
-    input epoch_t         held_epoch_i,
-    input epoch_t         send_epoch_i,
-    input logic           stale_i,
-    input logic           ahead_i,
-    input logic           install_in_s2_i,
-    input logic           install_in_s3_i,
+    input logic                 hold_busy_i,
+    input logic           [2:0] hold_state_i,
+    input slice_miss_id_t       hold_index_i,
+    input epoch_t               held_epoch_i,
+    input epoch_t               send_epoch_i,
+    input logic                 stale_i,
+    input logic                 ahead_i,
+    input logic                 install_in_s2_i,
+    input logic                 install_in_s3_i,
 
     // Watched miss and the fills queued for its core
-    input logic                         watch_fresh_i,
-    input logic                         at_s2_i,
-    input logic                         at_s3_i,
-    input logic                         at_s4_i,
-    input logic       [MissEntries-1:0] at_entry_i,
-    input logic                         watch_core_i,
-    input logic                         at_head_i,
-    input logic       [ QueueDepth-2:0] at_tail_i,
-    input epoch_t                       head_epoch_i
+    input logic                     watch_fresh_i,
+    input logic                     at_s2_i,
+    input logic                     at_s3_i,
+    input logic                     at_s4_i,
+    input logic   [MissEntries-1:0] at_entry_i,
+    input logic                     watch_core_i,
+    input logic                     at_head_i,
+    input logic   [ QueueDepth-2:0] at_tail_i,
+    input epoch_t                   head_epoch_i
 );
 
   localparam logic [2:0] HoldCheck = 3'd1;
@@ -83,9 +83,9 @@ module alp_l2_slice_epoch_helpers
 
   // A result under check is ahead of the counter only with the operation in progress
   helper_epoch_check :
-  assert property (@(posedge clk_i)
-      !rst_ni || hold_state_i != HoldCheck || !alp_epoch_after(held_epoch_i, epoch_i) ||
-      (inv_valid_i && held_epoch_i == inv_epoch_i));
+  assert property (@(posedge clk_i) !rst_ni || hold_state_i != HoldCheck || !alp_epoch_after(
+      held_epoch_i, epoch_i
+  ) || (inv_valid_i && held_epoch_i == inv_epoch_i));
 
   // A checked result carries the counter, or the operation once acknowledged
   logic checked;

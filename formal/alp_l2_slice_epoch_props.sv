@@ -63,9 +63,9 @@ module alp_l2_slice_epoch_props
 
 `ifdef FORMAL
   // Follow the watched miss only
-  logic       watch_fresh;
-  logic       watch_filled;
-  l1_fill_t   watch_fill;
+  logic     watch_fresh;
+  logic     watch_filled;
+  l1_fill_t watch_fill;
 
   always_comb begin
     watch_fresh  = 1'b0;

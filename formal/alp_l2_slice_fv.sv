@@ -970,6 +970,7 @@ module alp_l2_slice_fv
             (entry_ctx[entry].priv != u_props.watch_ctx_q[0].priv ||
              entry_ctx[entry].sum != u_props.watch_ctx_q[0].sum));
       end
+
       helper_store_match :
       assert property (@(posedge clk_i)
           !rst_ni || !dut.s4_valid_q || !dut.s4_match_q[entry] ||
