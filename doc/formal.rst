@@ -1215,7 +1215,10 @@ cycles after the last acknowledgment (read from the RTL).
 
 The proof runs the harness of ``slice-bound_inv`` with the same
 environment, so the fill links are always ready and the walk side answers
-within four cycles. It adds one assumption, that a walk result at the
+within four cycles. ``slice_epoch-fill_stall`` proves the same with fill
+links that hold an offered fill for up to 6 cycles, as in
+``slice-bound_stall``, so that a fill may wait in its queue. Both add one
+assumption, that a walk result at the
 slice's port trails the epoch counter by at most 126 epochs or carries the
 operation in progress, because the 8-bit epochs compare modulo 256. The way
 array proofs of the slice make the same assumption, and no proof discharges
@@ -1252,9 +1255,10 @@ file ``formal/alp_l2_slice_epoch_fv_bind.sv`` adds these:
    * - ``helper_epoch_queue``
      - the fills queued for such a watched miss carry the counter
 
-It is a k-induction of depth 4 (smtbmc with Bitwuzla) and took 116 s of CPU
-time and 230 s of wall time beside one other proof at a load average near
-40.
+Both are k-inductions of depth 4 (smtbmc with Bitwuzla). ``slice_epoch-fill``
+took 116 s of CPU time and 230 s of wall time, and
+``slice_epoch-fill_stall`` 106 s and 154 s, each beside one other proof at
+a load average near 40.
 
 The cover task ``slice_epoch-fill_reach`` (Yices, 24 steps, 42 s, not part
 of ``make formal``) reaches a walk fill about to be sent to the watched
@@ -1263,7 +1267,8 @@ counter, at step 12.
 
 The proof was seen to fail on a scratch copy of the RTL whose walk fill
 keeps the walk's own epoch at its check instead of stamping the applied
-epoch. The induction fails at ``helper_epoch_held``, and a BMC run of the
+epoch. The induction of both tasks fails at ``helper_epoch_held``, and a
+BMC run of the
 same harness without the helper invariants and time bounds finds
 ``fill_epoch`` failing 13 cycles after reset: a walk is requested while an
 operation is on the channel, its result is checked after the operation has
@@ -2186,7 +2191,9 @@ can fail:
      - ``helper_store_result`` fails (induction)
    * - a store merges into any store miss entry of its page, whatever the
        privilege and SUM of the two stores
-     - ``slice-dirty`` fails in the induction at ``helper_store_match``
+     - ``slice-dirty`` fails in the induction at ``helper_store_match``,
+       and a BMC run of its harness without the helper invariants fails
+       ``store_fill_dirty`` at step 16
    * - lookups of core 1 wait while miss entry 0 is valid, with the link
        bound cut to 6 cycles
      - ``link_pop_in_time`` fails at step 12 (BMC), while the design
@@ -2470,10 +2477,11 @@ discharges it, or says that none does.
      - ``core_front-bound_inv``, ``core_front-matched_inv``, without bound
      - as step 2, with ``P`` and ``F`` counted from that cycle as well
        (``slice-link_inv`` and ``slice-bound_inv``), and the fill epoch rule
-       of "Bound with invalidations on". ``slice_epoch-fill`` proves it on
-       the slice, without bound, for every miss popped after the channel
-       had been idle for a whole cycle, with fill links that are always
-       ready and walk results that trail the epoch counter by at most 126
+       of "Bound with invalidations on". ``slice_epoch-fill`` and
+       ``slice_epoch-fill_stall`` prove it on the slice, without bound, for
+       every miss popped after the channel had been idle for a whole cycle,
+       with fill links that are always ready or stall for up to 6 cycles,
+       and walk results that trail the epoch counter by at most 126
        epochs. That a miss entry allocated while the channel is idle is
        popped only after such a cycle, and that the fill link passes fills
        unchanged, is read from the RTL.
@@ -2565,8 +2573,8 @@ proofs keep ready. The front-end bound has not been run at these values of
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4).
 The fill epoch rule of step 2a is proved on the slice with fill links that
-are always ready, and the slice tasks with stalled links and long walks run
-with invalidations off. The front-end bound counts from the last cycle in which
+stall for up to 6 cycles, and the slice bounds with stalled links and long
+walks run with invalidations off. The front-end bound counts from the last cycle in which
 any operation was on the channel, not from the last one that overlaps the
 lookup. A non-overlapping operation can still refuse a fill whose epoch has
 fallen more than the history behind, so only this stronger restart is
@@ -2826,9 +2834,10 @@ Not covered by the response and walk proofs
   invalidations on the front-end bound is counted from the last cycle in
   which any operation was on the channel, so it bounds nothing while
   operations keep arriving. The fill epoch rule that it assumes is proved
-  on the slice (``slice_epoch-fill``) only with fill links that are always
-  ready and walk results that trail the epoch counter by at most 126
-  epochs.
+  on the slice (``slice_epoch-fill``, ``slice_epoch-fill_stall``) with a
+  walk side that answers within four cycles, fill links that stall for at
+  most 6 cycles and walk results that trail the epoch counter by at most
+  126 epochs.
   ``core_front-link`` and ``core_front-link_inv`` take ``F`` in cycles in
   which the two-place fill link has a credit, the form that a slice proof
   with stalling fill links would give, but no such slice proof is joined to

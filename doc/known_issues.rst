@@ -57,8 +57,10 @@ Features and checks not yet built
        operation streams covers, in simulation (``sys_walk_op_stream``). The
        front-end proof assumes that a fill naming a miss entry allocated since
        the last operation carries the epoch counter. ``slice_epoch-fill``
-       proves this on the slice for misses popped after the channel had been
-       idle for a whole cycle, with fill links that are always ready. That
+       and ``slice_epoch-fill_stall`` prove this on the slice for misses
+       popped after the channel had been idle for a whole cycle, with fill
+       links that stall for up to 6 cycles and a walk side that answers
+       within four cycles. That
        such a miss entry is popped only after a whole idle cycle, and that
        the fill link passes fills unchanged, is read from the RTL.
        ``walk_store-dirty_inv`` proves the store

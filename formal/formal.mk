@@ -41,7 +41,7 @@ FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link cor
 FORMAL_PROOFS += walk_store-dirty_inv
 
 # Slice fill epoch rule that the front-end bound with invalidations on assumes
-FORMAL_PROOFS += slice_epoch-fill
+FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.

@@ -1,10 +1,11 @@
 [tasks]
-fill fill_reach: epoch
+fill fill_stall: epoch rule
+fill_reach: epoch
 rights_reach
 
 [options]
-fill: mode prove
-fill: depth 4
+rule: mode prove
+rule: depth 4
 rights_reach: mode cover
 fill_reach: mode cover
 fill_reach: depth 24
@@ -12,12 +13,16 @@ rights_reach: depth 20
 timeout 1500
 
 [engines]
-fill: smtbmc bitwuzla
+rule: smtbmc bitwuzla
 rights_reach: smtbmc yices
 fill_reach: smtbmc yices
 
 [script]
-epoch: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv alp_l2_slice_epoch_props.sv alp_l2_slice_epoch_fv_bind.sv --top alp_l2_slice_fv -G FillBound=36 -G InvOn=1
+--pycode-begin--
+if "epoch" in tags:
+  stall = " -G FillStall=6" if task == "fill_stall" else ""
+  output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv alp_l2_slice_epoch_props.sv alp_l2_slice_epoch_fv_bind.sv --top alp_l2_slice_fv -G FillBound=36 -G InvOn=1" + stall)
+--pycode-end--
 rights_reach: read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36 -G DirtyFree=1 -G RightsFree=1
 prep -top alp_l2_slice_fv
 flatten
@@ -25,15 +30,15 @@ memory_map
 opt -fast
 # The fill rule needs the invariants of the bound proof with invalidations on, not the
 # checks of the other slice proofs
-fill: chformal -remove alp_l2_slice_fv/*store_fill_dirty
-fill: chformal -remove alp_l2_slice_fv/*expected
-fill: chformal -remove alp_l2_slice_fv/*merge_same*
-fill: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
-fill: chformal -remove alp_l2_slice_fv/*link_pop_in_time
-fill: chformal -remove alp_l2_slice_fv/*retry_*
-fill: chformal -remove alp_l2_slice_fv/park_reserved
-fill: chformal -remove alp_l2_slice_fv/*order_*
-fill: chformal -remove -cover
+rule: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+rule: chformal -remove alp_l2_slice_fv/*expected
+rule: chformal -remove alp_l2_slice_fv/*merge_same*
+rule: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+rule: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+rule: chformal -remove alp_l2_slice_fv/*retry_*
+rule: chformal -remove alp_l2_slice_fv/park_reserved
+rule: chformal -remove alp_l2_slice_fv/*order_*
+rule: chformal -remove -cover
 # Stores of other rights meeting on one walk, under the rules of slice-dirty
 fill_reach: chformal -remove -assert
 rights_reach: chformal -remove -assert
