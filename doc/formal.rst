@@ -2031,6 +2031,11 @@ that ``walk_store-dirty`` proves on the walk scheduler. The cover task
 ``slice_epoch-rights_reach`` (Yices, 20 steps, 57 s, not part of ``make
 formal``) runs the harness of ``slice-dirty`` and reaches a watched store
 that waits on the walk of a store with another privilege or SUM at step 8.
+In simulation ``alp_l2_slice_store_dirty`` checks every store miss with its
+own privilege and SUM, and ``formal_sva_slice_store_priv`` runs it in the
+slice test in which stores of different privilege and SUM meet on one page.
+With a scratch copy of the RTL that merges a store into any store walk of
+its page, it fails there, and so do the test's own checks.
 
 The tasks whose names end in ``_inv`` turn invalidations on. The harness
 then drives the channel by the rules that ``shootdown-channel`` proves: one
