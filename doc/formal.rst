@@ -1255,10 +1255,9 @@ file ``formal/alp_l2_slice_epoch_fv_bind.sv`` adds these:
    * - ``helper_epoch_queue``
      - the fills queued for such a watched miss carry the counter
 
-Both are k-inductions of depth 4 (smtbmc with Bitwuzla). ``slice_epoch-fill``
-took 116 s of CPU time and 230 s of wall time, and
-``slice_epoch-fill_stall`` 106 s and 154 s, each beside one other proof at
-a load average near 40.
+Both are k-inductions of depth 4 (smtbmc with Bitwuzla). Run together at a
+load average near 30, ``slice_epoch-fill`` took 110 s of CPU time and 258 s
+of wall time, and ``slice_epoch-fill_stall`` 108 s and 257 s.
 
 The cover task ``slice_epoch-fill_reach`` (Yices, 24 steps, 42 s, not part
 of ``make formal``) reaches a walk fill about to be sent to the watched
