@@ -45,6 +45,9 @@ FORMAL_PROOFS += tag_engine-time tag_engine-time_mem15 tag_engine-time_inv tag_e
 FORMAL_PROOFS += tag_engine-time_hold12
 FORMAL_PROOFS += tag_engine-passthrough
 
+# Slice fill epoch rule that the front-end bound with invalidations on assumes
+FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
