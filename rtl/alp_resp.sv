@@ -522,13 +522,14 @@ module alp_resp
     end
   end
 
-  // Flag a waiter still without its fill at the mark. A miss parked behind busy miss entries
-  // ages here before any entry of its own does, so the entry ages alone would miss it.
+  // Flag a waiter at the mark until it is answered. A miss parked behind busy miss entries
+  // ages here before any entry of its own does, so the entry ages alone would miss it. A
+  // waiter stays flagged while it holds its fill copy, because an operation let go as soon
+  // as the fill is taken marks the copies of the later replays stale and sends them back to
+  // park.
   always_comb begin
     for (int unsigned index = 0; index < Waits; index++) begin
-      starving[index] = age_q[index] == AgeLimit &&
-          (state_q[index] == WAIT_PARK || state_q[index] == WAIT_CAND ||
-           state_q[index] == WAIT_MISS || state_q[index] == WAIT_FILL);
+      starving[index] = age_q[index] == AgeLimit && state_q[index] != WAIT_FREE;
     end
   end
 

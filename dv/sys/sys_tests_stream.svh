@@ -1,8 +1,10 @@
 // Merges, walks and parked misses under streams
 
-// Longest operation of a stream that holds tag-policy commands
+// Lookup bounds under streams of single-page fences and of fences with tag-policy commands
 localparam int CommandOpCycles = 400;
-localparam int OpStreamBound = 2 * (StarveWaitCycles + CommandOpCycles) + StarveHoldCycles +
+localparam int FenceStreamBound = StarveWaitCycles + 2 * StarveHoldCycles + ShootdownTarget +
+    StarveFillMargin;
+localparam int OpStreamBound = StarveWaitCycles + 2 * StarveHoldCycles + CommandOpCycles +
     StarveFillMargin;
 
 // Walks and updates of a refused store and an allowed store that meet
@@ -646,6 +648,9 @@ task automatic test_park_stream();
   int target_gap;
   int fence_core = NumCores - 1;
   bit with_fences = $test$plusargs("park_fences");
+  bit every_core = $test$plusargs("fence_all");
+  string fence_text = "";
+  int bound;
   bit streaming = 1;
   int worst = 0;
   int fence_count = 0;
@@ -656,6 +661,7 @@ task automatic test_park_stream();
   if (!$value$plusargs("pages_per_core=%d", per_core)) per_core = 400;
   if (!$value$plusargs("targets=%d", target_count)) target_count = 12;
   if (!$value$plusargs("target_gap=%d", target_gap)) target_gap = 1500;
+  if (!$value$plusargs("bound=%d", bound)) bound = FenceStreamBound;
   start_test();
   space = new_single(AtpSv39, asid_t'(16'h0F40));
   park_pages(space, per_core + target_count, pages);
@@ -668,9 +674,10 @@ task automatic test_park_stream();
   busy_peak = 0;
   foreach (slice_misses[slice]) misses_before[slice] = slice_misses[slice];
 
+  if (with_fences) fence_text = every_core ? ", single-page fences from every core" :
+      ", single-page fences from the last core";
   phase($sformatf("%0d cores send misses to slice 0 against 250 to 400-cycle memory, %0d targets%s, bound %0d cycles",
-                  NumCores, target_count, with_fences ? ", single-page fences from the last core" : "",
-                  StarvedWalkBound));
+                  NumCores, target_count, fence_text, bound));
   fork
     // Fresh pages on every port of every core, two queued on each
     begin
@@ -701,9 +708,9 @@ task automatic test_park_stream();
         longint queued_at = cycle;
         void'(port_queue[core][port].pop_back());
         port_queue[core][port].push_front(target);
-        wait_accepted(target, StarvedWalkBound);
+        wait_accepted(target, bound);
         misses_at = slice_misses[0];
-        while (!target.answered && cycle - target.accept_cycle < longint'(StarvedWalkBound)) begin
+        while (!target.answered && cycle - target.accept_cycle < longint'(bound)) begin
           @(posedge clk);
         end
         targets.push_back(target);
@@ -717,14 +724,16 @@ task automatic test_park_stream();
       streaming = 0;
     end
 
-    // Back-to-back single-page fences of pages already answered
+    // Back-to-back single-page fences of pages already answered, from the last core or all
     begin
       while (with_fences && streaming) begin
-        if (fence_queue[fence_core].size() == 0) begin
-          void'(send_fence(fence_core, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1,
-                                                  pages[fence_core][0] - vaddr_t'(64'h1000), 1'b1,
-                                                  space.ctx.satp_asid)));
-          fence_count++;
+        for (int core = every_core ? 0 : fence_core; core < NumCores; core++) begin
+          if (fence_queue[core].size() == 0) begin
+            void'(send_fence(core, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1,
+                                              pages[core][0] - vaddr_t'(64'h1000), 1'b1,
+                                              space.ctx.satp_asid)));
+            fence_count++;
+          end
         end
         @(posedge clk);
       end
@@ -733,22 +742,22 @@ task automatic test_park_stream();
     // Lookups answered within the bound
     begin
       while (streaming) begin
-        if (cycle % 256 == 0) void'(scoreboard.overdue(cycle, StarvedWalkBound));
+        if (cycle % 256 == 0) void'(scoreboard.overdue(cycle, bound));
         @(posedge clk);
       end
     end
   join
-  drain(StarvedWalkBound);
+  drain(bound);
   drain_fences();
 
   // Every target within the bound, the slice full of walks, no miss in another slice
   foreach (targets[i]) begin
     int latency = int'(targets[i].answer_cycle - targets[i].accept_cycle);
     if (targets[i].answered && latency > worst) worst = latency;
-    check(targets[i].answered && latency <= StarvedWalkBound,
+    check(targets[i].answered && latency <= bound,
           $sformatf("target %0d of core %0d (va %h) answered %0d after %0d cycles, bound %0d", i,
                     targets[i].core, targets[i].req.vaddr, targets[i].answered, latency,
-                    StarvedWalkBound));
+                    bound));
   end
   for (int slice = 1; slice < NumSlices; slice++) other_misses += slice_misses[slice] - misses_before[slice];
   check(targets.size() == target_count, $sformatf("%0d of %0d targets sent", targets.size(),
@@ -757,10 +766,102 @@ task automatic test_park_stream();
         $sformatf("at most %0d walk contexts busy, the slice's miss entries never held %0d walks",
                   busy_peak, held_walks));
   check(other_misses == 0, $sformatf("%0d misses in slices other than slice 0", other_misses));
-  check(scoreboard.max_latency <= StarvedWalkBound,
+  check(scoreboard.max_latency <= bound,
         $sformatf("a lookup was answered after %0d cycles, bound %0d", scoreboard.max_latency,
-                  StarvedWalkBound));
+                  bound));
   phase($sformatf("%0d stream lookups, %0d targets, longest target %0d cycles, longest lookup %0d cycles, %0d walk contexts busy at most, %0d fences, %0d slice misses",
                   sent, targets.size(), worst, scoreboard.max_latency, busy_peak, fence_count,
                   slice_misses[0] - misses_before[0]));
+endtask
+
+// One core keeps reading a page on one port while every core fences that page back to back
+// The waiters of one fill replay one per cycle, so an operation that starts as soon as the
+// fill is taken finds the later replays still holding their copies.
+task automatic test_fence_spin();
+  sys_space space;
+  sys_page page;
+  sys_page warm;
+  sys_lookup spins[$];
+  int spin_core = 0;
+  int spin_port = 0;
+  int stream_cycles;
+  int latency;
+  int fence_count = 0;
+  int worst = 0;
+  int answered = 0;
+  longint stream_start;
+  bit streaming = 1;
+  if (!$value$plusargs("stream_cycles=%d", stream_cycles)) stream_cycles = 60000;
+  if (!$value$plusargs("latency=%d", latency)) latency = ClosureLatency;
+  start_test();
+  axi_knobs.set_fixed_latency(latency);
+  space = new_single(AtpSv39, asid_t'(16'h0F50));
+  warm = space.map(vaddr_t'(64'h6000_0000), SIZE_4K, alp_pte_flags("VRWXAD"), host_page(SIZE_4K));
+  page = space.map(vaddr_t'(64'h6000_1000), SIZE_4K, alp_pte_flags("VRWXAD"), host_page(SIZE_4K));
+  void'(probe(spin_core, warm, ACC_LOAD, 0, "warm the tables", spin_port));
+  drain();
+  scoreboard.forget_history();
+
+  phase($sformatf("core %0d reads page %h on port %0d for %0d cycles while %0d cores fence it, %0d-cycle memory, bound %0d",
+                  spin_core, page.va, spin_port, stream_cycles, NumCores, latency, FenceStreamBound));
+  stream_start = cycle;
+  fork
+    // Keep the spinning port's queue full
+    begin
+      while (streaming) begin
+        while (port_queue[spin_core][spin_port].size() < 2) begin
+          spins.push_back(push(spin_core, spin_port, page.va +
+                               vaddr_t'(8 * (spins.size() % 64)), ACC_LOAD, space.ctx, 1'b1, "spin"));
+        end
+        @(posedge clk);
+      end
+    end
+
+    // Fence the page from every core as fast as the ports take fences
+    begin
+      while (cycle - stream_start < longint'(stream_cycles)) begin
+        for (int core = 0; core < NumCores; core++) begin
+          if (fence_queue[core].size() == 0) begin
+            void'(send_fence(core, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1, page.va, 1'b1,
+                                              space.ctx.satp_asid)));
+            fence_count++;
+          end
+        end
+        @(posedge clk);
+      end
+      streaming = 0;
+    end
+
+    // Report progress and flag lookups past the bound
+    begin
+      while (streaming) begin
+        if (cycle % 256 == 0) void'(scoreboard.overdue(cycle, FenceStreamBound));
+        if ((cycle - stream_start) % 10000 == 0) begin
+          phase($sformatf("%0d spin lookups sent, %0d fences, %0d acknowledged", spins.size(),
+                          fence_count, fences_acked));
+        end
+        @(posedge clk);
+      end
+    end
+  join
+  for (int port = 0; port < PortsPerCore; port++) port_queue[spin_core][port].delete();
+  drain(FenceStreamBound);
+  drain_fences(FenceStreamBound);
+
+  // Every spin lookup answered within the bound
+  foreach (spins[i]) begin
+    int latency = int'(spins[i].answer_cycle - spins[i].accept_cycle);
+    if (spins[i].accept_cycle == 0) continue;
+    if (spins[i].answered) answered++;
+    if (spins[i].answered && latency > worst) worst = latency;
+    check(spins[i].answered && latency <= FenceStreamBound,
+          $sformatf("spin lookup %0d (va %h) answered %0d after %0d cycles, bound %0d", i,
+                    spins[i].req.vaddr, spins[i].answered, latency, FenceStreamBound));
+  end
+  check(scoreboard.max_latency <= FenceStreamBound,
+        $sformatf("a lookup was answered after %0d cycles, bound %0d", scoreboard.max_latency,
+                  FenceStreamBound));
+  check(answered > 0, "no spin lookup was answered");
+  phase($sformatf("%0d spin lookups answered, longest %0d cycles; %0d fences, %0d acknowledged",
+                  answered, worst, fence_count, fences_acked));
 endtask

@@ -819,6 +819,7 @@ module tb_sys;
       "store_priv_stream": fork test_store_priv_stream(); join_none
       "walk_op_stream": fork test_walk_op_stream(); join_none
       "park_stream": fork test_park_stream(); join_none
+      "fence_spin": fork test_fence_spin(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
