@@ -481,15 +481,32 @@ the change. The block may remove more than an operation covers.
 
 Fences and tag-policy commands do not starve lookups. While operations
 arrive back to back, from any mix of fence ports and the APB command queue,
-a lookup that misses is answered within 2 x (8,192 + T\ :sub:`op`) + 4,096
-+ 64 cycles of its acceptance, where T\ :sub:`op` is the longest operation
-in the stream. T\ :sub:`op` is 48 cycles for single-page fences, giving
-20,640 cycles, and 400 cycles once the stream contains tag-policy commands
-of any range, giving 21,344 cycles. The bound holds when a walk and its fill
-take less than 4,096 cycles without an operation between them, as an
-uncached Sv48 over Sv48x4 walk does with an 80-cycle memory latency. Each
-fence and each command meanwhile waits at most 4,096 cycles beyond the
+a lookup that misses is answered within 8,192 + 2 x 4,096 + T\ :sub:`op` +
+64 cycles of its acceptance, where T\ :sub:`op` is the longest operation in
+the stream. T\ :sub:`op` is 48 cycles for single-page fences, giving 16,496
+cycles, and 400 cycles once the stream contains tag-policy commands of any
+range, giving 16,848 cycles. The bound covers a lookup that waits on a miss
+entry in flight and one that first waits for a free miss entry of its TLB.
+Each fence and each command meanwhile waits at most 4,096 cycles beyond the
 operations ahead of it.
+
+The lookup bound rests on two conditions:
+
+- A walk and its fill take less than 4,096 cycles without an operation
+  between them, counting a walk that an operation restarts from the return
+  of its outstanding access. An uncached Sv48 over Sv48x4 walk meets this
+  with an 80-cycle memory latency.
+- Once the lookup has waited 8,192 cycles, whatever it still waits for
+  completes within 4,096 cycles without an operation, counted from any
+  later cycle. This includes a miss entry of its TLB, a miss entry or a
+  place in the parked queue of its slice, a walk context, its walk, the tag
+  join and the fill, behind every miss queued ahead of it.
+
+Where more misses are queued ahead of a lookup than the walk contexts clear
+in 4,096 cycles, the block gives no bound for that lookup, with or without
+operations. This can happen when every core misses into one slice that has
+more miss entries than there are walk contexts and memory answers in
+hundreds of cycles.
 
 Memory port
 -----------

@@ -135,6 +135,11 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
+   * - ``sys_park_stream_fence_all_c8s1w4d48``
+     - More misses queue ahead of a waiting lookup than four walk contexts
+       clear in one hold, which is outside the conditions of the lookup
+       bound (see the weakness below). A lookup was answered after 22,304
+       cycles against 16,496.
 
 Targets
 -------
@@ -320,24 +325,37 @@ Weaknesses
        testbenches pulse their first reset.
    * - Fences wait behind a starving miss
      - An L1 miss entry, or a waiting lookup, that has waited 8,192 cycles
-       holds the next shootdown operation until its fill arrives, so a fence
-       can wait up to 4,096 cycles beyond the operations ahead of it. The
-       interface specification gives both figures. Under the walk benchmark
-       a waiting lookup can pass the mark without fences (12,414 cycles
-       seen). ``sys_s5_gvma_stream`` and ``sys_park_stream_fences`` assert
-       the 20,640-cycle lookup bound under a stream of single-page fences,
-       ``sys_walk_op_stream`` the 21,344-cycle bound under fences and
-       tag-policy commands, and ``l1_starving`` checks the flag for a miss
+       holds the next shootdown operation until its fill arrives or, for a
+       lookup, until it is answered, so a fence can wait up to 4,096 cycles
+       beyond the operations ahead of it. The interface specification gives
+       both figures. Under the walk benchmark a waiting lookup can pass the
+       mark without fences (12,414 cycles seen). ``sys_park_stream_fences``,
+       ``sys_park_stream_fence_all`` and ``sys_fence_spin`` assert the
+       16,496-cycle lookup bound under a stream of single-page fences, and
+       ``sys_walk_op_stream`` the 16,848-cycle bound under fences and
+       tag-policy commands. ``sys_s5_gvma_stream`` still asserts the earlier
+       and looser 20,640 cycles. ``l1_starving`` checks the flag for a miss
        entry and for a lookup parked behind busy miss entries. The mark is
-       above the longest miss wait seen under the walk benchmark, not
-       derived from a worst case.
+       above the longest miss wait seen under the walk benchmark, not derived
+       from a worst case.
    * - Fence-stream bound for lookups that wait for a miss entry
-     - After the mark, a lookup that is queued in the L1 waiting buffer and
-       in the slice's parked queue may span several holds, with one
-       operation between each. The interface figure is not derived for that
-       wait. ``sys_park_stream_fences`` meets it with at most 14,707 cycles
-       over three seeds, where it saw 44,538 before waiting lookups counted
-       towards the mark.
+     - The lookup bound of the interface specification is derived from each
+       waiting lookup's own count, and holds only while whatever a lookup
+       still waits for after the mark completes within one 4,096-cycle hold.
+       Beyond that no bound is derived, with or without operations, so a
+       lookup behind a longer queue has no bound. It can be sent back to the
+       waiting buffer by the operation at the end of every hold, and the
+       slice takes walk requests from its pending miss entries lowest entry
+       first, which lets later misses pass a pending entry for as long as the
+       walk scheduler refuses requests (found by reading the RTL, not seen in
+       a test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing
+       into one slice, four walk contexts, 250 to 400-cycle memory, fences
+       from every core) fails with a lookup answered after 22,304 cycles.
+       The same workload without fences (``park_stream`` at that size, seed
+       3, eight targets) gave 20,154 cycles, so the queue sets this wait. Before waiting lookups stayed starving through their replay,
+       the operation let go when a starving lookup's fill was taken made the
+       copies of its later replays stale, and ``sys_fence_spin`` saw 31,231
+       cycles.
    * - Hold buffers on unit ports
      - The layout budgets launch inputs from the unit's earliest flop less
        25 ps and capture outputs at its latest flop plus 25 ps. Ports that

@@ -198,9 +198,12 @@ parked in the waiting buffer, where no miss entry counts for it. Each waiting
 entry of the response unit therefore counts its own cycles from the miss in
 stage 2, up to the same mark, and the count clears only when the entry is
 freed. The front end's ``starving`` output is also raised while a waiting
-entry at the mark is parked, a candidate, on a miss or taking its fill, so a
-lookup that fences keep waiting for a miss entry is covered as well. A
-refused fill keeps the waiting entry and its count. Unlike a miss entry, a
+entry at the mark is not yet answered, so a lookup that fences keep waiting
+for a miss entry is covered as well. A refused fill keeps the waiting entry
+and its count. The flag stays up while the entry holds its fill copy and
+replays, to avoid a hazard: the waiters of one fill replay one per cycle on
+their port, and an operation let go as soon as the fill is taken would mark
+the copies of the later replays stale and send them back to park. Unlike a miss entry, a
 waiting entry can pass the mark without fences: under the walk benchmark a
 lookup waited up to 12,414 cycles. An operation that arrives then is held
 for at most ``StarveHoldCycles``, which the fence figures of the interface
@@ -840,8 +843,9 @@ busy context has restarted four times. A walk that completes can still lose
 its fill, because the next operation then overlaps it on its way to the
 slice or the L1 and the receipt check drops it. The controller's starving
 input is therefore the OR of ``walk_starving`` and the ``starving`` output of
-every core front end, and it stays high until the L1 miss entry or waiting
-lookup that waited too long has its fill. While it is high, the controller holds the next
+every core front end, and it stays high until the L1 miss entry that waited
+too long has its fill and the waiting lookup that did is answered. While it
+is high, the controller holds the next
 operation until the flag drops or 4,096 cycles (``StarveHoldCycles``) have
 passed, so that stalled memory cannot block invalidations. During the hold
 the walk, the tag join, the slice install and the L1 fill complete without a
@@ -857,10 +861,36 @@ A fill that the L1 refuses sends its waiters back to park, and their miss
 comes back in a new entry. The TLB keeps the oldest age of the refused
 entries and gives it to the next parked miss that allocates, and the front
 end stays starving in between if that age is at the mark. A miss whose
-fills keep being refused therefore still reaches the mark. Another parked
-miss can take the age first, which costs at most one more wait. This gives
-the bound in the interface specification (Fences) for a lookup under a
-stream of fences.
+fills keep being refused therefore still reaches the mark.
+
+The lookup bound of the interface specification (Fences) follows from the
+waiting entry's own count, which starts at the miss and runs until the
+answer, whatever happens to the miss entries it waits for or on. Every
+lookup that misses therefore reaches the mark 8,192 cycles after its
+acceptance, and from then on the controller's starving input stays high
+until the lookup is answered. Three cases follow:
+
+- An operation that is running at the mark finishes within
+  T\ :sub:`op`. Its start cleared the hold count, so the next operation is
+  held for the full 4,096 cycles.
+- An operation that is waiting at the mark may have spent part of its hold
+  on an earlier starving lookup and can start at any time within 4,096
+  cycles. It can restart the lookup's walk, drop its fill on the way or make
+  its fill copy stale. Each of these sends the lookup back at most to the
+  waiting buffer. The next operation is again held for the full 4,096
+  cycles.
+- Without an operation waiting, the count does not advance, and the first
+  4,096 cycles after the mark are free of operations.
+
+By the second condition of the bound, the lookup is answered within the
+first full hold, so within 8,192 + 4,096 + T\ :sub:`op` + 4,096 cycles of
+its acceptance. The 64 cycles added to this cover the registered flags, the
+broadcast and the replay. When the queue ahead of a lookup takes longer than
+a hold to clear, an operation at the end of each hold can send the lookup
+back again, and no bound follows. The slice adds to this, because it loads
+its walk request from the pending miss entry of lowest index, so a pending
+entry can be passed by later misses in lower entries for as long as the
+walk scheduler refuses requests.
 
 Epochs
 ~~~~~~
