@@ -201,13 +201,13 @@ freed. The front end's ``starving`` output is also raised while a waiting
 entry at the mark is not yet answered, so a lookup that fences keep waiting
 for a miss entry is covered as well. A refused fill keeps the waiting entry
 and its count. The flag stays up while the entry holds its fill copy and
-replays, to avoid a hazard: the waiters of one fill replay one per cycle on
-their port, and an operation let go as soon as the fill is taken would mark
-the copies of the later replays stale and send them back to park. Unlike a miss entry, a
-waiting entry can pass the mark without fences: under the walk benchmark a
-lookup waited up to 12,414 cycles. An operation that arrives then is held
-for at most ``StarveHoldCycles``, which the fence figures of the interface
-specification already allow.
+replays. The waiters of one fill replay one per cycle on their port, and an
+operation let go as soon as the fill was taken would mark the copies of the
+later replays stale and send them back to park. Unlike a miss entry, a waiting
+entry can pass the mark without fences: under the walk benchmark a lookup
+waited up to 12,414 cycles. An operation that arrives then is held for at most
+``StarveHoldCycles``, which the fence figures of the interface specification
+already allow.
 
 The waiting buffer holds the requests that are not answered in stage 2. A
 waiting request, a miss entry and a request-link register keep the
@@ -840,18 +840,17 @@ broadcast.
 A stream of operations can mark a walk stale before its first read returns
 every time. The walk scheduler therefore raises ``walk_starving`` while any
 busy context has restarted four times. A walk that completes can still lose
-its fill, because the next operation then overlaps it on its way to the
-slice or the L1 and the receipt check drops it. The controller's starving
-input is therefore the OR of ``walk_starving`` and the ``starving`` output of
-every core front end, and it stays high until the L1 miss entry that waited
-too long has its fill and the waiting lookup that did is answered. While it
-is high, the controller holds the next
-operation until the flag drops or 4,096 cycles (``StarveHoldCycles``) have
-passed, so that stalled memory cannot block invalidations. During the hold
-the walk, the tag join, the slice install and the L1 fill complete without a
-drop. An uncached Sv48x4 walk at 80-cycle memory latency fits in that limit
-with margin. The count restarts with each operation, and a later operation
-is held again.
+its fill, because the next operation then overlaps it on its way to the slice
+or the L1 and the receipt check drops it. The controller's starving input is
+therefore the OR of ``walk_starving`` and the ``starving`` output of every
+core front end, and it stays high until the L1 miss entry that waited too long
+has its fill and the waiting lookup that did is answered. While it is high,
+the controller holds the next operation until the flag drops or 4,096 cycles
+(``StarveHoldCycles``) have passed, so that stalled memory cannot block
+invalidations. During the hold the walk, the tag join, the slice install and
+the L1 fill complete without a drop. An uncached Sv48x4 walk at 80-cycle
+memory latency fits in that limit with margin. The count restarts with each
+operation, and a later operation is held again.
 
 Operations that mark no walk never raise ``walk_starving``. They only delay
 the steps of the walks in flight, and the overdue rule of the step grant
