@@ -344,18 +344,20 @@ Weaknesses
        still waits for after the mark completes within one 4,096-cycle hold.
        Beyond that no bound is derived, with or without operations, so a
        lookup behind a longer queue has no bound. It can be sent back to the
-       waiting buffer by the operation at the end of every hold, and the
-       slice takes walk requests from its pending miss entries lowest entry
-       first, which lets later misses pass a pending entry for as long as the
-       walk scheduler refuses requests (found by reading the RTL, not seen in
-       a test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing
-       into one slice, four walk contexts, 250 to 400-cycle memory, fences
-       from every core) fails with a lookup answered after 22,304 cycles.
-       The same workload without fences (``park_stream`` at that size, seed
-       3, eight targets) gave 20,154 cycles, so the queue sets this wait. Before waiting lookups stayed starving through their replay,
-       the operation let go when a starving lookup's fill was taken made the
-       copies of its later replays stale, and ``sys_fence_spin`` saw 31,231
-       cycles.
+       waiting buffer by the operation at the end of every hold, and the slice
+       takes walk requests from its pending miss entries lowest entry first,
+       which lets later misses pass a pending entry for as long as the walk
+       scheduler refuses requests (found by reading the RTL, not seen in a
+       test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing into
+       one slice, four walk contexts, 250 to 400-cycle memory, fences from
+       every core) fails with a lookup answered after 22,304 cycles. The same
+       workload without fences (``park_stream`` at that size, seed 3, eight
+       targets) gave 20,154 cycles, so the queue sets this wait. Until waiting
+       lookups were kept starving through their replay, the operation let go
+       when a starving lookup's fill was taken made the copies of its later
+       replays stale, and ``sys_fence_spin`` answered its first lookup only
+       after the 60,000-cycle fence stream had ended, 64,379 cycles after
+       acceptance. It now takes at most 10,949 cycles.
    * - Hold buffers on unit ports
      - The layout budgets launch inputs from the unit's earliest flop less
        25 ps and capture outputs at its latest flop plus 25 ps. Ports that
