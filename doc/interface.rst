@@ -479,16 +479,17 @@ tables as they were when the fence was sent, or newer. A lookup accepted
 before the acknowledgment may return the translation from before or after
 the change. The block may remove more than an operation covers.
 
-Fences and tag-policy commands do not starve lookups. While operations
-arrive back to back, from any mix of fence ports and the APB command queue,
-a lookup that misses is answered within 8,192 + 2 x 4,096 + T\ :sub:`op` +
-64 cycles of its acceptance, where T\ :sub:`op` is the longest operation in
-the stream. T\ :sub:`op` is 48 cycles for single-page fences, giving 16,496
-cycles, and 400 cycles once the stream contains tag-policy commands of any
-range, giving 16,848 cycles. The bound covers a lookup that waits on a miss
-entry in flight and one that first waits for a free miss entry of its TLB.
-Each fence and each command meanwhile waits at most 4,096 cycles beyond the
-operations ahead of it.
+Fences and tag-policy commands do not starve lookups. While operations arrive
+back to back, from any mix of fence ports and the APB command queue, a lookup
+that misses is answered within 8,192 + 2 x 4,096 + T\ :sub:`op` + 64 cycles of
+its acceptance, where T\ :sub:`op` is the longest operation in the stream.
+T\ :sub:`op` is 48 cycles for single-page fences, giving 16,496 cycles, and
+400 cycles once the stream contains tag-policy commands of any range or
+fences without an address, which sweep every set of a slice, giving 16,848
+cycles.
+The bound covers a lookup that waits on a miss entry in flight and one that
+first waits for a free miss entry of its TLB. Each fence and each command
+meanwhile waits at most 4,096 cycles beyond the operations ahead of it.
 
 The lookup bound rests on two conditions:
 
@@ -502,11 +503,10 @@ The lookup bound rests on two conditions:
   place in the parked queue of its slice, a walk context, its walk, the tag
   join and the fill, behind every miss queued ahead of it.
 
-Where more misses are queued ahead of a lookup than the walk contexts clear
-in 4,096 cycles, the block gives no bound for that lookup, with or without
-operations. This can happen when every core misses into one slice that has
-more miss entries than there are walk contexts and memory answers in
-hundreds of cycles.
+Where more misses are queued ahead of a lookup than the block clears in
+4,096 cycles, the block gives no bound for that lookup, with or without
+operations. This can happen when every core misses into one slice and memory
+answers in hundreds of cycles.
 
 Memory port
 -----------

@@ -140,6 +140,13 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
        clear in one hold, which is outside the conditions of the lookup
        bound (see the weakness below). A lookup was answered after 22,304
        cycles against 16,496.
+   * - ``sys_park_stream_fence_asid``
+     - Every core misses into one slice against 250 to 400-cycle memory
+       while every core sends fences of the whole ASID, each of which drops
+       the fills in transit and sends their lookups back. The queue ahead of
+       a lookup takes longer than one hold to clear, which is outside the
+       conditions of the lookup bound. A lookup was answered after 18,086
+       cycles against 16,848.
 
 Targets
 -------
@@ -350,9 +357,11 @@ Weaknesses
        scheduler refuses requests (found by reading the RTL, not seen in a
        test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing into
        one slice, four walk contexts, 250 to 400-cycle memory, fences from
-       every core) fails with a lookup answered after 22,304 cycles. The same
+       every core) fails with a lookup answered after 22,304 cycles, and
+       ``sys_park_stream_fence_asid`` (the default build, with fences of the
+       whole ASID from every core) with 18,086 cycles. The four-walker
        workload without fences (``park_stream`` at that size, seed 3, eight
-       targets) gave 20,154 cycles, so the queue sets this wait. Until waiting
+       targets) gave 20,154 cycles, so the queue sets that wait. Until waiting
        lookups were kept starving through their replay, the operation let go
        when a starving lookup's fill was taken made the copies of its later
        replays stale, and ``sys_fence_spin`` answered its first lookup only

@@ -649,6 +649,7 @@ task automatic test_park_stream();
   int fence_core = NumCores - 1;
   bit with_fences = $test$plusargs("park_fences");
   bit every_core = $test$plusargs("fence_all");
+  bit asid_only = $test$plusargs("fence_asid");
   string fence_text = "";
   int bound;
   bit streaming = 1;
@@ -661,7 +662,7 @@ task automatic test_park_stream();
   if (!$value$plusargs("pages_per_core=%d", per_core)) per_core = 400;
   if (!$value$plusargs("targets=%d", target_count)) target_count = 12;
   if (!$value$plusargs("target_gap=%d", target_gap)) target_gap = 1500;
-  if (!$value$plusargs("bound=%d", bound)) bound = FenceStreamBound;
+  if (!$value$plusargs("bound=%d", bound)) bound = asid_only ? OpStreamBound : FenceStreamBound;
   start_test();
   space = new_single(AtpSv39, asid_t'(16'h0F40));
   park_pages(space, per_core + target_count, pages);
@@ -674,8 +675,10 @@ task automatic test_park_stream();
   busy_peak = 0;
   foreach (slice_misses[slice]) misses_before[slice] = slice_misses[slice];
 
-  if (with_fences) fence_text = every_core ? ", single-page fences from every core" :
-      ", single-page fences from the last core";
+  if (with_fences) begin
+    fence_text = $sformatf(", %s fences from %s", asid_only ? "ASID" : "single-page",
+                           every_core ? "every core" : "the last core");
+  end
   phase($sformatf("%0d cores send misses to slice 0 against 250 to 400-cycle memory, %0d targets%s, bound %0d cycles",
                   NumCores, target_count, fence_text, bound));
   fork
@@ -724,12 +727,13 @@ task automatic test_park_stream();
       streaming = 0;
     end
 
-    // Back-to-back single-page fences of pages already answered, from the last core or all
+    // Back-to-back fences from the last core or all, of pages already answered or of the
+    // whole ASID, which also covers every lookup and walk in flight
     begin
       while (with_fences && streaming) begin
         for (int core = every_core ? 0 : fence_core; core < NumCores; core++) begin
           if (fence_queue[core].size() == 0) begin
-            void'(send_fence(core, make_fence(FENCE_SFENCE_VMA, 1'b1, 1'b1,
+            void'(send_fence(core, make_fence(FENCE_SFENCE_VMA, 1'b1, !asid_only,
                                               pages[core][0] - vaddr_t'(64'h1000), 1'b1,
                                               space.ctx.satp_asid)));
             fence_count++;
