@@ -41,15 +41,16 @@ Features and checks not yet built
        and P = 16, F = 44 only. The chain is still open in these places: the
        pop while a miss is parked, the parked bound with stalled links or
        long walks, S = 6 (which follows from the front end's held-fill bound
-       by reasoning only), the tag engine's time, a refused walk request
-       (which the slice harness takes within two cycles, while
-       ``refusal_in_bound`` allows 1,139), and the stall figure of the walk
-       scheduler's result port, which the walk proofs take as 6 cycles but
-       no proof shows of the tag engine. ``slice-dirty`` holds the privilege and SUM of every
-       store fixed, while ``core_front-bound`` and ``core_front-matched``
-       take them free, so the store step holds only for stores of one
-       privilege and SUM. The tag engine's pass-through of permissions, D
-       bits and faults is read from the RTL, not proved.
+       by reasoning only), the tag engine's time (``tag_engine-time`` bounds
+       its refusal of an offered result and its time from intake to the
+       slice, but the slice tasks' walk time does not include them), a refused
+       walk request (which the slice harness takes within two cycles, while
+       ``refusal_in_bound`` allows 1,139), and the wait of a walk result
+       while the tag engine refuses it. The walk proofs bound that wait for
+       refusals of up to 88 cycles at N = 2 and 114 at N = 15, the figures
+       of ``tag_engine-time`` and ``tag_engine-time_mem15``
+       (``walk_bound-progress_stall_tag``, ``walk_bound-latency_stall_tag``),
+       but the slice tasks' walk time does not include it.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
@@ -60,8 +61,14 @@ Features and checks not yet built
        arriving, which only the interface specification's lookup bound under
        operation streams covers, in simulation (``sys_walk_op_stream``). The
        front-end proof assumes that a fill naming a miss entry allocated since
-       the last operation carries the epoch counter, which is read from the
-       slice RTL and not proved. ``walk_store-dirty_inv`` proves the store
+       the last operation carries the epoch counter. ``slice_epoch-fill``
+       and ``slice_epoch-fill_stall`` prove this on the slice for misses
+       popped after the channel had been idle for a whole cycle, with fill
+       links that stall for up to 6 cycles and a walk side that answers
+       within four cycles. That
+       such a miss entry is popped only after a whole idle cycle, and that
+       the fill link passes fills unchanged, is read from the RTL.
+       ``walk_store-dirty_inv`` proves the store
        walk rule with invalidations on. A replay from a stale copy is
        exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports
@@ -144,6 +151,18 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
+   * - ``sys_park_stream_fence_all_c8s1w4d48``
+     - More misses queue ahead of a waiting lookup than four walk contexts
+       clear in one hold, which is outside the conditions of the lookup
+       bound (see the weakness below). A lookup was answered after 22,304
+       cycles against 16,496.
+   * - ``sys_park_stream_fence_asid``
+     - Every core misses into one slice against 250 to 400-cycle memory
+       while every core sends fences of the whole ASID, each of which drops
+       the fills in transit and sends their lookups back. The queue ahead of
+       a lookup takes longer than one hold to clear, which is outside the
+       conditions of the lookup bound. A lookup was answered after 18,086
+       cycles against 16,848.
 
 Targets
 -------
@@ -329,24 +348,41 @@ Weaknesses
        testbenches pulse their first reset.
    * - Fences wait behind a starving miss
      - An L1 miss entry, or a waiting lookup, that has waited 8,192 cycles
-       holds the next shootdown operation until its fill arrives, so a fence
-       can wait up to 4,096 cycles beyond the operations ahead of it. The
-       interface specification gives both figures. Under the walk benchmark
-       a waiting lookup can pass the mark without fences (12,414 cycles
-       seen). ``sys_s5_gvma_stream`` and ``sys_park_stream_fences`` assert
-       the 20,640-cycle lookup bound under a stream of single-page fences,
-       ``sys_walk_op_stream`` the 21,344-cycle bound under fences and
-       tag-policy commands, and ``l1_starving`` checks the flag for a miss
+       holds the next shootdown operation until its fill arrives or, for a
+       lookup, until it is answered, so a fence can wait up to 4,096 cycles
+       beyond the operations ahead of it. The interface specification gives
+       both figures. Under the walk benchmark a waiting lookup can pass the
+       mark without fences (12,414 cycles seen). ``sys_park_stream_fences``,
+       ``sys_park_stream_fence_all`` and ``sys_fence_spin`` assert the
+       16,496-cycle lookup bound under a stream of single-page fences, and
+       ``sys_walk_op_stream`` the 16,848-cycle bound under fences and
+       tag-policy commands. ``sys_s5_gvma_stream`` still asserts the earlier
+       and looser 20,640 cycles. ``l1_starving`` checks the flag for a miss
        entry and for a lookup parked behind busy miss entries. The mark is
-       above the longest miss wait seen under the walk benchmark, not
-       derived from a worst case.
+       above the longest miss wait seen under the walk benchmark, not derived
+       from a worst case.
    * - Fence-stream bound for lookups that wait for a miss entry
-     - After the mark, a lookup that is queued in the L1 waiting buffer and
-       in the slice's parked queue may span several holds, with one
-       operation between each. The interface figure is not derived for that
-       wait. ``sys_park_stream_fences`` meets it with at most 14,707 cycles
-       over three seeds, where it saw 44,538 before waiting lookups counted
-       towards the mark.
+     - The lookup bound of the interface specification is derived from each
+       waiting lookup's own count, and holds only while whatever a lookup
+       still waits for after the mark completes within one 4,096-cycle hold.
+       Beyond that no bound is derived, with or without operations, so a
+       lookup behind a longer queue has no bound. It can be sent back to the
+       waiting buffer by the operation at the end of every hold, and the slice
+       takes walk requests from its pending miss entries lowest entry first,
+       which lets later misses pass a pending entry for as long as the walk
+       scheduler refuses requests (found by reading the RTL, not seen in a
+       test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing into
+       one slice, four walk contexts, 250 to 400-cycle memory, fences from
+       every core) fails with a lookup answered after 22,304 cycles, and
+       ``sys_park_stream_fence_asid`` (the default build, with fences of the
+       whole ASID from every core) with 18,086 cycles. The four-walker
+       workload without fences (``park_stream`` at that size, seed 3, eight
+       targets) gave 20,154 cycles, so the queue sets that wait. Until waiting
+       lookups were kept starving through their replay, the operation let go
+       when a starving lookup's fill was taken made the copies of its later
+       replays stale, and ``sys_fence_spin`` answered its first lookup only
+       after the 60,000-cycle fence stream had ended, 64,379 cycles after
+       acceptance. It now takes at most 10,949 cycles.
    * - Hold buffers on unit ports
      - The layout budgets launch inputs from the unit's earliest flop less
        25 ps and capture outputs at its latest flop plus 25 ps. Ports that

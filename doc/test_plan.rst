@@ -617,6 +617,77 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
    * - ``top_bench_l2hit``
      - the L2-hit target and the unloaded 5-cycle latency
 
+Port rules
+~~~~~~~~~~
+
+``iface_ports`` checks the rules of the interface specification that the
+other testbenches leave open, at two cores, two slices, four walkers and 16
+DTLB entries, with a check port that allows every access and a memory that
+answers in order after six cycles. Its expected values come from the
+specification and from its own Sv39 walk of the image.
+``iface_ports_random_start`` runs it with every flop of ``alp_top``
+starting from a random value. ``iface_rules`` and the superpage entries run
+other sequences on the same testbench, with the same checks at the AXI,
+check and APB ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``iface_ports``, ``iface_ports_random_start``
+     - ``events_o`` all 0 in reset, and 0 for the cores and slices that the
+       configuration lacks. After each of two resets (the second with a walk
+       in flight), a lookup taken in the first cycle, a barrier and the
+       ``ID`` register read from the first cycle, and the fence ports, R
+       ready and B ready open in the second. ``pready`` only in access
+       phases. Every AR and AW against the fixed field values (``lock``,
+       ``len``, ``size``, ``burst``, ``cache``, ``prot``, ``qos``, ``atop``,
+       aligned address, no ID reused before its last response) and against
+       an earlier allowed check of the same address and kind, and every check
+       address an aligned word. W strobes and
+       ``last``. AtomicCompares on even and odd PTE slots that set A for
+       loads and A and D for stores under Svadu, and a page fault for a
+       store to D = 0 under Svade. An L1 hit answered two cycles after
+       acceptance, ``gpa`` 0 outside guest-page faults, PMA and tag mode off
+       with tagging disabled. Bare loads, stores and fetches beyond the
+       56-bit physical space as access faults with ``tval``. ``CONFIG``
+       against the configuration, an unmapped read and a write of ``ID``
+       refused, a read of ``CMD_PUSH`` as 0. A barrier that starts no
+       invalidation, and one start and one completion event each for a
+       global SFENCE.VMA and a tag-policy command, with ``CMD_STATUS``
+       counting the command
+   * - ``iface_rules``
+     - Events: a cold miss on DTLB port 1 sets only bit 1 of
+       ``l1d_misses`` two cycles after acceptance and counts one L2 miss and
+       no hit for its replay, an L1 hit on port 0 sets bit 0 of ``l1d_hits``,
+       an ITLB miss that hits the slice counts one L2 hit, and two misses to
+       one page in one cycle set both bits and count one L2 miss. Eight walks
+       fill the miss entries of one slice and a store to the first page
+       parks behind them, and the nine misses count nine L2 misses and no hit
+       (with ``CTRL.SHARED_IDS`` set). A fetch on a DTLB port and a load on
+       the ITLB port checked and answered by their kind, and ``hlvx`` ignored
+       on a store, an AMO and a fetch. Lookups whose unused ``ctx`` fields
+       (``vsatp``, ``hgatp``, the ``vs_`` bits, and ``satp`` in M-mode) hold
+       other values hit the entries made without them, and two such misses
+       share one leaf read. Twelve fences offered back to back against
+       ``fence_req_ready_o``, high below six operations outstanding and low
+       at six, with their acknowledgments in order. With tagging enabled, a
+       descriptor in the second halfword of its word: the check requests of
+       the summary and the descriptor carry their aligned words, and the
+       response carries the descriptor's attributes
+   * - ``iface_super_pieces``, ``iface_super_pieces_shared``
+     - a global 4 KiB leaf cached by core 0, its region then remapped as
+       one 2 MiB leaf and fenced by ASID only, which leaves global entries,
+       and another page of the region walked by core 0. Lookups of the first
+       page from the slice (ITLB) and from the L1 (DTLB) must return the old
+       or the new translation whole, and only the new one after a full
+       global fence. The second entry sets ``CTRL.SHARED_IDS``, so that core
+       1 shares the entries. Both fail on the slice assertion that no lookup
+       meets two entries (known issue "Superpage install over pieces of a
+       smaller leaf"), while every response seen was the new translation
+
 System
 ~~~~~~
 
@@ -947,6 +1018,9 @@ Entries without defines use the default configuration (8 cores, 4 slices,
        smoke, PTE faults, guest faults, superpages, exhaustion, AXI error,
        random and reset. The G-stage PTE test also runs at 2/2/4/16, and the
        AXI ID test with ``ALP_AXI_IDS`` at 8
+   * - port rules
+     - none. ``tb_iface`` fixes two cores, two slices, four walkers and 16
+       DTLB entries
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
        review, tag-policy, register and reset tests, and 1/1/4/16 for the
@@ -1202,16 +1276,19 @@ The block has one reset, so each reset alone is ``rst_ni``.
    * - reset in mid-traffic
      - ``top_reset``, ``top_reset_initreg``, ``sys_reset``,
        ``reset_mid_traffic``, ``slice_reset``, ``walk_reset``, ``mem_port``,
-       ``ctrl`` (in an access phase), ``shootdown_reset``, ``tag_reset``
+       ``ctrl`` (in an access phase), ``shootdown_reset``, ``tag_reset``,
+       ``iface_ports``
    * - access in the first cycle after reset
      - ``top_reset``, ``sys_reset``, ``top_smoke_unit``,
        ``reset_first_cycle``, ``reset_mid_traffic``, ``slice_reset``,
-       ``walk_reset``, ``mem_port``, ``ctrl``, ``shootdown_reset``
+       ``walk_reset``, ``mem_port``, ``ctrl``, ``shootdown_reset``,
+       ``iface_ports`` (lookup, fence and APB ports together)
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
-The cases are described in ``doc/design_review.rst``.
+The cases are described in ``doc/design_review.rst``. The L1 cases run in
+``l1_seed1`` and the other L1 entries without ``+TEST``.
 
 .. list-table::
    :header-rows: 1
@@ -1221,25 +1298,28 @@ The cases are described in ``doc/design_review.rst``.
      - Covered by
      - Still to write
    * - R1
-     - ``inv_kinds`` (fractured superpage in the L1), ``slice_inv_race``
+     - L1 case ``inv_kinds`` (fractured superpage), ``slice_inv_race``
        (leaves held as pieces), ``sys_r1_gstage_fracture``,
        ``sys_r1_tag_fracture``, ``sys_r1_1g_pieces``, ``sys_terapage_vs``,
        ``sys_terapage_g``, ``slice_leaf512_guest`` (512 GiB leaves)
      - none
    * - R2
-     - ``r2_stale_fill``, ``sys_r2_stale_fill``, ``sys_leaf_tag_window``
+     - L1 case ``r2_stale_fill``, ``sys_r2_stale_fill``,
+       ``sys_leaf_tag_window``
      - none
    * - R3
-     - ``top_guest_write_protect``, ``walk_required``, ``slice_random``
+     - ``top_guest_write_protect``, L1 case ``walk_required``,
+       ``slice_random``
      - none
    * - R4
      - ``top_merged_outcomes``, ``top_svadu_svade``, ``walk_ad``
      - none
    * - R5
-     - ``r5_load_store``, ``top_svadu_svade``
+     - L1 case ``r5_load_store``, ``top_svadu_svade``
      - none
    * - R6
-     - ``slice_inv_race``, the slice pipeline model (``make model``)
+     - ``slice_inv_race``, ``slice_inv_race_4sets`` (every sweep position),
+       the slice pipeline model (``make model``, outside ``make test``)
      - none
    * - R7
      - ``tag_r7_table_end``, ``sys_r7_table_end``
@@ -1257,8 +1337,9 @@ The cases are described in ``doc/design_review.rst``.
      - ``slice_throughput``, ``sys_bench_tag_policy``
      - none
    * - R12
+     - ``make synth`` (the slice report holds two ``fakeram7_128x64`` macros
+       per way, eight in all)
      - none
-     - slice synthesis report (full-size synthesis has not been run)
    * - S1
      - ``tag_s1_region_race``
      - none
@@ -1266,21 +1347,23 @@ The cases are described in ``doc/design_review.rst``.
      - ``walk_two_stage``, ``sys_s2_gstage_dirty``
      - none
    * - S3
-     - ``slice_smoke``, ``r5_load_store``, ``top_svadu_svade``,
+     - ``slice_smoke``, L1 case ``r5_load_store``, ``top_svadu_svade``,
        ``sys_s3_remap_d0``, ``sys_s3_superpage_over_pieces``, and assertions
        in the L1 CAM and the slice that no lookup meets two entries
-     - none
+     - ``iface_super_pieces`` and ``iface_super_pieces_shared`` fail: a
+       2 MiB install over a global 4 KiB piece of another leaf
    * - S4
      - ``slice_merge``, ``slice_random``, ``sys_s4_private_ids``
      - none
    * - S5
      - ``shootdown_starve`` (flag driven by the testbench),
-       ``walk_starving`` (flag after four restarts), ``starving`` in the
-       ``l1_*`` entries (miss-entry flag), ``sys_s5_gvma_stream`` (a stream of
+       ``walk_starving`` (flag after four restarts), ``l1_starving``
+       (miss-entry flag), ``sys_s5_gvma_stream`` (a stream of
        single-page HFENCE.GVMA operations against walks)
      - none
    * - S6
-     - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
+     - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``,
+       ``l1_store_priv``, ``l1_store_priv_rounds``, ``slice_store_priv``
      - none
 
 Requirement corner cases

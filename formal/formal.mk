@@ -40,6 +40,14 @@ FORMAL_PROOFS += walk_bound-grant_inv
 FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link core_front-link_inv
 FORMAL_PROOFS += walk_store-dirty_inv
 
+# Tag engine time to the result port, without and with invalidations, and pass-through
+FORMAL_PROOFS += tag_engine-time tag_engine-time_mem15 tag_engine-time_inv tag_engine-time_inv15
+FORMAL_PROOFS += tag_engine-time_hold12
+FORMAL_PROOFS += tag_engine-passthrough
+
+# Slice fill epoch rule that the front-end bound with invalidations on assumes
+FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
+
 # Walk bounds and store walk results with stalled result and memory-request ports, also at the
 # tag engine's refusal bound, and the refused walk request with two slices
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
