@@ -1755,6 +1755,47 @@ The figures at ``S`` = ``M`` = 6 (``G`` = 15) are these:
      - 5,219
      - 5,986
 
+The result port of the walk scheduler is the intake of the tag engine,
+which ``tag_engine-time`` and ``tag_engine-time_mem15`` show takes an
+offered result within 88 cycles at ``N`` = 2 and 114 cycles at ``N`` = 15
+while the slice holds its fills for up to 30 cycles (see "Tag engine time
+and pass-through"). ``walk_bound-progress_stall_tag``
+and ``walk_bound-latency_stall_tag`` run the same proofs at those figures,
+with ``M`` = 6. Then ``G`` is 179 and 231 cycles, ``C`` is 375 and 479 cycles
+for one step (741 and 949 for three), and the bounds are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Regime
+     - ``N`` = 2, ``S`` = 88
+     - ``N`` = 15, ``S`` = 114
+   * - Bare
+     - 183
+     - 235
+   * - Sv39, or Sv39x4 alone
+     - 2,445
+     - 3,199
+   * - Sv48, or Sv48x4 alone
+     - 2,822
+     - 3,693
+   * - Sv39 over Sv39x4
+     - 33,241
+     - 43,121
+   * - Sv48 over Sv48x4
+     - 44,386
+     - 57,581
+   * - request to result
+     - 89,515
+     - 116,113
+   * - refused request taken
+     - 44,579
+     - 57,826
+
+The stall tasks widen the time counters of the property module to 18 bits,
+because the request bound at these figures no longer fits in 16.
+
 The induction adds ``helper_grant_stall`` to the invariants above, and
 ``helper_result_holders`` then covers every queued result: its wait so far
 plus the refused cycles still possible ahead of it fits in the request
@@ -2978,17 +3019,22 @@ discharges it, or says that none does.
    * - 7
      - Every walk request gets exactly one result, within 2,279 cycles of
        acceptance at ``N`` = 2 and 3,813 at ``N`` = 15 with ready ports,
-       and within 10,467 and 12,001 cycles with a result port that stalls
-       for up to ``S`` = 6 cycles and a memory-request port that stalls for
-       up to ``M`` = 6 (2 x (``B`` + 1) + 1 + 4 x (``S`` + 1), see "Walk
-       bounds with stalled ports").
+       and 2 x (``B`` + 1) + 1 + 4 x (``S`` + 1) cycles with a result
+       port that stalls for up to ``S`` cycles and a memory-request port
+       that stalls for up to ``M`` = 6 (see "Walk bounds with stalled
+       ports"). That is 10,467 and 12,001 cycles at ``S`` = 6, and 89,515
+       and 116,113 cycles at the tag engine's refusal bounds of 88 and 114
+       cycles.
      - ``walk_bound-progress``, ``walk_bound-latency``, and with stalled
-       ports ``walk_bound-progress_stall`` and
-       ``walk_bound-latency_stall``, without bound
+       ports ``walk_bound-progress_stall``, ``walk_bound-latency_stall``,
+       ``walk_bound-progress_stall_tag`` and
+       ``walk_bound-latency_stall_tag``, without bound
      - the memory port answers within ``N`` = 15 cycles, which
        ``mem_port-bound`` proves when the AXI subordinate and the check port
        answer within one or two cycles and every ready is asserted. The
-       port stall figures ``S`` and ``M`` are assumed of the tag engine and
+       result port stall ``S`` is the tag engine's refusal bound, which
+       ``tag_engine-time`` and ``tag_engine-time_mem15`` prove with
+       invalidations off. The memory-request stall ``M`` = 6 is assumed of
        the memory port and not proved there. Memory refuses at most one
        compare a walk, which is a rule on software and no proof discharges.
        Invalidations are off. With invalidations on and ready ports,
@@ -3263,8 +3309,8 @@ Not covered by the response and walk proofs
 -------------------------------------------
 
 * The walk bounds allow one refused compare per walk. With stalled result
-  and memory-request ports they are proved at ``S`` = ``M`` = 6 with
-  invalidations off only. With invalidations on they count from the
+  and memory-request ports they are proved at ``S`` = ``M`` = 6, and at
+  ``S`` = 88 and 114 with ``M`` = 6, with invalidations off only. With invalidations on they count from the
   acknowledgment of the last operation, so they bound nothing while
   operations keep arriving.
 * The grant bounds hold for two contexts. Counted from the last

@@ -76,9 +76,11 @@ Features and checks not yet built
        cycles, with ready ports and, with invalidations off, with a result
        port that stalls for up to 6 cycles and a memory-request port that
        stalls for up to 6 (``walk_bound-progress_stall``,
-       ``walk_bound-latency_stall``). Those proofs are written for two
-       contexts, and no proof shows that the tag engine and the memory port
-       keep to the stall figures. In the walk unit tests at two contexts the
+       ``walk_bound-latency_stall``), and at the tag engine's refusal
+       bounds of 88 and 114 cycles (``walk_bound-progress_stall_tag``,
+       ``walk_bound-latency_stall_tag``). Those proofs are written for two
+       contexts, and no proof shows that the memory port keeps to the
+       stall of 6 cycles. In the walk unit tests at two contexts the
        result queue never filled and the memory port never stalled, so the
        simulation forms do not reach those cases. With invalidations on and
        stalled ports only the step grant bound is proved without a depth
