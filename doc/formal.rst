@@ -1557,9 +1557,9 @@ robin, and no context can take a walk before it is taken, because a context
 takes the intake's walk only in a cycle in which the intake is open. Its
 wait from the pass is therefore bounded by the hold of a context that was
 busy at the pass. ``helper_refusal`` states both phases, with the refused
-count at the pass. The task is a k-induction of depth 3 and took 175 s of
-CPU time and 503 s of wall time beside one other proof at a load average
-near 40.
+count at the pass. The task is a k-induction of depth 3 and took 168 s of
+CPU time and 244 s of wall time beside one other proof at a load average
+near 20.
 
 With ``W`` contexts and ``S`` slices the same argument gives at most ``S`` x
 (``B`` + 1) cycles, where ``B`` is the longest context hold, because a
@@ -2018,22 +2018,32 @@ Results
    * - ``walk_bound-progress_stall`` (``N`` = 2, ``S`` = ``M`` = 6)
      - k-induction (Bitwuzla)
      - unbounded
-     - 134 s
      - 140 s
+     - 192 s
    * - ``walk_bound-latency_stall`` (``N`` = 15, ``S`` = ``M`` = 6)
      - k-induction (Bitwuzla)
      - unbounded
-     - 142 s
-     - 244 s
+     - 187 s
+     - 266 s
+   * - ``walk_bound-progress_stall_tag`` (``N`` = 2, ``S`` = 88, ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 200 s
+     - 222 s
+   * - ``walk_bound-latency_stall_tag`` (``N`` = 15, ``S`` = 114, ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 193 s
+     - 216 s
    * - ``walk_bound-progress_slices`` (``N`` = 2, two slices)
      - k-induction (Bitwuzla)
      - unbounded
-     - 175 s
-     - 503 s
+     - 168 s
+     - 244 s
 
 The times were measured with one other proof running beside each on a
-shared machine at a load average of 20 to 30 (the stall tasks at 3 to
-30). Earlier runs of the first two,
+shared machine at a load average of 20 to 30 (the stall tasks at 15 to
+25). Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
