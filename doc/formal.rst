@@ -2257,9 +2257,9 @@ copy, because without invalidations no walk restarts.
 ``walk_bound-progress_stall``, with the result port stalling for up to six
 cycles and the memory-request port for up to six. The result queue can then
 hold four results, so ``helper_store_queue`` checks every queued result and
-not only the head. It is a k-induction of depth 3 and took 162 s of CPU
-time and 201 s of wall time beside one other proof at a load average near
-30.
+not only the head. It is a k-induction of depth 3 and took 184 s of CPU
+time and 258 s of wall time beside one other proof at a load average near
+20.
 
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
