@@ -2096,8 +2096,9 @@ a scratch copy of the RTL:
        was found that lengthens the wait without first breaking the walk
        holders or the walk bounds
    * - age order alone for the step grant, with stalled ports
-     - ``walk_bound-progress_stall`` fails in the induction on
-       ``helper_grant_stall`` (its base case, 3 cycles from reset, passes)
+     - ``walk_bound-progress_stall`` and ``walk_bound-latency_stall_tag``
+       fail in the induction on ``helper_grant_stall`` (their base case, 3
+       cycles from reset, passes)
    * - the intake round robin always starts at the first slice
      - ``walk_bound-progress_slices`` fails in the induction on
        ``helper_refusal`` (its base case passes)
@@ -2269,7 +2270,8 @@ reset at step 14 (the same check, made as the result is pushed). The
 simulation form ``alp_walk_store_result_ready`` fails with the same copy in
 ``formal_sva_walk_store_ad``, ``formal_sva_walk_store_random`` and
 ``formal_sva_top_store_random``. The top-level A/D race test does not reach
-the fault.
+the fault. ``walk_store-dirty_stall`` fails on that copy in the induction
+at ``helper_store_facts``.
 
 Tag engine time and pass-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
