@@ -2103,7 +2103,8 @@ a scratch copy of the RTL:
      - ``walk_bound-progress_slices`` fails in the induction on
        ``helper_refusal`` (its base case passes)
    * - the memory queue drops its head when it is offered and refused
-     - ``walk_bound-progress_stall`` fails in the induction on
+     - ``walk_bound-progress_stall``, ``walk_bound-latency_stall`` and
+       ``walk_bound-progress_stall_tag`` fail in the induction on
        ``helper_memory_queue``, ``helper_access_budget`` and
        ``helper_grant_stall``, and BMC from reset with the same settings
        finds ``helper_memory_queue`` and ``helper_access_budget`` failing
