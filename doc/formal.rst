@@ -1499,13 +1499,26 @@ These helper invariants are proved with it:
        most ``C`` + ``N``, and by nothing while invalidations are off
    * - ``helper_refusal``
      - a request is refused only while every busy context took its walk
-       before the refusal began, and never in the cycle after reset
+       before the refusal began, and never in the cycle after reset. With
+       two slices, a request that the round robin passed over is next, the
+       intake is full, and every busy context took its walk before the pass
    * - ``helper_grant_split``
      - (``walk_bound-grant_inv`` only) the wait of a ready context is its
        lost grants plus its cycles without credits plus its operation
        cycles, the operation cycles are at most four for each of the
        others plus the current operation's run, which matches the drain
        registers, and the scheduler's lost-grant count matches
+   * - ``helper_grant_stall``
+     - (stall tasks only) the wait of a ready context is its lost grants
+       plus its cycles without credits, it has lost at most one grant, no
+       two contexts have both lost one, and the scheduler's lost-grant
+       count matches. The result pops since its wait began, the results
+       queued and the steps in flight add up to at most four plus its lost
+       grants. Its cycles without credits are at most ``S`` + 1 for each
+       of those pops plus the cycles the head result has been refused, and
+       at most ``S`` + 1 for each lost grant plus ``S`` + 1. The refused
+       cycles of the result and memory-request heads are within ``S`` and
+       ``M`` and are counted only while the queue offers
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1529,12 +1542,31 @@ slice. ``refusal_in_bound`` shows that it is taken within the longest walk
 plus one cycle (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15). A
 request is refused only while the intake register is full and every
 context is busy, so it waits for the first context to free, and age
-priority among the contexts does not enter the figure. With ``W`` contexts
-and ``S`` slices the same argument gives at most ``S`` x (``B`` + 1)
-cycles, where ``B`` is the longest context hold, because the intake round
-robin serves at most ``S`` - 1 other slices first. That general figure is
-reasoning only. The proof has one slice and two contexts, and ``B`` is
-proved only for two contexts.
+priority among the contexts does not enter the figure. One slice and two
+contexts are the formal size of the chain in "Chain from a lookup to its
+answer", so this is the bound that the chain needs.
+
+With several slices the intake round robin can also pass a refused request
+over for another slice. ``walk_bound-progress_slices`` runs the proof of
+``walk_bound-progress`` with two slices and two contexts, and proves that a
+refused request is taken within 2 x (``B`` + 1) cycles (2,278 at ``N`` =
+2), where ``B`` + 1 = 1,139 is the bound above. Until the round robin
+passes it over, the request waits as with one slice, for a context that was
+busy before the refusal began. Once passed over it is next in the round
+robin, and no context can take a walk before it is taken, because a context
+takes the intake's walk only in a cycle in which the intake is open. Its
+wait from the pass is therefore bounded by the hold of a context that was
+busy at the pass. ``helper_refusal`` states both phases, with the refused
+count at the pass. The task is a k-induction of depth 3 and took 168 s of
+CPU time and 244 s of wall time beside one other proof at a load average
+near 20.
+
+With ``W`` contexts and ``S`` slices the same argument gives at most ``S`` x
+(``B`` + 1) cycles, where ``B`` is the longest context hold, because a
+refused request can be passed over at most ``S`` - 1 times. That general
+figure is reasoning only. ``B`` is proved for two contexts, with ready
+ports and with ports that stall (see "Walk bounds with stalled ports"), and
+not for more.
 
 Walks under invalidations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1631,6 +1663,199 @@ cannot, because a context that is ready to step has no access queued. For
 the result queue the proof shows it, but the reason was not worked out by
 hand. With the bound set to 0 the base case fails, so the task can fail.
 
+Walk bounds with stalled ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``walk_bound-progress_stall`` (``N`` = 2) and ``walk_bound-latency_stall``
+(``N`` = 15) prove every property of ``walk_bound-progress`` with both
+ports stalling and invalidations off. The result port may refuse an offered
+result for up to ``S`` cycles and the memory-request port an offered access
+for up to ``M`` cycles, as often as it likes. Both figures are parameters of
+the harness (``ReadyStall``, ``MemReadyStall``) and of the property module
+(``ALP_WALK_RESULT_STALL``, ``ALP_WALK_MEM_STALL``), and the tasks run at
+``S`` = ``M`` = 6. Both are k-inductions of depth 3 (smtbmc with
+Bitwuzla).
+
+The stalls reach the walk bound in two ways. A step is granted only while
+the result queue has room for the outcome of every step in the pipeline, so
+a stalled result port that fills the queue holds the grant back. A ready
+context then waits at most ``G`` = 2 x ``S`` + 3 cycles. It loses at most
+one grant to the other context, after which it is overdue. Each other cycle
+of its wait lacks credits, which needs three or more results queued, so the
+head leaves within ``S`` + 1 cycles. Every pop since the wait began was
+paid for by a result of a step of the other context that was in flight when
+the wait began or was granted since, so such cycles number at most
+(``L`` + 1) x (``S`` + 1), where ``L`` is the lost grants.
+
+The memory queue never lacks a credit with two contexts, because a context
+has at most one access queued or owed and a context in the pipeline has
+none. An access queued behind the other context's access is taken within
+2 x ``M`` + 1 cycles instead of one.
+
+Each step then costs 4 + ``G`` cycles, and the memory queue adds 2 x ``M``
+cycles to a segment. With ``s`` steps between an answer and the next
+access (one, or three in a two-stage walk):
+
+* ``C`` = (4 + ``G``) x ``s`` + 1 + ``G`` + 2 x ``M``
+* ``D`` = ``C`` - (4 + ``G``) + 3 - 2 x ``M``
+* a walk ends within ``A`` x (``N`` + ``C``) + ``D`` cycles of its
+  allocation, as with ready ports.
+
+With ready ports ``G`` = 1 and ``M`` = 0, which gives the ``C`` and ``D``
+of the table in "Walk bound". A result waits in the result queue behind at
+most three others, so it leaves within 4 x (``S`` + 1) cycles of its push.
+With ``B`` = ``A`` x (``N`` + ``C``) + ``C`` for Sv48 over Sv48x4, the
+longest hold of a context, a request gets its result within 2 x (``B`` + 1)
++ 1 + 4 x (``S`` + 1) cycles of acceptance (``result_in_bound``), and a
+refused request is taken within ``B`` + 1 cycles (``refusal_in_bound``).
+The figures at ``S`` = ``M`` = 6 (``G`` = 15) are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 25 25
+
+   * - Regime
+     - ``C``
+     - ``D``
+     - Bound at ``N`` = 2
+     - Bound at ``N`` = 15
+   * - Bare
+     - 47
+     - 19
+     - 19
+     - 19
+   * - Sv39, or Sv39x4 alone
+     - 47
+     - 19
+     - 313
+     - 391
+   * - Sv48, or Sv48x4 alone
+     - 47
+     - 19
+     - 362
+     - 453
+   * - Sv39 over Sv39x4
+     - 85
+     - 57
+     - 3,885
+     - 4,457
+   * - Sv48 over Sv48x4
+     - 85
+     - 57
+     - 5,190
+     - 5,957
+   * - request to result
+     -
+     -
+     - 10,467
+     - 12,001
+   * - refused request taken
+     -
+     -
+     - 5,219
+     - 5,986
+
+The result port of the walk scheduler is the intake of the tag engine,
+which ``tag_engine-time`` and ``tag_engine-time_mem15`` show takes an
+offered result within 88 cycles at ``N`` = 2 and 114 cycles at ``N`` = 15
+while the slice holds its fills for up to 30 cycles (see "Tag engine time
+and pass-through"). ``walk_bound-progress_stall_tag``
+and ``walk_bound-latency_stall_tag`` run the same proofs at those figures,
+with ``M`` = 6. Then ``G`` is 179 and 231 cycles, ``C`` is 375 and 479 cycles
+for one step (741 and 949 for three), and the bounds are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Regime
+     - ``N`` = 2, ``S`` = 88
+     - ``N`` = 15, ``S`` = 114
+   * - Bare
+     - 183
+     - 235
+   * - Sv39, or Sv39x4 alone
+     - 2,445
+     - 3,199
+   * - Sv48, or Sv48x4 alone
+     - 2,822
+     - 3,693
+   * - Sv39 over Sv39x4
+     - 33,241
+     - 43,121
+   * - Sv48 over Sv48x4
+     - 44,386
+     - 57,581
+   * - request to result
+     - 89,515
+     - 116,113
+   * - refused request taken
+     - 44,579
+     - 57,826
+
+The stall tasks widen the time counters of the property module to 18 bits,
+because the request bound at these figures no longer fits in 16.
+
+The induction adds ``helper_grant_stall`` to the invariants above, and
+``helper_result_holders`` then covers every queued result: its wait so far
+plus the refused cycles still possible ahead of it fits in the request
+bound. The helper forms are written for two contexts with invalidations
+off. The grant wait figure depends on the context count, and no stall task
+runs with invalidations on.
+
+The simulation forms run in the walk unit testbench at two contexts and one
+slice with ``S`` = ``M`` = 6 and ``N`` = 64 (``formal_sva_walk_stall_random``,
+``formal_sva_walk_stall_two_stage`` and ``formal_sva_walk_stall_ad`` in
+``formal/sim/tests.list``), and at two slices in
+``formal_sva_walk_stall_slices``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Check
+   * - ``alp_walk_bound_stall_grant``
+     - a ready context has waited at most ``G`` cycles for its grant
+   * - ``alp_walk_bound_stall_segment``
+     - a segment stays within ``C`` and the last one within ``D``
+   * - ``alp_walk_bound_stall_walk``
+     - a result is pushed within ``A`` x (``N`` + ``C``) + ``D`` cycles of
+       the allocation
+   * - ``alp_walk_bound_stall_result``
+     - a request gets its result within the request bound
+   * - ``alp_walk_bound_stall_refusal``
+     - a refused request has waited at most the number of slices times
+       ``B`` + 1 cycles
+
+The testbench does not keep the rules of the proof in every cycle. Its
+result port is ready at random (80% or 40% of cycles), and memory answers
+after up to 90 cycles. Each check therefore counts only while every rule
+has held since the scheduler last held nothing (no stall beyond ``S`` or
+``M``, no answer later than ``N``, at most one refused compare a walk, no
+operation), and the run prints how many walks and results were checked and
+skipped. In ``formal_sva_walk_stall_random`` 578 of 789 walks and results
+were checked, in ``formal_sva_walk_stall_slices`` 600 of 827, and all of
+them in the other two tests. The longest checked refusal was 170 cycles at
+one slice and 165 at two. The memory port never
+refused an access at two contexts, the result queue held at most two
+results, and the longest checked grant wait was one cycle. A full result
+queue and a stalled memory-request port are therefore checked only by the
+proofs. The cover task ``walk_bound-cover_stall`` (BMC from reset with the
+stall settings and the narrowed requests of ``walk_bound-cover``) shows that
+the proofs do not rule out the first: the result queue is full at step 15,
+and a ready context has waited three cycles for its grant at step 19. No
+cover shows the memory-request port stalling. It took
+1,303 s of wall time and 726 s of CPU time, most of it in writing the two
+traces, and is not part of ``make formal``. Each check was seen to fail in ``formal_sva_walk_stall_random`` on a
+scratch copy of the property module with a tighter figure: the grant check
+with ``G`` = 0, the segment check with a segment limit of 4 cycles, the walk
+check without the access term of the bound, and the result check with
+4 x (``S`` + 1) alone as the bound. The refusal check failed in
+``formal_sva_walk_stall_slices`` with a bound of 100 cycles. Two slices with
+stalled ports are checked only in simulation, against the figure of "One
+result per walk".
+
 Grant wait under operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1706,7 +1931,8 @@ Environment
 ~~~~~~~~~~~
 
 The harness ``formal/alp_walk_sched_fv.sv`` runs two contexts with two
-entries in each walk cache. Any regime, any table root and any PTE can
+entries in each walk cache, and one slice (two in
+``walk_bound-progress_slices``). Any regime, any table root and any PTE can
 come (valid or not, leaf or pointer, A and D set or clear, with or without
 an access fault), so every path of a walk is taken, including the
 AtomicCompare updates with Svadu on and the faults with it off. Both
@@ -1730,7 +1956,8 @@ environment:
    * - ports
      - the result and memory-request ports are always ready, except in
        ``walk_bound-stall_inv``, where each may stall for up to two cycles
-       at a time
+       at a time, and in the stall tasks, where the result port may stall
+       for up to ``S`` cycles and the memory-request port for up to ``M``
    * - invalidations
      - off, except in the ``_inv`` tasks, where the channel presents one
        operation at a time with a stable payload and holds it at least
@@ -1788,9 +2015,35 @@ Results
      - unbounded
      - 187 s
      - 291 s
+   * - ``walk_bound-progress_stall`` (``N`` = 2, ``S`` = ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 140 s
+     - 192 s
+   * - ``walk_bound-latency_stall`` (``N`` = 15, ``S`` = ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 187 s
+     - 266 s
+   * - ``walk_bound-progress_stall_tag`` (``N`` = 2, ``S`` = 88, ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 200 s
+     - 222 s
+   * - ``walk_bound-latency_stall_tag`` (``N`` = 15, ``S`` = 114, ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 193 s
+     - 216 s
+   * - ``walk_bound-progress_slices`` (``N`` = 2, two slices)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 168 s
+     - 244 s
 
 The times were measured with one other proof running beside each on a
-shared machine at a load average of 20 to 30. Earlier runs of the first two,
+shared machine at a load average of 20 to 30 (the stall tasks at 15 to
+25). Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
@@ -1842,6 +2095,20 @@ a scratch copy of the RTL:
        invariant fails and not ``refusal_in_bound``. No single-line fault
        was found that lengthens the wait without first breaking the walk
        holders or the walk bounds
+   * - age order alone for the step grant, with stalled ports
+     - ``walk_bound-progress_stall`` and ``walk_bound-latency_stall_tag``
+       fail in the induction on ``helper_grant_stall`` (their base case, 3
+       cycles from reset, passes)
+   * - the intake round robin always starts at the first slice
+     - ``walk_bound-progress_slices`` fails in the induction on
+       ``helper_refusal`` (its base case passes)
+   * - the memory queue drops its head when it is offered and refused
+     - ``walk_bound-progress_stall``, ``walk_bound-latency_stall`` and
+       ``walk_bound-progress_stall_tag`` fail in the induction on
+       ``helper_memory_queue``, ``helper_access_budget`` and
+       ``helper_grant_stall``, and BMC from reset with the same settings
+       finds ``helper_memory_queue`` and ``helper_access_budget`` failing
+       at step 10
 
 Single walks
 ~~~~~~~~~~~~
@@ -1988,6 +2255,14 @@ cleared, ``walk_store-dirty_inv`` fails in the induction at
 ``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
 copy, because without invalidations no walk restarts.
 
+``walk_store-dirty_stall`` runs the same proof in the environment of
+``walk_bound-progress_stall``, with the result port stalling for up to six
+cycles and the memory-request port for up to six. The result queue can then
+hold four results, so ``helper_store_queue`` checks every queued result and
+not only the head. It is a k-induction of depth 3 and took 184 s of CPU
+time and 258 s of wall time beside one other proof at a load average near
+20.
+
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
 after the leaf decode). ``walk_store-dirty`` then fails in the induction at
@@ -1996,7 +2271,8 @@ reset at step 14 (the same check, made as the result is pushed). The
 simulation form ``alp_walk_store_result_ready`` fails with the same copy in
 ``formal_sva_walk_store_ad``, ``formal_sva_walk_store_random`` and
 ``formal_sva_top_store_random``. The top-level A/D race test does not reach
-the fault.
+the fault. ``walk_store-dirty_stall`` fails on that copy in the induction
+at ``helper_store_facts``.
 
 Tag engine time and pass-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2633,13 +2909,14 @@ side are not discharged by them. The tag engine lies between the push and
 the slice's result port. ``tag_engine-time`` bounds the time that it takes
 an offered result and the time from its intake to the result port (see "Tag
 engine time and pass-through"), but the two cycles in ``W`` + 2 cover it only
-if it takes no longer, and the walk proofs, which keep their result port
-ready, do not bound the wait of a result in the walk scheduler's result
-queue while the engine refuses. The slice harness takes a walk
+if it takes no longer. The wait of a result in the walk scheduler's result
+queue while the engine refuses is bounded by other walk tasks
+(``walk_bound-progress_stall_tag`` and ``walk_bound-latency_stall_tag``, see
+"Walk bounds with stalled ports"), whose longer walk times these tasks do
+not take. The slice harness takes a walk
 request within two cycles, while ``refusal_in_bound`` allows a refusal of up
-to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
-assume a result port that is always ready, and the slice takes one result at
-a time.
+to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The slice takes
+one result at a time.
 
 A stalled link keeps its fill queue full, and a full queue holds the
 lookups of its core in S1, so the pop bound of a request link grows by the
@@ -2754,19 +3031,37 @@ discharges it, or says that none does.
        access fault, which ``tag_engine-passthrough`` proves without bound.
    * - 7
      - Every walk request gets exactly one result, within 2,279 cycles of
-       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
-     - ``walk_bound-progress``, ``walk_bound-latency``, without bound
+       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15 with ready ports,
+       and 2 x (``B`` + 1) + 1 + 4 x (``S`` + 1) cycles with a result
+       port that stalls for up to ``S`` cycles and a memory-request port
+       that stalls for up to ``M`` = 6 (see "Walk bounds with stalled
+       ports"). That is 10,467 and 12,001 cycles at ``S`` = 6, and 89,515
+       and 116,113 cycles at the tag engine's refusal bounds of 88 and 114
+       cycles.
+     - ``walk_bound-progress``, ``walk_bound-latency``, and with stalled
+       ports ``walk_bound-progress_stall``, ``walk_bound-latency_stall``,
+       ``walk_bound-progress_stall_tag`` and
+       ``walk_bound-latency_stall_tag``, without bound
      - the memory port answers within ``N`` = 15 cycles, which
        ``mem_port-bound`` proves when the AXI subordinate and the check port
-       answer within one or two cycles and every ready is asserted. Memory
-       refuses at most one compare a walk, the result and memory-request
-       ports are always ready, and invalidations are off (not discharged).
+       answer within one or two cycles and every ready is asserted. The
+       result port stall ``S`` is the tag engine's refusal bound, which
+       ``tag_engine-time`` and ``tag_engine-time_mem15`` prove with
+       invalidations off. The memory-request stall ``M`` = 6 is assumed of
+       the memory port and not proved there. Memory refuses at most one
+       compare a walk, which is a rule on software and no proof discharges.
+       Invalidations are off. With invalidations on and ready ports,
+       ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` prove at
+       most one result and the walk bound counted from the later of the
+       allocation and the last acknowledgment, but not the bound from
+       acceptance.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
        regime uses, for the privilege and SUM of the request.
-     - ``walk_store-dirty``, and ``walk_store-dirty_inv`` with
-       invalidations on, without bound
+     - ``walk_store-dirty``, ``walk_store-dirty_inv`` with invalidations
+       on, and ``walk_store-dirty_stall`` with stalled ports, without
+       bound
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
@@ -2781,9 +3076,12 @@ for up to 6 cycles, and step 4 takes the walk time as a parameter. With
 figure also bounds the cycles in which the front end's fill buffer is free,
 which is what step 2 counts. Three assumptions of the slice's walk side stay
 open: the tag engine's time, which ``tag_engine-time`` bounds but ``W``
-does not yet include, a refused walk request, and the result port that the
-walk proofs keep ready. The front-end bound has not been run at these values of
-``P`` and ``F``.
+does not yet include, a refused walk request, and the wait of a result in
+the walk scheduler's result queue while the tag engine refuses it. The walk
+proofs bound that wait at the tag engine's refusal bounds of 88 cycles
+(``N`` = 2) and 114 cycles (``N`` = 15), which gives the longer ``W`` of
+step 7, but the slice tasks were run with the ``W`` of ready ports. The
+front-end bound has not been run at these values of ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4).
 The fill epoch rule of step 2a is proved on the slice with fill links that
@@ -3023,21 +3321,23 @@ a context lost up to 96 grants in one wait.
 Not covered by the response and walk proofs
 -------------------------------------------
 
-* The walk bounds allow one refused compare per walk and assume that the
-  result and memory-request ports are always ready. With invalidations on
-  they count from the acknowledgment of the last operation, so they bound
-  nothing while operations keep arriving.
+* The walk bounds allow one refused compare per walk. With stalled result
+  and memory-request ports they are proved at ``S`` = ``M`` = 6, and at
+  ``S`` = 88 and 114 with ``M`` = 6, with invalidations off only. With invalidations on they count from the
+  acknowledgment of the last operation, so they bound nothing while
+  operations keep arriving.
 * The grant bounds hold for two contexts. Counted from the last
   acknowledgment the wait is one cycle, with the ports ready
   (``walk_bound-progress``) or stalled for up to two cycles
   (``walk_bound-stall_inv``). Counted in every cycle under operations at
   the highest rate it is 9 cycles, proved without depth limit with the
   ports ready (``walk_bound-grant_inv``) and to a depth of 20 cycles with
-  stalled ports (``walk_sched-safety``). The figures for more contexts are
-  reasoning, checked in simulation. The other walk bounds are not proved
-  with stalled ports.
-* The wait of a refused walk request is proved for one slice and two
-  contexts only.
+  stalled ports (``walk_sched-safety``). With invalidations off and the
+  result port stalling for up to ``S`` cycles it is 2 x ``S`` + 3 cycles
+  (``walk_bound-progress_stall``). The figures for more contexts are
+  reasoning, checked in simulation.
+* The wait of a refused walk request is proved for one and two slices at
+  two contexts, and with stalled ports for one slice.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.

@@ -45,8 +45,12 @@ Features and checks not yet built
        its refusal of an offered result and its time from intake to the
        slice, but the slice tasks' walk time does not include them), a refused
        walk request (which the slice harness takes within two cycles, while
-       ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
-       result port.
+       ``refusal_in_bound`` allows 1,139), and the wait of a walk result
+       while the tag engine refuses it. The walk proofs bound that wait for
+       refusals of up to 88 cycles at N = 2 and 114 at N = 15, the figures
+       of ``tag_engine-time`` and ``tag_engine-time_mem15``
+       (``walk_bound-progress_stall_tag``, ``walk_bound-latency_stall_tag``),
+       but the slice tasks' walk time does not include it.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
@@ -69,15 +73,25 @@ Features and checks not yet built
        exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
-       cycles, with the result and memory-request ports always ready. With
-       ready stalls only the step grant bound is proved without a depth
-       limit, and counted from the last acknowledgment
+       cycles, with ready ports and, with invalidations off, with a result
+       port that stalls for up to 6 cycles and a memory-request port that
+       stalls for up to 6 (``walk_bound-progress_stall``,
+       ``walk_bound-latency_stall``), and at the tag engine's refusal
+       bounds of 88 and 114 cycles (``walk_bound-progress_stall_tag``,
+       ``walk_bound-latency_stall_tag``). Those proofs are written for two
+       contexts, and no proof shows that the memory port keeps to the
+       stall of 6 cycles. In the walk unit tests at two contexts the
+       result queue never filled and the memory port never stalled, so the
+       simulation forms do not reach those cases. With invalidations on and
+       stalled ports only the step grant bound is proved without a depth
+       limit, counted from the last acknowledgment
        (``walk_bound-stall_inv``). Counted in every cycle under operations at
        the highest rate, the 9-cycle grant bound is proved without a depth
        limit with ready ports (``walk_bound-grant_inv``), and with stalled
        ports to 20 cycles only (``walk_sched-safety``). The wait of a
-       refused walk request for a free context is proved for one slice and
-       two contexts only.
+       refused walk request for a free context is proved for one and two
+       slices at two contexts (``walk_bound-progress_slices``), and the
+       figure for more contexts or slices is reasoning.
    * - Bounded proofs
      - The slice receipt check is proved through eight later operations,
        beyond which the drop of a too-old item is read from the RTL.

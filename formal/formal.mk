@@ -48,6 +48,11 @@ FORMAL_PROOFS += tag_engine-passthrough
 # Slice fill epoch rule that the front-end bound with invalidations on assumes
 FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 
+# Walk bounds and store walk results with stalled result and memory-request ports, also at the
+# tag engine's refusal bound, and the refused walk request with two slices
+FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
+FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
@@ -55,7 +60,8 @@ FORMAL_OPEN :=
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
 FORMAL_LONGEST := slice-link_stall slice-link l2_way-clear slice-link_inv slice-bound_inv \
-  slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv slice-dirty core_front-bound \
+  slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv walk_bound-progress_slices \
+  walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
