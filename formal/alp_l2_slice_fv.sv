@@ -11,6 +11,7 @@ module alp_l2_slice_fv
     parameter int unsigned MissEntries = 2,
     parameter int unsigned SuperEntries = 2,
     parameter int unsigned WalkLatency = 2,
+    parameter int unsigned WalkRefusal = 0,
     parameter int unsigned FillStall = 0,
     parameter int unsigned FillBound = 64,
     parameter bit DirtyFree = 1'b0,
@@ -443,16 +444,25 @@ module alp_l2_slice_fv
     end
   end
 
-  // Walk requests taken within two cycles
-  logic walk_stalled_q;
+  // Refuse a walk request in a cycle only after at most WalkRefusal refused cycles, counted
+  // as the walk scheduler's refusal bound counts them. Zero takes every request within two
+  // cycles.
+  localparam int unsigned RefusedWidth = $clog2(WalkRefusal + 2);
+
+  logic [RefusedWidth-1:0] refused_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) walk_stalled_q <= 1'b0;
-    else walk_stalled_q <= walk_valid && !walk_ready_i;
+    if (!rst_ni || !walk_valid || walk_ready_i) refused_q <= '0;
+    else refused_q <= refused_q + 1'b1;
   end
 
   assume_walk_ready :
-  assume property (@(posedge clk_i) !walk_stalled_q || walk_ready_i);
+  assume property (@(posedge clk_i) walk_ready_i || 32'(refused_q) <= WalkRefusal);
+
+  // Count only while a request waits
+  helper_walk_refused :
+  assert property (@(posedge clk_i)
+      !rst_ni || (32'(refused_q) <= WalkRefusal + 1 && (refused_q == '0 || walk_valid)));
   assume_result_owed :
   assume property (@(posedge clk_i)
       !result_new || (walk_owed_q[result_miss_i] && result_size_i <= SIZE_1G));
@@ -917,11 +927,11 @@ module alp_l2_slice_fv
         dut.u_miss.store_q[dut.u_miss.last_index_q]);
   end
 
-  // Time bounds of the miss entries and the walk fill, which grow by the walk latency and
-  // by three fills drained through a stalled link
+  // Time bounds of the miss entries and the walk fill, which grow by the walk latency, by
+  // three fills drained through a stalled link and by two refused walk requests
 
   localparam int unsigned HoldBound = 12 + 3 * FillStall;
-  localparam int unsigned EntryBound = 38 + WalkLatency + 6 * FillStall;
+  localparam int unsigned EntryBound = 38 + WalkLatency + 6 * FillStall + 2 * WalkRefusal;
   localparam int unsigned CountWidth = EntryBound < 200 ? 8 : $clog2(EntryBound + 64);
 
   typedef logic [CountWidth-1:0] count_t;
@@ -1043,20 +1053,34 @@ module alp_l2_slice_fv
     assign walk_age = walk_age_q[entry];
     assign held = hold_busy && hold_index == slice_miss_id_t'(entry);
 
+    // A pending entry waits behind the other entry's refused request, and its own request
+    // carries that wait
+    logic pending_in_time;
+    logic request_in_time;
+
+    if (WalkRefusal == 0) begin : gen_taken
+      assign pending_in_time = age <= 8'd5;
+      assign request_in_time = age <= 8'd7;
+    end else begin : gen_refused
+      assign pending_in_time = 32'(age) + 1 <= 32'(refused_q);
+      assign request_in_time = 32'(age) <= 6 + WalkRefusal + 32'(refused_q);
+    end
+
     entry_steps_in_time :
     assert property (@(posedge clk_i)
         !rst_ni || !dut.u_miss.valid_q[entry] ||
-        ((!dut.u_miss.pending_q[entry] || age <= 8'd5) &&
+        ((!dut.u_miss.pending_q[entry] || pending_in_time) &&
          (!(dut.u_miss.walk_valid_q && dut.u_miss.walk_index_q == slice_miss_id_t'(entry)) ||
-          age <= 8'd7) &&
+          request_in_time) &&
          (!walk_owed_q[entry] || (32'(owed_age_q[entry]) <= WalkLatency + 1 &&
-                                  age <= 8'd8 + owed_age_q[entry] &&
+                                  32'(age) <= 8 + 2 * WalkRefusal + 32'(owed_age_q[entry]) &&
                                   32'(walk_age) ==
                                   (32'(owed_age_q[entry]) < WalkLatency ?
                                    32'(owed_age_q[entry]) : WalkLatency))) &&
          (!(result_valid_q && result_q.miss_id == slice_miss_id_t'(entry)) ||
-          32'(age) <= 10 + WalkLatency + 32'(hold_age_q)) &&
-         (!held || 32'(age) <= 23 + WalkLatency + 3 * FillStall + 32'(hold_age_q))));
+          32'(age) <= 10 + WalkLatency + 2 * WalkRefusal + 32'(hold_age_q)) &&
+         (!held ||
+          32'(age) <= 23 + WalkLatency + 3 * FillStall + 2 * WalkRefusal + 32'(hold_age_q))));
   end
 
   // A walk sent while no operation is on the channel carries the counter and is never sent
@@ -1220,8 +1244,9 @@ module alp_l2_slice_fv
   assert property (@(posedge clk_i)
       !rst_ni || !u_props.watch_pending_q[0] || !unparked || 32'(watch_age_q) < UnparkedBound);
 
-  // Parked queue: retry credit, reservation and retry wait
-  localparam int unsigned RetryBound = 8;
+  // Parked queue: retry credit, reservation and retry wait. A stalled link holds a retry back
+  // while the queue of its core drains.
+  localparam int unsigned RetryBound = 8 + 3 * FillStall;
 
   logic [$clog2(MissEntries + 1)-1:0] free_entries;
 
@@ -1280,12 +1305,13 @@ module alp_l2_slice_fv
 
   // Order of the parked queue: the head is retried within its bound, a parked miss is never
   // passed by a later one, and every miss is filled within its bound of its pop
-  localparam int unsigned HeadBound = 52;
   localparam int unsigned EntryLead = 3;
   localparam int unsigned OfferLead = EntryBound + EntryLead;
+  localparam int unsigned HeadBound = OfferLead + RetryBound + 1;
   localparam int unsigned ParkedFillBound = 3 + ParkSlots * HeadBound + UnparkedBound;
+  localparam int unsigned WideWidth = ParkedFillBound < 1000 ? 10 : $clog2(ParkedFillBound + 2);
 
-  typedef logic [9:0] wide_t;
+  typedef logic [WideWidth-1:0] wide_t;
 
   wide_t head_age_q;
 
@@ -1398,6 +1424,18 @@ module alp_l2_slice_fv
     end
   end
 
+  // Give a queued hit of a retry the same time as an unparked one
+  logic [QueueDepth-2:0] retry_tail_in_time;
+  logic retry_head_in_time;
+
+  assign retry_head_in_time = 32'(try_age_q) + FillStall + 1 <=
+      5 + 3 * FillStall + 32'(watch_stall);
+
+  for (genvar slot = 0; slot < QueueDepth - 1; slot++) begin : gen_retry_tail_time
+    assign retry_tail_in_time[slot] = !gen_watch_helpers[0].at_tail[slot] ||
+        32'(try_age_q) + (slot + 2) * (FillStall + 1) <= 5 + 3 * FillStall + 32'(watch_stall);
+  end
+
   // After each entry to S1 a miss moves as an unparked one does, and in the ring it gains at
   // most one head wait for each miss ahead of it
   order_helper_steps :
@@ -1409,9 +1447,9 @@ module alp_l2_slice_fv
        (!u_props.joined_q[0] || !gen_watch_helpers[0].at_entry[u_props.joined_index_q[0]] ||
         try_age_q <= 8'd3 + entry_age_q[u_props.joined_index_q[0]]) &&
        (!u_props.joined_q[0] || !gen_watch_helpers[0].at_head ||
-        32'(try_age_q) <= UnparkedBound - 1) &&
-       (u_props.joined_q[0] || !(gen_watch_helpers[0].at_head ||
-                                 gen_watch_helpers[0].at_tail != '0) || try_age_q <= 8'd4)));
+        32'(try_age_q) + FillStall <= UnparkedBound - 1 + 32'(watch_stall)) &&
+       (u_props.joined_q[0] || ((!gen_watch_helpers[0].at_head || retry_head_in_time) &&
+                                retry_tail_in_time == '1))));
 
   order_helper_wait :
   assert property (@(posedge clk_i)
@@ -1420,7 +1458,7 @@ module alp_l2_slice_fv
                        32'(total_age_q) <= 3 + (ParkSlots - 1 - 32'(watch_offset)) * HeadBound +
                        32'(head_age_q) :
        was_parked_q ? 32'(total_age_q) <= 3 + ParkSlots * HeadBound + 32'(try_age_q) :
-       total_age_q == 10'(try_age_q)));
+       total_age_q == wide_t'(try_age_q)));
 
   order_fill_in_time :
   assert property (@(posedge clk_i)

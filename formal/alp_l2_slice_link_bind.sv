@@ -5,6 +5,9 @@
 `ifndef ALP_SLICE_WALK_LATENCY
 `define ALP_SLICE_WALK_LATENCY 65535
 `endif
+`ifndef ALP_SLICE_WALK_REFUSAL
+`define ALP_SLICE_WALK_REFUSAL 65535
+`endif
 `ifndef ALP_SLICE_UNPARKED_BOUND
 `define ALP_SLICE_UNPARKED_BOUND 65535
 `endif
@@ -13,6 +16,7 @@ bind alp_l2_slice alp_l2_slice_link_props #(
     .Cfg          (Cfg),
     .FillStall    (`ALP_SLICE_FILL_STALL),
     .WalkLatency  (`ALP_SLICE_WALK_LATENCY),
+    .WalkRefusal  (`ALP_SLICE_WALK_REFUSAL),
     .UnparkedBound(`ALP_SLICE_UNPARKED_BOUND)
 ) u_l2_slice_link_props (
     .clk_i         (clk_i),

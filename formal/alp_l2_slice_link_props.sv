@@ -9,6 +9,7 @@ module alp_l2_slice_link_props
     parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
     parameter int unsigned FillStall = 4096,
     parameter int unsigned WalkLatency = 4096,
+    parameter int unsigned WalkRefusal = 4096,
     parameter int unsigned UnparkedBound = 8192,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned Walks = 1 << SliceMissIdWidth
@@ -85,6 +86,21 @@ module alp_l2_slice_link_props
 
   alp_l2_slice_walk_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overdue != '0 |-> result_valid_i);
+
+  // A walk request is refused in a cycle only after at most WalkRefusal refused cycles
+  logic   refused;
+  count_t refused_q;
+
+  assign refused = walk_valid_i && !walk_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) refused_q <= '0;
+    else if (!refused) refused_q <= '0;
+    else if (refused_q != '1) refused_q <= refused_q + 1'b1;
+  end
+
+  alp_l2_slice_walk_refusal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refused |-> refused_q <= WalkRefusal);
 
   // A popped miss that never parks is filled within the bound, counted from the later of its
   // pop and the last cycle with an operation on the channel

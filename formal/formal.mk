@@ -31,6 +31,13 @@ FORMAL_PROOFS += walk_sched-sv39 walk_sched-sv48 walk_sched-sv39x4 walk_sched-sv
 # Slice fill bound with stalled fill links and with the walk bound as walk time
 FORMAL_PROOFS += slice-bound_stall slice-bound_walk2 slice-bound_walk15 slice-link_stall
 
+# Slice parked queue with stalled fill links and long walks, and slice bounds with refused
+# walk requests. Each slice-park task takes the retry wait from the slice-retry task of the
+# same suffix.
+FORMAL_PROOFS += slice-retry_walk2 slice-retry_walk15 slice-retry_refuse2 slice-retry_refuse15
+FORMAL_PROOFS += slice-park_walk2 slice-park_walk15 slice-park_refuse2 slice-park_refuse15
+FORMAL_PROOFS += slice-bound_refuse2 slice-bound_refuse15
+
 # Walk progress by induction, both contexts walking
 FORMAL_PROOFS += walk_bound-progress walk_bound-latency walk_bound-progress_inv walk_bound-latency_inv walk_bound-stall_inv
 FORMAL_PROOFS += walk_bound-grant_inv
@@ -46,7 +53,8 @@ FORMAL_OPEN :=
 
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
-FORMAL_LONGEST := slice-link_stall slice-link l2_way-clear slice-link_inv slice-bound_inv \
+FORMAL_LONGEST := slice-link_stall slice-retry_refuse15 slice-retry_walk15 slice-retry_refuse2 \
+  slice-retry_walk2 slice-link l2_way-clear slice-link_inv slice-bound_inv \
   slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency

@@ -13,6 +13,9 @@ bound_inv
 overtake
 bound_stall bound_walk2 bound_walk15: bound
 link_stall: link
+bound_refuse2 bound_refuse15: bound
+park_walk2 park_walk15 park_refuse2 park_refuse15: park park_split
+retry_walk2 retry_walk15 retry_refuse2 retry_refuse15: retry
 stall_reach
 
 [options]
@@ -38,6 +41,8 @@ if "link" in tags: output("depth %d" % (35 if task == "link_stall" else 17))
 link_inv: depth 17
 park: mode prove
 park: depth 9
+retry: mode prove
+retry: depth 27
 overtake: mode cover
 overtake: depth 22
 reach: mode cover
@@ -46,6 +51,7 @@ stall_reach: depth 24
 reach: depth 20
 ~link: timeout 900
 link: timeout 1500
+retry: timeout 2400
 
 [engines]
 safety: smtbmc bitwuzla
@@ -58,6 +64,7 @@ dirty: smtbmc bitwuzla
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
 park: smtbmc bitwuzla
+retry: smtbmc bitwuzla
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
 stall_reach: smtbmc yices
@@ -70,6 +77,12 @@ chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
          "link_stall": " -G FillStall=6",
          "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
          "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
+# Walk refusals, counted as the walk scheduler's refusal bound counts them
+walk_side = {"walk2": " -G FillStall=6 -G WalkLatency=2279",
+             "walk15": " -G FillStall=6 -G WalkLatency=3813",
+             "refuse2": " -G FillStall=6 -G WalkLatency=2279 -G WalkRefusal=1139",
+             "refuse15": " -G FillStall=6 -G WalkLatency=3813 -G WalkRefusal=1906"}
+if task.startswith(("park_", "retry_", "bound_refuse")): chain = walk_side[task.split("_")[1]]
 output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
 --pycode-end--
 prep -top alp_l2_slice_fv
@@ -172,6 +185,24 @@ link: chformal -remove alp_l2_slice_fv/cover_*
 link_inv: chformal -remove alp_l2_slice_fv/cover_*
 merge_inv: chformal -remove alp_l2_slice_fv/*fresh*
 merge_inv: chformal -remove alp_l2_slice_fv/*history_*
+# The retry wait is proved on its own, without the watched-miss invariants and to a depth
+# past its bound, and the split parked-queue proofs take it as proved
+retry: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+retry: chformal -remove alp_l2_slice_fv/*expected
+retry: chformal -remove alp_l2_slice_fv/*merge_same*
+retry: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+retry: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+retry: chformal -remove alp_l2_slice_fv/*order_*
+retry: chformal -remove alp_l2_slice_fv/*watch*
+retry: chformal -remove alp_l2_slice_fv/*together*
+retry: chformal -remove alp_l2_slice_fv/*store_*
+retry: chformal -remove alp_l2_slice_fv/unparked_*
+retry: chformal -remove alp_l2_slice_fv/*helper_entry_walk
+retry: chformal -remove alp_l2_slice_fv/*helper_entry_result
+retry: chformal -remove alp_l2_slice_fv/*helper_entry_held
+retry: chformal -remove alp_l2_slice_fv/*helper_entry_record*
+retry: chformal -remove alp_l2_slice_fv/cover_*
+park_split: chformal -assert2assume alp_l2_slice_fv/retry_pop_in_time
 reach: chformal -remove -assert
 overtake: chformal -remove -assert
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
