@@ -14,6 +14,7 @@ module alp_l2_slice_fv
     parameter int unsigned WalkRefusal = 0,
     parameter int unsigned FillStall = 0,
     parameter int unsigned FillBound = 64,
+    parameter int unsigned LinkAnyBound = 0,
     parameter bit DirtyFree = 1'b0,
     parameter bit InvOn = 1'b0,
     localparam int unsigned NumCores = 2,
@@ -463,6 +464,7 @@ module alp_l2_slice_fv
   helper_walk_refused :
   assert property (@(posedge clk_i)
       !rst_ni || (32'(refused_q) <= WalkRefusal + 1 && (refused_q == '0 || walk_valid)));
+
   assume_result_owed :
   assume property (@(posedge clk_i)
       !result_new || (walk_owed_q[result_miss_i] && result_size_i <= SIZE_1G));
@@ -1171,6 +1173,22 @@ module alp_l2_slice_fv
 
     link_pop_in_time :
     assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkBound);
+  end
+
+  // A miss waiting on its link is popped in time in every cycle, parked or not, while no
+  // operation is on the channel
+  if (LinkAnyBound > 0) begin : gen_link_any
+    for (genvar core = 0; core < NumCores; core++) begin : gen_core
+      logic [$clog2(LinkAnyBound + 1)-1:0] wait_q;
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || !req_valid_q[core] || req_pop[core] || inv_valid_q) wait_q <= '0;
+        else if (32'(wait_q) != LinkAnyBound) wait_q <= wait_q + 1'b1;
+      end
+
+      link_any_pop_in_time :
+      assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkAnyBound);
+    end
   end
 
   // Reachability of a watched miss answered by a walk

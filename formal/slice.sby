@@ -16,6 +16,7 @@ link_stall: link
 bound_refuse2 bound_refuse15: bound
 park_walk2 park_walk15 park_refuse2 park_refuse15: park park_split
 retry_walk2 retry_walk15 retry_refuse2 retry_refuse15: retry
+link_any
 stall_reach
 
 [options]
@@ -42,6 +43,7 @@ link_inv: depth 17
 park: mode prove
 park: depth 9
 retry: mode prove
+link_any: mode prove
 retry: depth 27
 overtake: mode cover
 overtake: depth 22
@@ -52,6 +54,7 @@ reach: depth 20
 ~link: timeout 900
 link: timeout 1500
 retry: timeout 2400
+link_any: timeout 3600
 
 [engines]
 safety: smtbmc bitwuzla
@@ -65,6 +68,7 @@ link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
 park: smtbmc bitwuzla
 retry: smtbmc bitwuzla
+link_any: abc pdr
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
 stall_reach: smtbmc yices
@@ -73,6 +77,7 @@ stall_reach: smtbmc yices
 --pycode-begin--
 dirty_free = " -G DirtyFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
+inv_on += " -G LinkAnyBound=4095" if task == "link_any" else ""
 chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
          "link_stall": " -G FillStall=6",
          "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
@@ -203,6 +208,12 @@ retry: chformal -remove alp_l2_slice_fv/*helper_entry_held
 retry: chformal -remove alp_l2_slice_fv/*helper_entry_record*
 retry: chformal -remove alp_l2_slice_fv/cover_*
 park_split: chformal -assert2assume alp_l2_slice_fv/retry_pop_in_time
+# The pop bound in every cycle takes every property that the other tasks prove at the same
+# parameters as an assumption, and leaves out the two that none of them proves
+link_any: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+link_any: chformal -remove alp_l2_slice_fv/*store_fill_dirty
+link_any: chformal -remove -cover
+link_any: chformal -assert2assume alp_l2_slice_fv/* alp_l2_slice_fv/*link_any_pop_in_time %d
 reach: chformal -remove -assert
 overtake: chformal -remove -assert
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
