@@ -1903,7 +1903,10 @@ The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
 entries and two superpage entries. It follows a watched pair of misses (any
 cores, any L1 miss entries, different from each other). Each request-link
 buffer holds one miss, and an L1 sends a miss entry again only after its
-fill. The walk side takes a walk request within two cycles and answers it
+fill. The walk side refuses a walk request in a cycle only if it has
+refused it in at most ``R`` cycles before (``WalkRefusal``), which is how
+``refusal_in_bound`` counts a refusal. ``R`` is 0 unless a task sets it, so
+that every request is taken within two cycles. It answers each request
 once, with a result for the page and context that was walked, with D set in
 both stages and with any size, permissions, fault and low physical page
 bits. It presents the result within ``W`` + 2 cycles of taking the request,
@@ -1995,6 +1998,23 @@ not drawn.
      - ``slice-link`` with fill links that hold an offered fill for up to 6
        cycles. The miss is popped within 34 cycles.
      - k-induction (Bitwuzla), k = 35, unbounded, 442 to 810 s
+   * - ``slice-bound_refuse2``, ``slice-bound_refuse15``
+     - The bounds of ``slice-bound_walk2`` and ``slice-bound_walk15`` with a
+       walk side that also refuses a request for up to ``R`` = 1,139 or
+       1,906 cycles (see "Stalled fill links and walk time").
+     - k-induction (Bitwuzla), unbounded, 48 s and 109 s
+   * - ``slice-retry_walk2``, ``slice-retry_walk15``, ``slice-retry_refuse2``,
+       ``slice-retry_refuse15``
+     - ``retry_pop_in_time`` with fill links that hold an offered fill for up
+       to 6 cycles, a walk time of 2,279 or 3,813 cycles, and no refusals
+       or refusals of up to 1,139 or 1,906 cycles. The head is popped within
+       26 cycles of its offer.
+     - k-induction (Bitwuzla), k = 27, unbounded, 308 to 344 s
+   * - ``slice-park_walk2``, ``slice-park_walk15``, ``slice-park_refuse2``,
+       ``slice-park_refuse15``
+     - ``slice-park`` in the same four settings, with ``retry_pop_in_time``
+       taken from the matching ``slice-retry`` task (see "Parked misses").
+     - k-induction (Bitwuzla), k = 9, unbounded, 116 to 174 s
 
 All slice tasks of ``make formal`` were run again on the present design,
 with the parked queue in its present form, two at a time at a load average
@@ -2101,6 +2121,18 @@ can fail:
        induction at ``hold_steps_in_time`` (the base cases of the first
        three, 4 cycles deep, pass). With links that are always ready the
        fault has no effect.
+   * - a pending walk is loaded only into an empty walk register, one cycle
+       after the request ahead of it was taken
+     - ``slice-bound_refuse2`` fails in the induction at
+       ``entry_steps_in_time`` (its base case, 4 cycles deep, passes)
+   * - a parked miss is offered for a retry only while the fill queue of
+       its core is empty
+     - ``slice-retry_walk2`` fails in the induction at
+       ``retry_pop_in_time`` (its base case, 27 cycles deep, passes)
+   * - the harness bound of every miss is cut by one head wait, to 37,271
+       cycles at ``R`` = 1,139
+     - ``slice-park_refuse2`` fails in the induction at
+       ``order_fill_in_time``
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -2156,10 +2188,40 @@ entry held for it, merges, allocates or hits, and never parks again.
 The bound of 463 cycles is 3 + 8 x 52 + 44: three cycles to reach the ring,
 at most one head wait of 52 cycles for each of the seven misses ahead of it
 and for itself, and the 44 cycles of an unparked miss, counted from its
-retry. The walk side enters only through the entry bound E of
-``slice-bound``, 40 cycles with the harness answering every walk within two
-cycles, so the bound reads 3 + 8 x (E + 12) + E + 4 cycles. This form is
-derived from the proof and is not proved for other walk latencies.
+retry. A head wait is the entry bound E of ``slice-bound`` (40 cycles),
+three cycles for a retry that was in S2 to S4 when the head became the
+head, and the retry wait of 8 cycles plus one. The harness writes these
+bounds as functions of the fill-link stall ``S``, the walk time ``W`` and the
+walk refusal ``R`` of "Slice fills". A stalled link holds a retry back while
+the fill queue of its core drains, so the retry wait becomes 8 + 3 x ``S``
+cycles and a head wait E + 12 + 3 x ``S``. Every miss, parked or not, is
+then filled within 3 + 8 x (E + 12 + 3 x ``S``) + E + 4 + ``S`` cycles of
+its pop, which is 445 + 9 x ``W`` + 79 x ``S`` + 18 x ``R`` with the entry bound
+E = 38 + ``W`` + 6 x ``S`` + 2 x ``R``. The points at which this is proved are
+listed in "Stalled fill links and walk time".
+
+The retry wait counter has no helper invariant, so an induction that
+contains it must run past its bound. With stalled links that is k = 27,
+and the base case of the whole parked-queue proof at that depth was still
+at step 15 after 14 minutes, at a load average near 30. The tasks with
+stalled links therefore split the proof. The ``slice-retry`` tasks prove
+``retry_pop_in_time`` alone at k = 27, leaving out the watched-miss
+invariants as the link tasks do, and the ``slice-park`` task of the same
+setting takes it as an assumption and proves the rest at k = 9. Both tasks
+read the same harness with the same parameters, so the assumption is an
+invariant of the same model, proved in the other task.
+
+While a miss is parked, a new miss on a request link waits for a place in
+the ring, and retries go ahead of it. A link that finds the ring full waits
+for the next head retry, which comes within one head wait. The place that
+this frees goes to the other link, however, whenever the waiting link's own
+core cannot take a lookup in that cycle (its fill queue is full or the walk
+fill is sending to it), and the wait starts again. Such cycles come only
+from fills to the core's other misses in the slice, at most seven, so the
+wait is bounded, but by many head waits, and this bound is reasoning only.
+No proof bounds the pop of a request link while a miss is parked or
+retried, which leaves step 3 of "Chain from a lookup to its answer" open
+for parked misses.
 
 The cover task ``slice-overtake`` asks for a parked miss that is parked
 again after a miss popped later than it has taken an entry. It is not
@@ -2204,9 +2266,10 @@ Stalled fill links and walk time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The bounds of ``slice-bound`` grow with the time that the walk side takes to
-answer and with stalls on the fill links. The harness takes both as
-parameters (``W`` and ``S`` in "Slice fills"), and the bounds and the helper
-invariants that carry them are written as functions of the two:
+answer, with the time for which it refuses a request, and with stalls on
+the fill links. The harness takes all three as parameters (``W``, ``R`` and
+``S`` in "Slice fills"), and the bounds and the helper invariants that carry
+them are written as functions of them:
 
 .. list-table::
    :header-rows: 1
@@ -2220,61 +2283,139 @@ invariants that carry them are written as functions of the two:
      - the walk fill places its answer only in an empty fill queue, and a
        queue of three fills drains in 3 x (``S`` + 1) cycles
    * - miss entry, allocation to free (``entry_in_time``)
-     - 38 + ``W`` + 6 x ``S``
+     - 38 + ``W`` + 6 x ``S`` + 2 x ``R``
      - the walk, the wait for the walk fill while it holds the other
-       entry's result, and the entry's own hold
+       entry's result, and the entry's own hold. A request can wait in
+       the walk register behind the other entry's refused request and then
+       be refused itself.
    * - miss that is never parked, pop to fill (``unparked_fill_in_time``)
-     - 42 + ``W`` + 7 x ``S``
+     - 42 + ``W`` + 7 x ``S`` + 2 x ``R``
      - three cycles to S4, the entry bound, and up to ``S`` cycles for the
        link to take the fill
+   * - offered head of the parked queue, offer to retry
+       (``retry_pop_in_time``)
+     - 8 + 3 x ``S``
+     - the walk fill's install slots, and the drain of the fill queue of
+       the head's core
+   * - every miss, pop to fill (``order_fill_in_time``)
+     - 445 + 9 x ``W`` + 79 x ``S`` + 18 x ``R``
+     - see "Parked misses"
 
-At ``W`` = 2 and ``S`` = 0 these are the 12, 40 and 44 cycles of
-``slice-bound``. The helper invariants that change count the cycles left
-before a queued fill leaves as ``S`` + 1 for each fill ahead of it and its
-own, less the cycles for which the link has already held the head back.
-This applies to the drain of a core's queue while the walk fill waits to
-send to it, and to the place of a watched hit in its queue. The step bounds
-of a miss entry grow by ``W``. A k-induction proves a bound only at the
+At ``W`` = 2, ``S`` = 0 and ``R`` = 0 these are the 12, 40, 44, 8 and 463
+cycles of ``slice-bound`` and ``slice-park``. The helper invariants that
+change count the cycles left before a queued fill leaves as ``S`` + 1 for
+each fill ahead of it and its own, less the cycles for which the link has
+already held the head back. This applies to the drain of a core's queue
+while the walk fill waits to send to it, and to the place of a watched hit
+in its queue, first sent or retried. The step bounds of a miss entry grow by
+``W`` and 2 x ``R``. With ``R`` above 0 the age of a pending entry is less
+than the refusal count of the request ahead of it in the walk register, and
+the age of a request in the walk register is at most 6 + ``R`` plus its own
+refusal count. A k-induction proves a bound only at the
 parameters it runs with, so the formulas are proved at the points below and
 not for other values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 8 26 12 24
+   :widths: 22 7 9 9 25 10 18
 
    * - Task
      - ``S``
      - ``W``
+     - ``R``
      - Hold, entry and fill bounds
      - Depth
      - Time
    * - ``slice-bound``
      - 0
      - 2
+     - 0
      - 12, 40, 44
      - k = 4
      - see "Slice fills"
    * - ``slice-bound_stall``
      - 6
      - 2
+     - 0
      - 30, 76, 86
      - k = 4
      - 113 s
    * - ``slice-bound_walk2``
      - 6
      - 2,279
+     - 0
      - 30, 2,353, 2,363
      - k = 4
      - 168 s
    * - ``slice-bound_walk15``
      - 6
      - 3,813
+     - 0
      - 30, 3,887, 3,897
      - k = 4
      - 148 s
+   * - ``slice-bound_refuse2``
+     - 6
+     - 2,279
+     - 1,139
+     - 30, 4,631, 4,641
+     - k = 4
+     - 48 s
+   * - ``slice-bound_refuse15``
+     - 6
+     - 3,813
+     - 1,906
+     - 30, 7,699, 7,709
+     - k = 4
+     - 109 s
+
+The parked-queue bounds are proved at these points, each by a
+``slice-retry`` task and a ``slice-park`` task of the same suffix:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 7 9 9 25 28
+
+   * - Tasks
+     - ``S``
+     - ``W``
+     - ``R``
+     - Retry, head and every-miss bounds
+     - Time (retry, park)
+   * - ``slice-park``
+     - 0
+     - 2
+     - 0
+     - 8, 52, 463
+     - see "Slice fills"
+   * - ``_walk2``
+     - 6
+     - 2,279
+     - 0
+     - 26, 2,383, 21,430
+     - 317 s, 174 s
+   * - ``_walk15``
+     - 6
+     - 3,813
+     - 0
+     - 26, 3,917, 35,236
+     - 344 s, 124 s
+   * - ``_refuse2``
+     - 6
+     - 2,279
+     - 1,139
+     - 26, 4,661, 41,932
+     - 308 s, 120 s
+   * - ``_refuse15``
+     - 6
+     - 3,813
+     - 1,906
+     - 26, 7,729, 69,544
+     - 312 s, 116 s
 
 The times are wall times with one other proof beside each, at a load
-average of 35 to 43 on eight cores. The cover task ``slice-stall_reach``
+average of 35 to 43 on eight cores for the tasks without refusals or a
+parked queue and of 8 to 39 for the others. The cover task ``slice-stall_reach``
 (``S`` = 6, Yices, 24 cycles, 53 s, not part of ``make formal``) reaches a
 watched miss whose fill the link took after holding it back for all six
 cycles, at step 19, so the stall rule leaves such runs in the proofs.
@@ -2292,14 +2433,15 @@ step is reasoning. Neither harness contains the link buffer.
 ``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
 scheduler pushes the result of a request within 2,279 cycles of taking it at
 ``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
-``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
-side are not discharged by them. The tag engine lies between the push and
-the slice's result port, and its time is not proved, so the two cycles in
-``W`` + 2 cover it only if it takes no longer. The slice harness takes a walk
-request within two cycles, while ``refusal_in_bound`` allows a refusal of up
-to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
-assume a result port that is always ready, and the slice takes one result at
-a time.
+``slice-bound_walk2`` and ``slice-bound_walk15``. ``refusal_in_bound``
+proves that a refused request has been refused in at most 1,139 cycles
+before (``N`` = 2) or 1,906 cycles (``N`` = 15), the same count as the
+``R`` of the slice harness, and these are the ``R`` of the ``_refuse2`` and
+``_refuse15`` tasks. Two parts of the walk side are not discharged by them.
+The tag engine lies between the push and the slice's result port, and its
+time is not proved, so the two cycles in ``W`` + 2 cover it only if it takes
+no longer. The walk proofs assume a result port that is always ready, and
+the slice takes one result at a time.
 
 A stalled link keeps its fill queue full, and a full queue holds the
 lookups of its core in S1, so the pop bound of a request link grows by the
@@ -2354,38 +2496,40 @@ discharges it, or says that none does.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
        always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
-       that hold an offered fill for up to 6 cycles.
-       ``slice-park`` proves that a parked miss offered for a retry is
-       popped within 8 cycles, but while a miss is parked nothing bounds
-       the pop. With invalidations on, ``slice-link_inv`` proves the
-       same form counted only while no operation is on the channel.
+       that hold an offered fill for up to 6 cycles. ``slice-park`` and the
+       ``slice-retry`` tasks prove that a parked miss offered for a retry
+       is popped within 8 + 3 x ``S`` cycles, but while a miss is parked
+       nothing bounds the pop of a new miss (see "Parked misses"). With
+       invalidations on, ``slice-link_inv`` proves the same form counted
+       only while no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
-     - ``slice-bound`` gives ``F`` = 44 cycles from the pop. With fill
-       links that hold an offered fill for up to ``S`` cycles and a walk
-       side that presents its result within ``W`` + 2 cycles,
-       ``slice-bound_stall``, ``slice-bound_walk2`` and
-       ``slice-bound_walk15`` give ``F`` = 42 + ``W`` + 7 x ``S`` (2,363
-       cycles at ``S`` = 6 and ``W`` = 2,279, 3,897 at ``W`` = 3,813).
-       ``slice-park`` proves ``F`` = 463 cycles from the pop for every
-       miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with the
-       entry bound E = 40 (see "Parked misses").
-     - The figures of ``slice-bound`` and its stall and walk variants are
-       for a miss that is never parked. ``S`` = 6 is the front end's
-       held-fill bound plus one, by reasoning (see "Stalled fill links and
-       walk time"). ``W`` is the walk scheduler's bound of step 7, but the
-       tag engine's time after the push, a refused walk request (the
-       harness takes every request within two cycles) and the always-ready
-       result port of the walk proofs are not discharged. The bound of
-       ``slice-park`` holds only with fill links that are always ready and
-       a walk side that answers within ``W`` + 2 = 4 cycles. With
-       invalidations on, and with ``S`` = 0 and ``W`` = 2,
-       ``slice-bound_inv`` proves the figures of a miss that is never
-       parked counted from the latest of the pop, the completion of the
-       last operation and the last re-walk of the miss's entry (84 cycles
-       from the later of the pop and the completion, derived). A parked
-       miss has no proved bound with invalidations on.
+     - For every miss, parked or not, ``F`` = 445 + 9 x ``W`` + 79 x ``S`` +
+       18 x ``R`` cycles from the pop, with fill links that hold an offered
+       fill for up to ``S`` cycles and a walk side that presents its result
+       within ``W`` + 2 cycles and refuses a request for up to ``R`` cycles
+       (see "Parked misses"). ``slice-park`` gives 463 at ``S`` = 0,
+       ``W`` = 2 and ``R`` = 0. At ``S`` = 6 the ``slice-retry`` and
+       ``slice-park`` tasks give 41,932 cycles at ``W`` = 2,279 and ``R`` =
+       1,139 and 69,544 at ``W`` = 3,813 and ``R`` = 1,906, and 21,430 and
+       35,236 with ``R`` = 0. For a miss that is never parked the figure is
+       42 + ``W`` + 7 x ``S`` + 2 x ``R`` (``slice-bound`` and its stall,
+       walk and refusal variants), 4,641 cycles at ``N`` = 2 and 7,709 at
+       ``N`` = 15.
+     - ``S`` = 6 is the front end's held-fill bound plus one, by reasoning
+       (see "Stalled fill links and walk time"). ``W`` is the walk
+       scheduler's bound of step 7, and ``R`` its ``refusal_in_bound``
+       (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15), which the same
+       proofs show under the environment of step 7 and which counts a
+       refusal as the slice harness does. The tag engine's time after
+       the push and the always-ready result port of the walk proofs are not
+       discharged. With invalidations on, and with ``S`` = 0, ``W`` = 2 and
+       ``R`` = 0, ``slice-bound_inv`` proves the figures of a miss that is
+       never parked counted from the latest of the pop, the completion of
+       the last operation and the last re-walk of the miss's entry (84
+       cycles from the later of the pop and the completion, derived). A
+       parked miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -2419,20 +2563,19 @@ discharges it, or says that none does.
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
-Step 4 covers parked misses as well, with ``F`` = 463, but only with fill
-links that never stall and a walk side that answers in ``W`` + 2 = 4
-cycles. Step 3 holds only while no miss is parked, and step 2 was run with
-``F`` = 44 only. The chain therefore closes for a lookup whose misses are
-never parked in the slice. Steps 3 and 4 hold with fill links that stall
-for up to 6 cycles, and step 4 takes the walk time as a parameter. With
-``W`` from step 7 they give ``P`` = 34 and ``F`` = 2,363 cycles at ``N`` =
-2, or 3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its
-figure also bounds the cycles in which the front end's fill buffer is free,
-which is what step 2 counts. Three assumptions of the slice's walk side stay
-open: the tag engine's time from the walk scheduler's push to the slice's
-result port, a refused walk request, and the result port that the walk
-proofs keep ready. The front-end bound has not been run at these values of
-``P`` and ``F``.
+Step 4 covers parked misses with stalled links, long walks and refused
+walk requests, but step 3 holds only while no miss is parked, and step 2 was
+run with ``F`` = 44 only. The chain therefore closes for a lookup whose
+misses are never parked in the slice. Steps 3 and 4 hold with fill links
+that stall for up to 6 cycles, and step 4 takes the walk time and the
+refusal time as parameters. With ``W`` and ``R`` from the walk scheduler they
+give ``P`` = 34 and ``F`` = 4,641 cycles at ``N`` = 2, or 7,709 at ``N`` = 15,
+for a miss that is never parked. Step 4 counts every cycle from the pop, so
+its figure also bounds the cycles in which the front end's fill buffer is
+free, which is what step 2 counts. Two assumptions of the slice's walk side
+stay open: the tag engine's time from the walk scheduler's push to the
+slice's result port, and the result port that the walk proofs keep ready.
+The front-end bound has not been run at these values of ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4),
 except that the fill epoch rule of step 2a is not shown on the slice side,
@@ -2592,6 +2735,9 @@ a define sets them.
      - the result port presents a result in every cycle in which a walk
        that was taken ``ALP_SLICE_WALK_LATENCY`` + 2 or more cycles ago
        (``W`` + 2) has not had its result presented
+   * - ``alp_l2_slice_walk_refusal``
+     - a walk request is refused in a cycle only if it was refused in at
+       most ``ALP_SLICE_WALK_REFUSAL`` cycles before (``R``)
    * - ``alp_l2_slice_unparked_fill_in_time``
      - a popped miss that is never parked is filled within
        ``ALP_SLICE_UNPARKED_BOUND`` cycles of the later of its pop and the
@@ -2614,6 +2760,18 @@ fails on ``alp_l2_slice_fill_stall`` with ``ALP_SLICE_FILL_STALL`` set to 2,
 and the top-level random test fails on ``alp_l2_slice_walk_answer`` and
 ``alp_l2_slice_unparked_fill_in_time`` with the walk time set to 20 and the
 fill bound to 30 cycles.
+
+``formal_sva_slice_refuse_random`` and ``formal_sva_slice_refuse_credit``
+check the refusal rule with ``R`` = 1,139 in the slice random and credit
+tests, whose walk side refuses requests at random and, in the credit test,
+takes only one in twenty. ``formal_sva_slice_refuse_park``,
+``formal_sva_slice_refuse_park_order`` and
+``formal_sva_slice_refuse_park_starve`` run the park tests, which keep every
+rule of ``slice-park_refuse2``, with that task's figures: ``S`` = 6, ``W`` =
+2,279, ``R`` = 1,139, an entry bound of 4,631 cycles, 4,641 for a miss that
+is never parked, a retry wait of 26, a head wait of 4,661 and 41,932 cycles
+for every miss (``alp_l2_slice_fill_in_time``). The refusal check fails in
+the random test with ``ALP_SLICE_WALK_REFUSAL`` set to 0.
 
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the

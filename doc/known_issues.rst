@@ -32,18 +32,20 @@ Features and checks not yet built
        miss, parked or not, is filled within 463 cycles, both with a walk
        side that answers in two cycles and fill links that never stall.
        ``slice-link`` proves that the head of a request link is popped within
-       16 cycles while no miss is parked or retried. ``slice-bound_stall``,
-       ``slice-bound_walk2`` and ``slice-bound_walk15`` prove 42 + W + 7 x S
-       cycles for a miss that is never parked, with fill links that stall
-       for up to S = 6 cycles and a walk time W of 2, 2,279 or 3,813 cycles,
-       and ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
+       16 cycles while no miss is parked or retried. With fill links that
+       stall for up to S = 6 cycles, a walk time W and walk requests refused
+       for up to R cycles, the stall, walk and refusal variants of
+       ``slice-bound`` prove 42 + W + 7 x S + 2 x R cycles for a miss that is
+       never parked, and the ``slice-retry`` and ``slice-park`` variants
+       445 + 9 x W + 79 x S + 18 x R for every miss (41,932 cycles at W =
+       2,279 and R = 1,139, 69,544 at W = 3,813 and R = 1,906).
+       ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
        front-end bound takes these as parameters and was run at P = 1, F = 8
        and P = 16, F = 44 only. The chain is still open in these places: the
-       pop while a miss is parked, the parked bound with stalled links or
-       long walks, S = 6 (which follows from the front end's held-fill bound
-       by reasoning only), the tag engine's time, a refused walk request
-       (which the slice harness takes within two cycles, while
-       ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
+       pop while a miss is parked (bounded by reasoning only, by many head
+       waits, see "Parked misses" in the formal proofs document), S = 6
+       (which follows from the front end's held-fill bound by reasoning
+       only), the tag engine's time, and the walk proofs' always-ready
        result port. ``slice-dirty`` holds the privilege and SUM of every
        store fixed, while ``core_front-bound`` and ``core_front-matched``
        take them free, so the store step holds only for stores of one
