@@ -2016,20 +2016,23 @@ not drawn.
        taken from the matching ``slice-retry`` task (see "Parked misses").
      - k-induction (Bitwuzla), k = 9, unbounded, 116 to 174 s
 
-All slice tasks of ``make formal`` were run again on the present design,
-with the parked queue in its present form, two at a time at a load average
-of 13 to 24 on eight cores. Their wall times were 52 s (``slice-safety``),
-46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``), 39 s
-(``slice-link``), 131 s (``slice-park``), 64 s (``slice-merge_inv``), 74 s
-(``slice-bound_inv``), 73 s (``slice-link_inv``), 114 s
-(``slice-bound_stall``), 71 s (``slice-bound_walk2``), 68 s
-(``slice-bound_walk15``) and 442 s (``slice-link_stall``). The times in the
-table above were taken at higher loads. ``slice-whole`` and the cover tasks
-were not run again.
+All slice tasks of ``make formal`` were run again on the present design
+and harness, two at a time at a load average of 20 to 40 on eight cores.
+Their wall times were 55 s (``slice-safety``), 57 s (``slice-merge``), 89 s
+(``slice-bound``), 81 s (``slice-dirty``), 62 s (``slice-link``), 109 s
+(``slice-park``), 78 s (``slice-merge_inv``), 120 s (``slice-bound_inv``),
+115 s (``slice-link_inv``), 82 s (``slice-bound_stall``), 77 s
+(``slice-bound_walk2``), 69 s (``slice-bound_walk15``) and 469 s
+(``slice-link_stall``). The times of the refusal, retry and parked-queue
+tasks are those of the table above. ``slice-whole`` and the cover tasks were
+not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
-``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
-k = 9, because their wait counters have no helper invariant. The two link
+``slice-link_inv``, which need k = 17, the ``slice-park`` tasks, which need
+k = 9, and the ``slice-retry`` tasks, which need k = 27, because their wait
+counters have no helper invariant. The ``slice-park`` tasks that take the
+retry wait as an assumption still fail at k = 4, in the induction at
+``order_helper_ahead``, and pass at k = 9. The two link
 tasks leave out the invariants of the watched misses and the unparked-miss
 bounds, which the pop bound does not need. With them the base case of
 ``slice-link_inv`` did not reach 17 cycles within 900 s, neither with
@@ -2213,15 +2216,22 @@ invariant of the same model, proved in the other task.
 
 While a miss is parked, a new miss on a request link waits for a place in
 the ring, and retries go ahead of it. A link that finds the ring full waits
-for the next head retry, which comes within one head wait. The place that
-this frees goes to the other link, however, whenever the waiting link's own
-core cannot take a lookup in that cycle (its fill queue is full or the walk
-fill is sending to it), and the wait starts again. Such cycles come only
-from fills to the core's other misses in the slice, at most seven, so the
-wait is bounded, but by many head waits, and this bound is reasoning only.
-No proof bounds the pop of a request link while a miss is parked or
-retried, which leaves step 3 of "Chain from a lookup to its answer" open
-for parked misses.
+for the next head retry, which frees a place within one head wait and
+three cycles. That place goes to the other link, however, whenever the
+waiting link's own core cannot take a lookup in that cycle (its fill queue
+is full or the walk fill is sending to it), and the wait starts again.
+Such cycles come only from fills to the other misses of the core in the
+slice, of which there are at most seven, so the wait is bounded, but by
+many head waits, and this bound is reasoning only. The task
+``slice-link_any`` states the pop bound in every cycle, parked or not, as
+4,095 cycles at ``S`` = 0, ``W`` = 2 and ``R`` = 0 (``LinkAnyBound``). The
+link wait counter has no helper invariant and the bound is far deeper than
+a k-induction can reach, so the task runs ABC ``pdr`` and takes every
+property that the other slice tasks prove at the same parameters as an
+assumption. It did not finish within 45 minutes at a load average near 30,
+so it is not part of ``make formal``, and no proof bounds the pop of a
+request link while a miss is parked or retried. This leaves step 3 of
+"Chain from a lookup to its answer" open for parked misses.
 
 The cover task ``slice-overtake`` asks for a parked miss that is parked
 again after a miss popped later than it has taken an entry. It is not
