@@ -2002,19 +2002,19 @@ not drawn.
      - The bounds of ``slice-bound_walk2`` and ``slice-bound_walk15`` with a
        walk side that also refuses a request for up to ``R`` = 1,139 or
        1,906 cycles (see "Stalled fill links and walk time").
-     - k-induction (Bitwuzla), unbounded, 48 s and 109 s
+     - k-induction (Bitwuzla), unbounded, 75 s and 68 s
    * - ``slice-retry_walk2``, ``slice-retry_walk15``, ``slice-retry_refuse2``,
        ``slice-retry_refuse15``
      - ``retry_pop_in_time`` with fill links that hold an offered fill for up
        to 6 cycles, a walk time of 2,279 or 3,813 cycles, and no refusals
        or refusals of up to 1,139 or 1,906 cycles. The head is popped within
        26 cycles of its offer.
-     - k-induction (Bitwuzla), k = 27, unbounded, 308 to 344 s
+     - k-induction (Bitwuzla), k = 27, unbounded, 375 to 419 s
    * - ``slice-park_walk2``, ``slice-park_walk15``, ``slice-park_refuse2``,
        ``slice-park_refuse15``
      - ``slice-park`` in the same four settings, with ``retry_pop_in_time``
        taken from the matching ``slice-retry`` task (see "Parked misses").
-     - k-induction (Bitwuzla), k = 9, unbounded, 116 to 174 s
+     - k-induction (Bitwuzla), k = 9, unbounded, 123 to 174 s
 
 All slice tasks of ``make formal`` were run again on the present design
 and harness, two at a time at a load average of 20 to 40 on eight cores.
@@ -2370,14 +2370,14 @@ not for other values.
      - 1,139
      - 30, 4,631, 4,641
      - k = 4
-     - 48 s
+     - 75 s
    * - ``slice-bound_refuse15``
      - 6
      - 3,813
      - 1,906
      - 30, 7,699, 7,709
      - k = 4
-     - 109 s
+     - 68 s
 
 The parked-queue bounds are proved at these points, each by a
 ``slice-retry`` task and a ``slice-park`` task of the same suffix:
@@ -2403,30 +2403,31 @@ The parked-queue bounds are proved at these points, each by a
      - 2,279
      - 0
      - 26, 2,383, 21,430
-     - 317 s, 174 s
+     - 419 s, 174 s
    * - ``_walk15``
      - 6
      - 3,813
      - 0
      - 26, 3,917, 35,236
-     - 344 s, 124 s
+     - 401 s, 140 s
    * - ``_refuse2``
      - 6
      - 2,279
      - 1,139
      - 26, 4,661, 41,932
-     - 308 s, 120 s
+     - 383 s, 129 s
    * - ``_refuse15``
      - 6
      - 3,813
      - 1,906
      - 26, 7,729, 69,544
-     - 312 s, 116 s
+     - 375 s, 123 s
 
 The times are wall times with one other proof beside each, at a load
 average of 35 to 43 on eight cores for the tasks without refusals or a
-parked queue and of 8 to 39 for the others. The cover task ``slice-stall_reach``
-(``S`` = 6, Yices, 24 cycles, 53 s, not part of ``make formal``) reaches a
+parked queue and of 6 to 40 for the others. The cover task
+``slice-stall_reach`` (``S`` = 6, Yices, 24 cycles, 53 s, not part of
+``make formal``) reaches a
 watched miss whose fill the link took after holding it back for all six
 cycles, at step 19, so the stall rule leaves such runs in the proofs.
 
