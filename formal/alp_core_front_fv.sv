@@ -15,6 +15,9 @@ module alp_core_front_fv
     parameter int unsigned LinkBound = 1,
     parameter bit Invalidations = 1'b0,
     parameter bit FillLink = 1'b0,
+    parameter bit FreeFigures = 1'b0,
+    parameter int unsigned LinkBoundWidth = 8,
+    parameter int unsigned FillLatencyWidth = 16,
     localparam int unsigned PageBits = 2,
     localparam int unsigned Misses = NumTlbs * L1MissPerTlb
 ) (
@@ -49,6 +52,10 @@ module alp_core_front_fv
     input fault_e                      fill_store_fault_i,
     input epoch_t                      fill_epoch_i,
 
+    // Slice figures P and F, read only with FreeFigures and held from reset
+    input logic [  LinkBoundWidth-1:0] link_bound_i,
+    input logic [FillLatencyWidth-1:0] fill_latency_i,
+
     // Invalidation channel, idle unless Invalidations is set
     input logic   inv_valid_i,
     input inv_t   inv_i,
@@ -65,30 +72,72 @@ module alp_core_front_fv
 
   localparam alp_cfg_t FvCfg = small_cfg();
 
-  // Phase bounds, each proved below, and the response bound they add up to
-  localparam int unsigned StallBound = LinkBound;
-  localparam int unsigned SendBound = (Misses - 1) * (StallBound + 1) + StallBound;
-  localparam int unsigned PopBound = SendBound + 2 + StallBound + 2 * LinkBound;
+  // Phase bounds, each proved below, and the response bound they add up to. The slice's
+  // figures P and F are parameters, or with FreeFigures inputs that the solver picks once.
   localparam int unsigned BlockBound = WaitEntries + 1;
   localparam int unsigned StreakBound = FillLink ? BlockBound + 1 : BlockBound;
   localparam int unsigned HeadWait = FillLink ? BlockBound + 1 : 0;
-  localparam int unsigned FillBound = PopBound + FillLatency * (StreakBound + 1);
-  localparam int unsigned EntryBound = FillBound + HeadWait + BlockBound;
-  localparam int unsigned CandBound = EntryBound;
   localparam int unsigned ReplayBound = WaitEntries - 1;
-  localparam int unsigned ParkBound = (CandBound + 1) * (WaitEntries - 1) + CandBound;
-  localparam int unsigned RoundBound =
-      ParkBound + 1 + CandBound + 1 + EntryBound + 1 + ReplayBound + 1;
   localparam int unsigned LastPipe = 2;
-  localparam int unsigned FirstPipe = 2 + RoundBound + LastPipe;
-  localparam int unsigned ResponseBound = 2 + RoundBound + FirstPipe;
-  localparam int unsigned GhostWidth = 14;
+
+  // Held fill: copies in use, then the first two cycles of an operation
+  localparam int unsigned HoldBound = BlockBound + (Invalidations ? 2 : 0);
+  localparam int unsigned CreditStall = HoldBound + 1;
+
+  typedef struct packed {
+    int unsigned stall;
+    int unsigned send;
+    int unsigned pop;
+    int unsigned fill;
+    int unsigned entry;
+    int unsigned park;
+    int unsigned round;
+    int unsigned first_pipe;
+    int unsigned response;
+    int unsigned quiet_start;
+    int unsigned quiet;
+  } figures_t;
+
+  function automatic figures_t figures_of(int unsigned link, int unsigned latency);
+    figures_t figures;
+    figures.stall = link;
+    figures.send = (Misses - 1) * (link + 1) + link;
+    figures.pop = figures.send + 2 + link + 2 * link;
+    figures.fill = figures.pop + latency * (StreakBound + 1);
+    figures.entry = figures.fill + HeadWait + BlockBound;
+    figures.park = (figures.entry + 1) * (WaitEntries - 1) + figures.entry;
+    figures.round = figures.park + 1 + figures.entry + 1 + figures.entry + 1 + ReplayBound + 1;
+    figures.first_pipe = 2 + figures.round + LastPipe;
+    figures.response = 2 + figures.round + figures.first_pipe;
+    figures.quiet_start = figures.entry + 2;
+    figures.quiet = figures.quiet_start + figures.response;
+    return figures;
+  endfunction
+
+  localparam int unsigned MaxLinkBound = FreeFigures ? (1 << LinkBoundWidth) - 1 : LinkBound;
+  localparam int unsigned MaxFillLatency = FreeFigures ? (1 << FillLatencyWidth) - 1 : FillLatency;
+  localparam figures_t MaxFigures = figures_of(MaxLinkBound, MaxFillLatency);
+  localparam int unsigned GhostWidth = $clog2(
+      MaxFigures.quiet + 2
+  ) > 14 ? $clog2(
+      MaxFigures.quiet + 2
+  ) : 14;
 
   typedef logic [GhostWidth-1:0] ghost_t;
 
   // Count up and stop at the top
   function automatic ghost_t ghost_step(ghost_t count);
     return (count == '1) ? count : count + 1'b1;
+  endfunction
+
+  // Multiply by a small count as a sum of shifts, which keeps the solver's terms linear
+  function automatic int unsigned scaled(logic [3:0] count, int unsigned step);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+      if (count[bit_index]) sum = sum + (step << bit_index);
+    end
+    return sum;
   endfunction
 
   // Map a two-bit choice onto Bare, Sv39 and Sv48
@@ -272,16 +321,21 @@ module alp_core_front_fv
 
   alp_core_front_props #(
       .Cfg          (FvCfg),
-      .ResponseBound(ResponseBound)
+      .ResponseBound(MaxFigures.response)
   ) u_props (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_valid_i(req_valid_i),
-      .req_i      (req),
-      .req_ready_i(req_ready),
-      .rsp_valid_i(rsp_valid),
-      .rsp_i      (rsp),
-      .watch_tag_i(WatchTag)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (req_valid_i),
+      .req_i       (req),
+      .req_ready_i (req_ready),
+      .rsp_valid_i (rsp_valid),
+      .rsp_i       (rsp),
+      .fill_valid_i(fill_valid),
+      .fill_i      (fill),
+      .fill_pop_i  (fill_pop),
+      .copy_ready_i(dut.copy_ready),
+      .inv_valid_i (Invalidations && inv_valid_i),
+      .watch_tag_i (WatchTag)
   );
 
   // Reset in the first cycle only
@@ -293,6 +347,29 @@ module alp_core_front_fv
   assume property (@(posedge clk_i) started_q || !rst_ni);
   assume_reset_once :
   assume property (@(posedge clk_i) !started_q || rst_ni);
+
+  // Slice figures, fixed or picked once by the solver
+  logic        [  LinkBoundWidth-1:0] link_bound_q;
+  logic        [FillLatencyWidth-1:0] fill_latency_q;
+  int unsigned                        link_bound;
+  int unsigned                        fill_latency;
+  figures_t                           figures;
+
+  always_ff @(posedge clk_i) begin
+    link_bound_q   <= link_bound_i;
+    fill_latency_q <= fill_latency_i;
+  end
+
+  assign link_bound = FreeFigures ? int'(link_bound_i) : LinkBound;
+  assign fill_latency = FreeFigures ? int'(fill_latency_i) : FillLatency;
+  assign figures = figures_of(link_bound, fill_latency);
+
+  assume_figures_held :
+  assume property (@(posedge clk_i)
+      !FreeFigures || !started_q ||
+      (link_bound_i == link_bound_q && fill_latency_i == fill_latency_q));
+  assume_figures_range :
+  assume property (@(posedge clk_i) !FreeFigures || (link_bound_i != '0 && fill_latency_i != '0));
 
   // The core holds a refused lookup and reuses the watched tag only after its response
   logic        refused_q      [L1Ports];
@@ -376,7 +453,7 @@ module alp_core_front_fv
 
   assume_link_pop :
   assume property (@(posedge clk_i)
-      link_count_q == '0 || int'(head_age_q) < LinkBound - 1 || link_pop_i);
+      link_count_q == '0 || int'(head_age_q) < link_bound - 1 || link_pop_i);
 
   // Slice side: every miss popped from the link is owed one fill, of its own page, by the
   // FillLatency-th cycle in which the fill buffer can take one
@@ -384,7 +461,7 @@ module alp_core_front_fv
   regime_e  [  Misses-1:0] entry_regime;
   rights_t  [  Misses-1:0] entry_rights;
   logic     [  Misses-1:0] owed_q;
-  logic     [PageBits-1:0] owed_page_q  [Misses];
+  logic     [PageBits-1:0] owed_page_q       [Misses];
   ghost_t   [  Misses-1:0] owed_age_q;
   ghost_t   [  Misses-1:0] owed_wait_q;
   logic                    fill_valid_q;
@@ -527,7 +604,7 @@ module alp_core_front_fv
 
   for (genvar index = 0; index < Misses; index++) begin : gen_fill_due
     logic due;
-    assign due = owed_q[index] && fill_free && owed_wait_q[index] >= ghost_t'(FillLatency - 1);
+    assign due = owed_q[index] && fill_free && owed_wait_q[index] >= ghost_t'(fill_latency - 1);
     assume_fill_due :
     assume property (@(posedge clk_i) !due || (fill_load_i && fill_waiters_i[index]));
   end
@@ -771,8 +848,8 @@ module alp_core_front_fv
   // The link as a whole: the buffer holds at most two misses and its head leaves in time
   logic link_sane;
 
-  assign link_sane = link_count_q <= 2'(LinkDepth) && int'(head_age_q) < LinkBound &&
-      int'(link_wait_q) <= StallBound &&
+  assign link_sane = link_count_q <= 2'(LinkDepth) && int'(head_age_q) < link_bound &&
+      int'(link_wait_q) <= figures.stall &&
       (!(dut.link_valid_q[0] && !link_ready) || link_wait_q <= head_age_q) &&
       (link_count_q != '0 || head_age_q == '0);
 
@@ -809,11 +886,11 @@ module alp_core_front_fv
     assign link_distance = 3'(entry) - dut.gen_link[0].u_send_arb.pointer_q;
     assign places = int'(sending) + int'(entry_link[entry]) + buffered_count[entry] +
         int'(owed_q[entry]) + int'(entry_fill[entry]) + int'(entry_next[entry]);
-    assign stall_left = dut.link_valid_q[0] ? StallBound - int'(link_wait_q) : 0;
+    assign stall_left = dut.link_valid_q[0] ? figures.stall - int'(link_wait_q) : 0;
     assign buffered_in_time = !entry_buffered[entry] ||
-        (int'(entry_age_q[entry]) <= SendBound + 2 + StallBound + int'(pushed_age_q[entry]) &&
+        (int'(entry_age_q[entry]) <= figures.send + 2 + figures.stall + int'(pushed_age_q[entry]) &&
          (link_id_q[0] == l1_miss_id_t'(entry) ?
-          int'(pushed_age_q[entry]) <= int'(head_age_q) + LinkBound :
+          int'(pushed_age_q[entry]) <= int'(head_age_q) + link_bound :
           pushed_age_q[entry] <= head_age_q));
 
     helper_entry_state :
@@ -823,32 +900,32 @@ module alp_core_front_fv
     helper_entry_place :
     assert property (@(posedge clk_i) !rst_ni || places == (entry_busy[entry] ? 1 : 0));
     helper_entry_send :
-    assert property (@(posedge clk_i)
-        !rst_ni || !sending ||
-        int'(entry_age_q[entry]) + int'(link_distance) * (StallBound + 1) + stall_left <= SendBound);
+    assert property (@(posedge clk_i) !rst_ni || !sending || int'(entry_age_q[entry]) + scaled(
+        4'(link_distance), figures.stall + 1
+    ) + stall_left <= figures.send);
     helper_entry_link :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_link[entry] ||
-        int'(entry_age_q[entry]) <= SendBound + 1 + int'(link_wait_q));
+        int'(entry_age_q[entry]) <= figures.send + 1 + int'(link_wait_q));
     helper_entry_buffered :
     assert property (@(posedge clk_i) !rst_ni || buffered_in_time);
     helper_entry_owed :
     assert property (@(posedge clk_i)
         !rst_ni || !owed_q[entry] ||
-        (int'(owed_wait_q[entry]) < FillLatency &&
+        (int'(owed_wait_q[entry]) < fill_latency &&
          int'(owed_age_q[entry]) <= int'(owed_wait_q[entry]) * (StreakBound + 1) + int'(streak) &&
-         int'(entry_age_q[entry]) <= PopBound + int'(owed_age_q[entry])));
+         int'(entry_age_q[entry]) <= figures.pop + int'(owed_age_q[entry])));
     helper_entry_fill :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_fill[entry] ||
-        int'(entry_age_q[entry]) <= FillBound + HeadWait + int'(blocked_age_q));
+        int'(entry_age_q[entry]) <= figures.fill + HeadWait + int'(blocked_age_q));
     helper_entry_next :
     assert property (@(posedge clk_i)
         !rst_ni || !entry_next[entry] ||
-        int'(entry_age_q[entry]) <= FillBound + int'(blocked_age_q));
+        int'(entry_age_q[entry]) <= figures.fill + int'(blocked_age_q));
     phase_entry :
     assert property (@(posedge clk_i)
-        !rst_ni || !entry_busy[entry] || int'(entry_age_q[entry]) <= EntryBound);
+        !rst_ni || !entry_busy[entry] || int'(entry_age_q[entry]) <= figures.entry);
   end
 
   // A fill waits at most for one copy of its TLB to be released
@@ -886,6 +963,103 @@ module alp_core_front_fv
         blocked_age_q == '0);
     phase_unready :
     assert property (@(posedge clk_i) !rst_ni || int'(unready_age_q[tlb]) <= BlockBound);
+  end
+
+  // Count a held fill and the copies in use without restarting at operations. Each held
+  // cycle is charged to the copies if a named TLB has none free, and to an operation if not.
+  logic                 fill_held;
+  logic                 op_start;
+  logic   [NumTlbs-1:0] fill_named;
+  logic   [NumTlbs-1:0] named_unready;
+  ghost_t               held_age_q;
+  ghost_t               held_copy_q;
+  ghost_t               held_op_q;
+  ghost_t               credit_run_q;
+  ghost_t [NumTlbs-1:0] unready_run_q;
+
+  assign fill_held = fill_valid_q && !fill_pop[0];
+  assign fill_named[0] = fill_q.waiters[L1MissPerTlb-1:0] != '0;
+  assign fill_named[ItlbIndex] = fill_q.waiters[Misses-1:L1MissPerTlb] != '0;
+
+  for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_named
+    assign named_unready[tlb] = fill_valid_q && fill_named[tlb] && !dut.copy_ready[tlb];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_age_q <= '0;
+      held_copy_q <= '0;
+      held_op_q <= '0;
+      credit_run_q <= '0;
+      unready_run_q <= '0;
+    end else begin
+      held_age_q <= fill_held ? ghost_step(held_age_q) : '0;
+      if (!fill_held) begin
+        held_copy_q <= '0;
+        held_op_q   <= '0;
+      end else if (named_unready != '0) begin
+        held_copy_q <= ghost_step(held_copy_q);
+      end else begin
+        held_op_q <= ghost_step(held_op_q);
+      end
+      credit_run_q <= !fill_free ? ghost_step(credit_run_q) : '0;
+      for (int unsigned tlb = 0; tlb < NumTlbs; tlb++) begin
+        unready_run_q[tlb] <= !dut.copy_ready[tlb] ? ghost_step(unready_run_q[tlb]) : '0;
+      end
+    end
+  end
+
+  // The front end holds a fill back only while a TLB that it names has every copy in use, or
+  // in the first two cycles of an operation, and for at most HoldBound cycles. The slice's
+  // link then lacks a credit for at most one cycle more.
+  fill_held_reason :
+  assert property (@(posedge clk_i) !rst_ni || !fill_held || op_start || named_unready != '0);
+  fill_held_in_time :
+  assert property (@(posedge clk_i) !rst_ni || int'(held_age_q) <= HoldBound);
+  fill_credit_in_time :
+  assert property (@(posedge clk_i) !rst_ni || !FillLink || int'(credit_run_q) <= CreditStall);
+
+  helper_held_split :
+  assert property (@(posedge clk_i)
+      !rst_ni || int'(held_age_q) == int'(held_copy_q) + int'(held_op_q));
+  helper_held_copy_bound :
+  assert property (@(posedge clk_i) !rst_ni || int'(held_copy_q) <= BlockBound);
+  helper_held_op_idle :
+  assert property (@(posedge clk_i) !rst_ni || Invalidations || held_op_q == '0);
+  helper_credit_run :
+  assert property (@(posedge clk_i)
+      !rst_ni || fill_free || (FillLink ? credit_run_q <= held_age_q : credit_run_q == held_age_q));
+
+  for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_held_copy
+    logic holder;
+
+    always_comb begin
+      holder = 1'b0;
+      for (int unsigned waiter = 0; waiter < Waits; waiter++) begin
+        if (wait_tlb[waiter] == 1'(tlb) &&
+            (wait_state[waiter] == StateCopy || wait_state[waiter] == StatePipe)) begin
+          holder = 1'b1;
+        end
+      end
+    end
+
+    helper_held_copy :
+    assert property (@(posedge clk_i)
+        !rst_ni || !named_unready[tlb] || unready_run_q[tlb] >= held_copy_q);
+    helper_held_start :
+    assert property (@(posedge clk_i)
+        !rst_ni || dut.copy_ready[tlb] || unready_run_q[tlb] != '0 || held_age_q == '0);
+    helper_held_op_ready :
+    assert property (@(posedge clk_i) !rst_ni || held_op_q == '0 || !named_unready[tlb]);
+    helper_run_holder :
+    assert property (@(posedge clk_i)
+        !rst_ni || unready_run_q[tlb] == '0 || holder ||
+        (Invalidations && unready_run_q[tlb] == 1 && dut.copy_ready[tlb]));
+    helper_run_same :
+    assert property (@(posedge clk_i)
+        !rst_ni || Invalidations || unready_run_q[tlb] == unready_age_q[tlb]);
+    phase_run :
+    assert property (@(posedge clk_i) !rst_ni || int'(unready_run_q[tlb]) <= BlockBound);
   end
 
   // Response unit invariants, as proved on the unit alone
@@ -949,7 +1123,7 @@ module alp_core_front_fv
     helper_cand_idle :
     assert property (@(posedge clk_i) !rst_ni || cand_valid[tlb] || cand_age_q[tlb] == '0);
     phase_cand :
-    assert property (@(posedge clk_i) !rst_ni || int'(cand_age_q[tlb]) <= CandBound);
+    assert property (@(posedge clk_i) !rst_ni || int'(cand_age_q[tlb]) <= figures.entry);
   end
 
   // Follow every waiter through its states
@@ -968,8 +1142,8 @@ module alp_core_front_fv
     assign replay_distance = wait_index_t'(waiter) - replay_pointer[port];
     assign park_distance = wait_index_t'(waiter) - park_pointer[wait_tlb[waiter]];
     assign cand_left = cand_valid[wait_tlb[waiter]] ?
-        CandBound - int'(cand_age_q[wait_tlb[waiter]]) : 0;
-    assign park_potential = (CandBound + 1) * int'(park_distance) + cand_left;
+        figures.entry - int'(cand_age_q[wait_tlb[waiter]]) : 0;
+    assign park_potential = scaled(4'(park_distance), figures.entry + 1) + cand_left;
 
     helper_wait_state :
     assert property (@(posedge clk_i) !rst_ni || state != 3'd7);
@@ -1012,13 +1186,18 @@ module alp_core_front_fv
         !rst_ni || unready_age_q[wait_tlb[waiter]] == '0 ||
         (state != StateFill && (state != StateCopy ||
                                 replay_age_q[waiter] >= unready_age_q[wait_tlb[waiter]])));
+    helper_wait_run :
+    assert property (@(posedge clk_i)
+        !rst_ni || unready_run_q[wait_tlb[waiter]] == '0 ||
+        (state != StateFill && (state != StateCopy ||
+                                replay_age_q[waiter] >= unready_run_q[wait_tlb[waiter]])));
     phase_replay :
     assert property (@(posedge clk_i)
         !rst_ni || !(state == StateCopy || state == StateFill) ||
         int'(replay_age_q[waiter]) + int'(replay_distance) <= ReplayBound);
     phase_park :
     assert property (@(posedge clk_i)
-        !rst_ni || state != StatePark || int'(park_age_q[waiter]) + park_potential <= ParkBound);
+        !rst_ni || state != StatePark || int'(park_age_q[waiter]) + park_potential <= figures.park);
   end
 
   // A replay answers from its own copy
@@ -1037,7 +1216,7 @@ module alp_core_front_fv
 
   // Time left to the watched response, by where the watched lookup is
   function automatic int unsigned rounds_left(logic walk_required);
-    return walk_required ? LastPipe : FirstPipe;
+    return walk_required ? LastPipe : figures.first_pipe;
   endfunction
 
   int unsigned watch_left;
@@ -1051,7 +1230,7 @@ module alp_core_front_fv
       if (dut.u_resp.s2_valid_q[port] && dut.u_resp.s2_req_q[port].tag == WatchTag) begin
         watch_found = 1'b1;
         if (!dut.u_resp.s2_replay_q[port]) begin
-          watch_left = 1 + RoundBound + FirstPipe;
+          watch_left = 1 + figures.round + figures.first_pipe;
         end else begin
           watch_left = rounds_left(wait_walk[dut.u_resp.s2_waiter_q[port]]) - 1;
         end
@@ -1068,8 +1247,8 @@ module alp_core_front_fv
       entry = {tlb, wait_miss[waiter]};
       pipe = rounds_left(wait_walk[waiter]);
       copy_left = ReplayBound + 1 + pipe;
-      miss_left = EntryBound + 1 + copy_left;
-      cand_left = CandBound + 1 + miss_left;
+      miss_left = figures.entry + 1 + copy_left;
+      cand_left = figures.entry + 1 + miss_left;
       if (wait_state[waiter] != '0 && dut.u_resp.waiter_q[waiter].req.tag == WatchTag) begin
         watch_found = 1'b1;
         case (int'(wait_state[waiter]))
@@ -1077,7 +1256,7 @@ module alp_core_front_fv
           StateCopy, StateFill: watch_left = copy_left - int'(replay_age_q[waiter]);
           StateMiss: watch_left = miss_left - int'(entry_age_q[entry]);
           StateCand: watch_left = cand_left - int'(cand_age_q[tlb]);
-          default: watch_left = ParkBound + 1 + cand_left - int'(park_age_q[waiter]);
+          default: watch_left = figures.park + 1 + cand_left - int'(park_age_q[waiter]);
         endcase
       end
     end
@@ -1086,7 +1265,13 @@ module alp_core_front_fv
   helper_watch_left :
   assert property (@(posedge clk_i)
       !rst_ni || !u_props.watch_pending_q || Invalidations ||
-      (watch_found && int'(u_props.watch_age_q) + watch_left <= ResponseBound - 1));
+      (watch_found && int'(u_props.watch_age_q) + watch_left <= figures.response - 1));
+
+  // The watched lookup is answered within the bound that the slice's figures give
+  rsp_within_figures :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_props.watch_pending_q || Invalidations ||
+      int'(u_props.watch_age_q) < figures.response);
 
   // Invalidations on the channel
   if (Invalidations) begin : gen_inv
@@ -1094,16 +1279,14 @@ module alp_core_front_fv
     localparam int unsigned AckPhase = SweepCycles + 2;
     localparam int unsigned PhaseLimit = 15;
     localparam int unsigned History = FvCfg.InvHistory + 1;
-    localparam int unsigned QuietStart = EntryBound + 2;
-    localparam int unsigned QuietBound = QuietStart + ResponseBound;
 
     // Channel: one operation at a time, held until acknowledged and numbered one past the
     // epoch counter, which steps in the cycle the operation leaves
-    logic       valid_q;
-    logic       acked_q;
-    inv_t       inv_q;
-    epoch_t     epoch_q;
-    logic [3:0] phase_q;
+    logic         valid_q;
+    logic         acked_q;
+    inv_t         inv_q;
+    epoch_t       epoch_q;
+    logic   [3:0] phase_q;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -1119,6 +1302,9 @@ module alp_core_front_fv
       inv_q   <= inv_i;
       epoch_q <= epoch_i;
     end
+
+    // First two cycles of the operation on the channel
+    assign op_start = (inv_valid_i && !valid_q) || phase_q == 4'd1;
 
     assume_inv_stable :
     assume property (@(posedge clk_i) !(valid_q && inv_valid_i) || inv_i == inv_q);
@@ -1171,6 +1357,12 @@ module alp_core_front_fv
     helper_inv_history :
     assert property (@(posedge clk_i) !rst_ni || !started_q || history_ok);
 
+    // A fill held with its copies free is held by the first two cycles of an operation
+    helper_held_op :
+    assert property (@(posedge clk_i)
+        !rst_ni || held_op_q == '0 ||
+        (fill_valid_q && int'(held_op_q) <= int'(phase_q) && phase_q <= 4'd2));
+
     // Entries allocated before the channel went quiet count from the same cycle
     for (genvar entry = 0; entry < Misses; entry++) begin : gen_old_entry
       helper_old_entry :
@@ -1198,7 +1390,7 @@ module alp_core_front_fv
       helper_fill_late :
       assert property (@(posedge clk_i)
           !rst_ni || !calm || state != StateFill || dut.u_resp.accept_q ||
-          int'(calm_age_q) <= EntryBound + 1);
+          int'(calm_age_q) <= figures.entry + 1);
       helper_stale_copy :
       assert property (@(posedge clk_i)
           !rst_ni || !stale || !(state == StateCopy || state == StateFill) ||
@@ -1210,7 +1402,7 @@ module alp_core_front_fv
 
     // Bound from the later of acceptance and the last operation on the channel
     alp_core_front_inv_props #(
-        .QuietBound(QuietBound)
+        .QuietBound(MaxFigures.quiet)
     ) u_inv_props (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -1227,8 +1419,8 @@ module alp_core_front_fv
     // lookup round again, then the phases of a lookup that meets none of them
     int unsigned quiet_left;
 
-    assign quiet_left = int'(calm_age_q) < QuietStart ?
-        QuietStart - int'(calm_age_q) + ResponseBound - 1 : watch_left;
+    assign quiet_left = int'(calm_age_q) < figures.quiet_start ?
+        figures.quiet_start - int'(calm_age_q) + figures.response - 1 : watch_left;
 
     helper_quiet_age :
     assert property (@(posedge clk_i)
@@ -1237,7 +1429,10 @@ module alp_core_front_fv
     helper_quiet_left :
     assert property (@(posedge clk_i)
         !rst_ni || !u_inv_props.watch_pending_q ||
-        (watch_found && int'(u_inv_props.watch_age_q) + quiet_left <= QuietBound - 1));
+        (watch_found && int'(u_inv_props.watch_age_q) + quiet_left <= figures.quiet - 1));
+    rsp_after_inv_figures :
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_inv_props.watch_pending_q || int'(u_inv_props.watch_age_q) < figures.quiet);
 
     // Reach a refused fill and a watched answer after an operation. A replay that reads a
     // stale copy needs three waiters of one port on one fill and lies beyond the cover depth.
@@ -1246,6 +1441,8 @@ module alp_core_front_fv
     cover_answer_after_inv :
     cover property (@(posedge clk_i)
         rst_ni && watch_answered && phase_q != 4'(PhaseLimit) && int'(phase_q) > AckPhase);
+  end else begin : gen_no_inv
+    assign op_start = 1'b0;
   end
 
   // Reachability of the cases the proofs are about

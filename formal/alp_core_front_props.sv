@@ -6,7 +6,9 @@ module alp_core_front_props
     parameter alp_cfg_t Cfg = AlpDefaultCfg,
     parameter type lookup_req_t = alp_pkg::lookup_req_t,
     parameter type lookup_rsp_t = alp_pkg::lookup_rsp_t,
-    parameter int unsigned ResponseBound = 4096
+    parameter type l1_fill_t = alp_pkg::l1_fill_t,
+    parameter int unsigned ResponseBound = 4096,
+    parameter int unsigned HoldBound = Cfg.RespWaitEntries + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +19,13 @@ module alp_core_front_props
     input logic        req_ready_i[L1Ports],
     input logic        rsp_valid_i[L1Ports],
     input lookup_rsp_t rsp_i      [L1Ports],
+
+    // Fill buffers, and what may hold a fill back
+    input logic     fill_valid_i[Cfg.NumSlices],
+    input l1_fill_t fill_i      [Cfg.NumSlices],
+    input logic     fill_pop_i  [Cfg.NumSlices],
+    input logic     copy_ready_i[      NumTlbs],
+    input logic     inv_valid_i,
 
     // Tag followed by the proofs, any value held from reset
     input req_tag_t watch_tag_i
@@ -34,6 +43,16 @@ module alp_core_front_props
   end
 
 `ifdef FORMAL
+  // The harness checks the fill side on its own model of the buffer
+  logic unused_fill;
+
+  always_comb begin
+    unused_fill = inv_valid_i ^ copy_ready_i[0] ^ copy_ready_i[ItlbIndex];
+    for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+      unused_fill ^= fill_valid_i[slice] ^ fill_pop_i[slice] ^ (^fill_i[slice].waiters);
+    end
+  end
+
   // Follow the watched tag from acceptance to its response
   logic watch_pending_q;
   age_t watch_age_q;
@@ -113,6 +132,61 @@ module alp_core_front_props
     endproperty
     alp_core_front_rsp_in_time :
     assert property (@(posedge clk_i) disable iff (!rst_ni) answered_in_time);
+  end
+
+  // A fill waits only for a copy of a TLB that it names, the first two cycles of an
+  // operation, or a fill of another slice
+  logic any_pop;
+  logic inv_seen_q;
+  logic inv_second_q;
+  logic op_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_seen_q   <= 1'b0;
+      inv_second_q <= 1'b0;
+    end else begin
+      inv_seen_q   <= inv_valid_i;
+      inv_second_q <= inv_valid_i && !inv_seen_q;
+    end
+  end
+
+  assign op_start = (inv_valid_i && !inv_seen_q) || inv_second_q;
+
+  always_comb begin
+    any_pop = 1'b0;
+    for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
+      if (fill_pop_i[slice]) any_pop = 1'b1;
+    end
+  end
+
+  for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : gen_fill_checks
+    logic held;
+    logic copy_wait;
+
+    assign held = fill_valid_i[slice] && !fill_pop_i[slice];
+    assign copy_wait =
+        (fill_i[slice].waiters[L1MissPerTlb-1:0] != '0 && !copy_ready_i[0]) ||
+        (fill_i[slice].waiters[2*L1MissPerTlb-1:L1MissPerTlb] != '0 && !copy_ready_i[ItlbIndex]);
+
+    alp_core_front_fill_held_reason :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held |-> copy_wait || op_start || any_pop);
+  end
+
+  // With one slice, a fill is held for at most HoldBound cycles
+  if (Cfg.NumSlices == 1) begin : gen_hold_bound
+    logic [$clog2(HoldBound + 2)-1:0] held_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) held_q <= '0;
+      else if (!fill_valid_i[0] || fill_pop_i[0]) held_q <= '0;
+      else if (int'(held_q) <= HoldBound) held_q <= held_q + 1'b1;
+    end
+
+    alp_core_front_fill_held_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_valid_i[0] && !fill_pop_i[0] |-> int'(held_q) < HoldBound);
   end
 `endif
 

@@ -1,6 +1,8 @@
 -f dv/tb/tb.f
 formal/alp_core_front_props.sv
 formal/alp_core_front_bind.sv
+formal/alp_core_front_link_props.sv
+formal/alp_core_front_link_bind.sv
 formal/alp_walk_sched_props.sv
 formal/alp_walk_sched_bind.sv
 formal/alp_walk_bound_props.sv
