@@ -824,10 +824,14 @@ a request link that is ready in every cycle and D set in both stages of
 every store fill. Neither holds in the design. ``core_front-bound`` sets
 ``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives.
 ``core_front-matched`` sets ``P`` = 16 and ``F`` = 44, the figures of
-``slice-link`` and ``slice-bound``. Note that the slice proves ``P`` only
-while no miss is parked and ``F`` = 44 only for misses that are never
-parked. A parked miss is filled within 463 cycles, and no front-end run
-with that figure has been made (see "Chain from a lookup to its answer"
+``slice-link`` and ``slice-bound``. ``core_front-matched_walk2`` and
+``core_front-matched_walk15`` set ``P`` = 34 and ``F`` = 2,363 or 3,897, the
+figures of ``slice-link_stall`` and of ``slice-bound_walk2`` or
+``slice-bound_walk15``, where the fill links stall and the walk side takes
+as long as the walk scheduler's bound. Note that the slice proves ``P`` only
+while no miss is parked and these values of ``F`` only for misses that are
+never parked. A parked miss is filled within 463 cycles, and no front-end
+run with that figure has been made (see "Chain from a lookup to its answer"
 below).
 
 The proof follows every lookup, not only the watched one, through the
@@ -918,7 +922,19 @@ entries, ``M`` = 8 the number of L1 miss entries of the core, ``B`` = ``W``
 In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 ``F`` x (``W`` + 2) + ``W`` + 1, one round is (``E`` + 2) x (``W`` - 1) + 3 x
 ``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
-computes these from its parameters (``formal/alp_core_front_fv.sv``).
+computes these from its parameters (``formal/alp_core_front_fv.sv``) and
+sizes its ghost counters for the largest of them, so you can run it at
+other figures by setting ``LinkBound`` and ``FillLatency`` alone.
+
+A k-induction proves the bound only at the figures it runs with. With
+``FreeFigures`` set, ``P`` and ``F`` are instead inputs that the solver
+chooses once and holds (``P`` from 1 to 255, ``F`` from 1 to 65,535), and
+the harness checks the formula for every choice. That task,
+``core_front-figures``, was not decided: Bitwuzla stopped at the task's
+limit of 600 s, and Yices, with ``P`` below 64 and ``F`` below 4,096,
+stopped at 2,700 s, both in the last induction step, beside one other proof
+at a load average of 16 to 43. It is not part of ``make formal``, and the
+bound is proved only at the points below.
 
 The run times below were measured with one other proof beside each, on a
 shared machine at a load average near 34 on eight cores.
@@ -947,6 +963,52 @@ shared machine at a load average near 34 on eight cores.
      - 14
      - 34 s
      - 61 s
+
+The tasks at the figures of the slice's stalled links and long walks are
+k-inductions of depth 2 (smtbmc with Bitwuzla) as well. The two-place link
+forms are described under "Chain from a lookup to its answer" below. Their
+run times were measured with one other proof beside each, at a load average
+of 16 to 43 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 12 16 14 14
+
+   * - Task
+     - ``P``
+     - ``F``
+     - ``E``
+     - ``ResponseBound``
+     - CPU time
+     - Wall time
+   * - ``core_front-matched_walk2``
+     - 34
+     - 2,363
+     - 14,566
+     - 174,818
+     - 190 s
+     - 276 s
+   * - ``core_front-matched_walk15``
+     - 34
+     - 3,897
+     - 23,770
+     - 285,266
+     - 235 s
+     - 427 s
+   * - ``core_front-link_walk2``
+     - 34
+     - 2,363
+     - 16,935
+     - 203,246
+     - 187 s
+     - 408 s
+   * - ``core_front-link_walk15``
+     - 34
+     - 3,897
+     - 27,673
+     - 332,102
+     - 234 s
+     - 488 s
 
 Each proof was seen to fail on a fault put into a scratch copy of the RTL:
 
@@ -1011,6 +1073,98 @@ fault, and two store miss entries of one page, one of which was opened by
 a store that the other's walk does not serve (steps 6 to 11). With four waiting entries and four
 copies per TLB a fill is not held back in practice, because a waiter alone
 on its port is replayed at once.
+
+Held fills
+~~~~~~~~~~
+
+The front end takes at most one fill a cycle. It holds the fill at the head
+of its buffer back only while every copy of a TLB that the fill names is in
+use, or in the first two cycles of an operation on the invalidation channel,
+so that the fill is checked against a complete history. Every task of
+``core_front.sby`` proves this, with these properties:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Statement
+   * - ``fill_held_reason``
+     - a fill that is held back names a TLB whose copies are all in use, or
+       the operation on the channel is in its first two cycles
+   * - ``fill_held_in_time``
+     - a fill is held back for at most ``H`` cycles in a row, where ``H`` =
+       ``W`` + 1 with invalidations off and ``W`` + 3 with them on
+   * - ``fill_credit_in_time``
+     - over the two-place fill link (the ``link`` tasks), the link lacks a
+       credit for at most ``H`` + 1 cycles in a row
+
+Unlike the phase counts of the response bound, these counts do not restart
+when an operation arrives. A held cycle is charged to the copies when a TLB
+that the fill names has none free, and to the operation otherwise. The
+copies of a TLB are all in use for at most ``W`` + 1 cycles in a row
+(``phase_run``), because every holder is replayed within ``W`` - 1 cycles
+and leaves stage 2 two cycles later. Copies that were free become all in
+use only in a cycle that takes a fill, so once the named copies are free
+they stay free while the fill is held, and only the first two cycles of one
+operation can follow. The next operation cannot start before this one has
+been acknowledged. The helper assertions state these steps
+(``helper_held_split``, ``helper_held_copy``, ``helper_held_start``,
+``helper_held_op_ready``, ``helper_held_op``, ``helper_run_holder``,
+``helper_wait_run`` and ``helper_credit_run``).
+
+The slice sees only the credit of its fill link. A cycle without a credit
+comes only while both places of the link are full, and that ends in the
+cycle after the front end takes the head, so the stall allowance of the
+slice is ``S`` = ``H`` + 1. With the four waiting entries of the proofs this
+gives ``S`` = 6 with invalidations off, the figure that
+``slice-bound_stall``, ``slice-bound_walk2``, ``slice-bound_walk15`` and
+``slice-link_stall`` assume, and ``S`` = 8 with invalidations on. At the
+default configuration of sixteen waiting entries the formula gives ``S`` =
+18, or 20 with invalidations on.
+
+The harness has one slice. With several slices the front end takes their
+fills round robin, so a fill can also wait while fills of other slices are
+taken, and those can take the copies it waits for. The simulation form
+allows that wait, but no bound is proved for it.
+
+Each new task and the held-fill properties were seen to fail on a fault put
+into a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Fault
+     - Task
+     - Result
+   * - the link register takes a new miss only in a cycle after it was
+       empty
+     - ``core_front-matched_walk2``
+     - the induction fails at ``helper_entry_send``
+   * - a waiter in ``WAIT_PARK`` also keeps its copy in use
+     - ``core_front-matched_walk15``, ``core_front-link_walk15``
+     - the induction fails at ``phase_run``, among others
+   * - a fill waits for a free copy in the DTLB even when it names only
+       ITLB misses
+     - ``core_front-link_walk2``
+     - the induction fails at ``fill_held_reason``
+   * - the L1 holds fills back through the sweep of an operation as well
+     - ``core_front-bound_inv``
+     - the induction fails at ``fill_held_reason``
+
+The simulation forms are ``alp_core_front_fill_held_reason`` and
+``alp_core_front_fill_held_in_time`` in ``formal/alp_core_front_props.sv``,
+and ``alp_core_front_fill_credit_in_time`` in
+``formal/alp_core_front_link_props.sv``, which is bound into the crossbar.
+The two bounds are checked only in builds with one slice, with ``H`` =
+``W`` + 3 and ``H`` + 1 unless ``ALP_CORE_HOLD_BOUND`` or
+``ALP_CORE_CREDIT_STALL`` sets them. ``formal/sim/tests.list`` runs them in
+the L1 unit tests at one slice with four waiting entries
+(``formal_sva_l1_hold_small``, ``formal_sva_l1_hold_wide``) and with sixteen
+(``formal_sva_l1_hold_slices1``), in ``formal_sva_top_random`` and in the
+system fence test at one slice (``formal_sva_front_hold_fence``). The other
+front-end tests of that list check ``alp_core_front_fill_held_reason``.
 
 Bound with invalidations on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2285,9 +2439,11 @@ counts only the cycles in which its fill buffer can take a fill. The
 pop, so the figures above can serve as the front end's ``F`` as they are.
 The slice's fill-link ready is the credit of the link buffer at the
 core, which comes back in the cycle after the front end takes a fill. The
-front-end proofs hold a fill in the buffer for at most ``B`` = 5 cycles with
-four waiting entries, so ``S`` = ``B`` + 1 = 6 covers the link. This last
-step is reasoning. Neither harness contains the link buffer.
+front-end proofs hold a fill in the buffer for at most 5 cycles with four
+waiting entries, and their link tasks prove that the link then lacks a
+credit for at most ``S`` = 6 cycles in a row (see "Held fills"), so the two
+harnesses meet at the credit. With invalidations on the front end proves
+``S`` = 8.
 
 ``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
 scheduler pushes the result of a request within 2,279 cycles of taking it at
@@ -2336,15 +2492,22 @@ discharges it, or says that none does.
    * - 2
      - Every accepted lookup is answered within ``ResponseBound`` cycles,
        a formula in ``P`` and ``F`` (902 cycles at ``P`` = 1 and ``F`` = 8,
-       5,474 at ``P`` = 16 and ``F`` = 44).
-     - ``core_front-bound``, ``core_front-matched``, without bound
+       5,474 at ``P`` = 16 and ``F`` = 44, 174,818 and 285,266 at ``P`` = 34
+       and ``F`` = 2,363 or 3,897). Over the two-place fill link the bound
+       is 203,246 or 332,102 cycles at the last two points, and a fill link
+       lacks a credit for at most ``S`` = 6 cycles in a row.
+     - ``core_front-bound``, ``core_front-matched``,
+       ``core_front-matched_walk2``, ``core_front-matched_walk15``, and the
+       link forms ``core_front-link``, ``core_front-link_walk2`` and
+       ``core_front-link_walk15``, without bound
      - steps 3 to 6, invalidations off
    * - 2a
      - With invalidations on, every accepted lookup is answered within
        ``QuietBound`` = ``E`` + 2 + ``ResponseBound`` cycles of the later of
        its acceptance and the last cycle in which an operation was on the
        channel (977 cycles at ``P`` = 1 and ``F`` = 8, 9,050 at ``P`` = 16 and
-       ``F`` = 84).
+       ``F`` = 84). A fill link then lacks a credit for at most ``S`` = 8
+       cycles in a row.
      - ``core_front-bound_inv``, ``core_front-matched_inv``, without bound
      - as step 2, with ``P`` and ``F`` counted from that cycle as well
        (``slice-link_inv`` and ``slice-bound_inv``), and the fill epoch rule
@@ -2372,9 +2535,9 @@ discharges it, or says that none does.
        miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with the
        entry bound E = 40 (see "Parked misses").
      - The figures of ``slice-bound`` and its stall and walk variants are
-       for a miss that is never parked. ``S`` = 6 is the front end's
-       held-fill bound plus one, by reasoning (see "Stalled fill links and
-       walk time"). ``W`` is the walk scheduler's bound of step 7, but the
+       for a miss that is never parked. ``S`` = 6 is the longest run
+       without a credit that the front end's link tasks prove (see "Held
+       fills"). ``W`` is the walk scheduler's bound of step 7, but the
        tag engine's time after the push, a refused walk request (the
        harness takes every request within two cycles) and the always-ready
        result port of the walk proofs are not discharged. The bound of
@@ -2421,8 +2584,8 @@ discharges it, or says that none does.
 
 Step 4 covers parked misses as well, with ``F`` = 463, but only with fill
 links that never stall and a walk side that answers in ``W`` + 2 = 4
-cycles. Step 3 holds only while no miss is parked, and step 2 was run with
-``F`` = 44 only. The chain therefore closes for a lookup whose misses are
+cycles. Step 3 holds only while no miss is parked, and step 2 was not run
+with ``F`` = 463. The chain therefore closes for a lookup whose misses are
 never parked in the slice. Steps 3 and 4 hold with fill links that stall
 for up to 6 cycles, and step 4 takes the walk time as a parameter. With
 ``W`` from step 7 they give ``P`` = 34 and ``F`` = 2,363 cycles at ``N`` =
@@ -2431,8 +2594,11 @@ figure also bounds the cycles in which the front end's fill buffer is free,
 which is what step 2 counts. Three assumptions of the slice's walk side stay
 open: the tag engine's time from the walk scheduler's push to the slice's
 result port, a refused walk request, and the result port that the walk
-proofs keep ready. The front-end bound has not been run at these values of
-``P`` and ``F``.
+proofs keep ready. ``core_front-link_walk2`` and ``core_front-link_walk15``
+run the front-end bound at these values of ``P`` and ``F`` over the
+two-place fill link, the form that joins a slice with stalling links (see
+below), and prove that the front end leaves the link without a credit for
+at most the 6 cycles that the slice tasks allow.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4),
 except that the fill epoch rule of step 2a is not shown on the slice side,
@@ -2461,16 +2627,18 @@ the cycles in which that buffer is free:
 
 The front end holds a fill back only while every copy of a TLB that the
 fill names is in use, for at most ``W`` + 1 cycles, or in the first two
-cycles of an operation. Step 4 counts every cycle from the pop, with fill
+cycles of an operation, which every front-end task proves (see "Held
+fills"). Step 4 counts every cycle from the pop, with fill
 links that are always ready, so it does not give the third rule when a link
 stalls.
 
 The design's fill link (``alp_link_buf``) holds two fills and takes one
 whenever it has a credit, so it can take a fill while the front end holds
 its head, and a cycle in which the front end pops a full link has no credit.
-``core_front-link`` (``P`` = 1, ``F`` = 8) and ``core_front-link_inv`` (the
-same with invalidations on) prove the bound in the form that joins a
-slice-side proof of such a link. Their harness plays the two-place link
+``core_front-link`` (``P`` = 1, ``F`` = 8), ``core_front-link_inv`` (the
+same with invalidations on), ``core_front-link_walk2`` and
+``core_front-link_walk15`` (``P`` = 34, ``F`` = 2,363 or 3,897) prove the
+bound in the form that joins a slice-side proof of such a link. Their harness plays the two-place link
 with credits, and it replaces the first and third rules by these:
 
 * The slice pushes a fill onto the link only in a cycle in which the link
@@ -2481,7 +2649,8 @@ with credits, and it replaces the first and third rules by these:
 
 A cycle without a credit comes only while both places are full, which ends
 one cycle after the held head is popped, so a missing credit lasts at most
-``B`` + 1 cycles, and a fill in the second place waits at most ``B`` + 1
+``B`` + 1 cycles (``fill_credit_in_time`` proves ``H`` + 1 without restarts
+at operations), and a fill in the second place waits at most ``B`` + 1
 cycles for the head. ``E`` becomes (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 ``F`` x (``W`` + 3) + 2 x ``W`` + 3, which is 87 at ``P`` = 1 and ``F`` = 8, and
 the other figures follow from ``E`` as before: a ``ResponseBound`` of 1,070

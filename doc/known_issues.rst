@@ -37,11 +37,12 @@ Features and checks not yet built
        cycles for a miss that is never parked, with fill links that stall
        for up to S = 6 cycles and a walk time W of 2, 2,279 or 3,813 cycles,
        and ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
-       front-end bound takes these as parameters and was run at P = 1, F = 8
-       and P = 16, F = 44 only. The chain is still open in these places: the
-       pop while a miss is parked, the parked bound with stalled links or
-       long walks, S = 6 (which follows from the front end's held-fill bound
-       by reasoning only), the tag engine's time, a refused walk request
+       front-end bound takes these as parameters and was run at P = 1, F = 8,
+       P = 16, F = 44 and P = 34, F = 2,363 or 3,897, and the front end proves
+       that a fill link lacks a credit for at most S = 6 cycles in a row with
+       invalidations off (8 with them on). The chain is still open in these
+       places: the pop while a miss is parked, the parked bound with stalled
+       links or long walks, the tag engine's time, a refused walk request
        (which the slice harness takes within two cycles, while
        ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
        result port. ``slice-dirty`` holds the privilege and SUM of every
@@ -49,6 +50,11 @@ Features and checks not yet built
        take them free, so the store step holds only for stores of one
        privilege and SUM. The tag engine's pass-through of permissions, D
        bits and faults is read from the RTL, not proved.
+   * - Front-end bound for every slice figure
+     - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
+       not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges).
+       The bound is proved only at the figures that the tasks set, so a new
+       slice figure needs its own run.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
@@ -267,6 +273,14 @@ Weaknesses
        completes atomics is therefore withheld until the count wraps, and the
        memory port proofs do not cover that order. The latency rule forces
        most B beats before it arises. Found by reading the harness.
+   * - Held fills with several slices or more waiting entries
+     - The front-end proofs have one slice and four waiting entries, where
+       a fill link lacks a credit for at most 6 cycles in a row (8 with
+       invalidations on). The formula gives 18 (20) at the default sixteen
+       waiting entries, and with several slices a fill can also wait while
+       the front end takes fills of other slices, for which no bound is
+       proved. The slice bounds with stalled links assume 6. Found by
+       reading the fill arbiter.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then

@@ -117,11 +117,8 @@ module alp_core_front_fv
   localparam int unsigned MaxLinkBound = FreeFigures ? (1 << LinkBoundWidth) - 1 : LinkBound;
   localparam int unsigned MaxFillLatency = FreeFigures ? (1 << FillLatencyWidth) - 1 : FillLatency;
   localparam figures_t MaxFigures = figures_of(MaxLinkBound, MaxFillLatency);
-  localparam int unsigned GhostWidth = $clog2(
-      MaxFigures.quiet + 2
-  ) > 14 ? $clog2(
-      MaxFigures.quiet + 2
-  ) : 14;
+  localparam int unsigned QuietWidth = $clog2(MaxFigures.quiet + 2);
+  localparam int unsigned GhostWidth = (QuietWidth > 14) ? QuietWidth : 14;
 
   typedef logic [GhostWidth-1:0] ghost_t;
 

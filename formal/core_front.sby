@@ -9,13 +9,10 @@ reach_inv
 link
 link_inv
 figures
-figures_inv
-link_figures
-link_figures_inv
-matched_walk2
-matched_walk15
-link_walk2
-link_walk15
+matched_walk2 long
+matched_walk15 long
+link_walk2 long
+link_walk15 long
 
 [options]
 bound: mode prove
@@ -26,7 +23,8 @@ matched: mode prove
 matched: depth 2
 reach: mode cover
 reach: depth 14
-timeout 600
+~long: timeout 600
+long: timeout 1500
 bound_inv: mode prove
 bound_inv: depth 2
 matched_inv: mode prove
@@ -39,12 +37,6 @@ link_inv: mode prove
 link_inv: depth 2
 figures: mode prove
 figures: depth 2
-figures_inv: mode prove
-figures_inv: depth 2
-link_figures: mode prove
-link_figures: depth 2
-link_figures_inv: mode prove
-link_figures_inv: depth 2
 matched_walk2: mode prove
 matched_walk2: depth 2
 matched_walk15: mode prove
@@ -65,9 +57,6 @@ reach_inv: smtbmc yices
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
 figures: smtbmc bitwuzla
-figures_inv: smtbmc bitwuzla
-link_figures: smtbmc bitwuzla
-link_figures_inv: smtbmc bitwuzla
 matched_walk2: smtbmc bitwuzla
 matched_walk15: smtbmc bitwuzla
 link_walk2: smtbmc bitwuzla
@@ -84,9 +73,6 @@ reach_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_pl
 link: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1
 link_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G Invalidations=1
 figures: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FreeFigures=1
-figures_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FreeFigures=1 -G Invalidations=1
-link_figures: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FreeFigures=1 -G FillLink=1
-link_figures_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FreeFigures=1 -G FillLink=1 -G Invalidations=1
 matched_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=2363 -G LinkBound=34
 matched_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=3897 -G LinkBound=34
 link_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=2363 -G LinkBound=34
@@ -100,8 +86,6 @@ bound_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 matched_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 reach_inv: chformal -remove -assert
 link_inv: chformal -remove alp_core_front_fv/*rsp_in_time
-figures_inv: chformal -remove alp_core_front_fv/*rsp_in_time
-link_figures_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 
 [files]
 ../rtl/alp_pkg.sv

@@ -38,6 +38,10 @@ FORMAL_PROOFS += walk_bound-grant_inv
 # Front-end bound with invalidations on and over the two-place fill link, and store walk
 # results with invalidations on
 FORMAL_PROOFS += core_front-bound_inv core_front-matched_inv core_front-link core_front-link_inv
+
+# Front-end bound at the slice figures of stalled fill links and long walks
+FORMAL_PROOFS += core_front-matched_walk2 core_front-matched_walk15 core_front-link_walk2
+FORMAL_PROOFS += core_front-link_walk15
 FORMAL_PROOFS += walk_store-dirty_inv
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
@@ -46,7 +50,8 @@ FORMAL_OPEN :=
 
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
-FORMAL_LONGEST := slice-link_stall slice-link l2_way-clear slice-link_inv slice-bound_inv \
+FORMAL_LONGEST := slice-link_stall core_front-link_walk15 core_front-matched_walk15 \
+  core_front-link_walk2 core_front-matched_walk2 slice-link l2_way-clear slice-link_inv slice-bound_inv \
   slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
