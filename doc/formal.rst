@@ -1144,7 +1144,8 @@ into a scratch copy of the RTL:
      - the induction fails at ``helper_entry_send``
    * - a waiter in ``WAIT_PARK`` also keeps its copy in use
      - ``core_front-matched_walk15``, ``core_front-link_walk15``
-     - the induction fails at ``phase_run``, among others
+     - the induction fails at ``phase_run``, and in the link form at
+       ``fill_held_in_time`` too, among others
    * - a fill waits for a free copy in the DTLB even when it names only
        ITLB misses
      - ``core_front-link_walk2``
@@ -1165,6 +1166,19 @@ the L1 unit tests at one slice with four waiting entries
 (``formal_sva_l1_hold_slices1``), in ``formal_sva_top_random`` and in the
 system fence test at one slice (``formal_sva_front_hold_fence``). The other
 front-end tests of that list check ``alp_core_front_fill_held_reason``.
+
+The simulation forms fail on the faults above. With the sweep fault,
+``formal_sva_front_hold_fence`` and ``formal_sva_l1_hold_small`` fail on
+``alp_core_front_fill_held_reason``. With the fault that keeps parked
+copies in use, ``formal_sva_l1_hold_slices1``, ``formal_sva_front_hold_fence``
+and ``formal_sva_top_random`` fail on ``alp_core_front_fill_held_in_time``,
+and the last two on ``alp_core_front_fill_credit_in_time`` as well. The DTLB
+copy fault is not reached in simulation, because no test keeps every DTLB
+copy in use while a fill names only ITLB misses. With the faults removed,
+``formal_sva_l1_hold_small`` fails with ``ALP_CORE_HOLD_BOUND`` set to 1 and
+``formal_sva_front_hold_fence`` with ``ALP_CORE_CREDIT_STALL`` set to 1.
+``formal_sva_top_random`` meets no fill held for two cycles and no link
+without a credit, so only the fence tests exercise the two bounds.
 
 Bound with invalidations on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
