@@ -986,8 +986,8 @@ of 16 to 43 on eight cores.
      - 2,363
      - 14,566
      - 174,818
-     - 190 s
-     - 276 s
+     - 196 s
+     - 258 s
    * - ``core_front-matched_walk15``
      - 34
      - 3,897
@@ -1121,12 +1121,20 @@ gives ``S`` = 6 with invalidations off, the figure that
 ``slice-bound_stall``, ``slice-bound_walk2``, ``slice-bound_walk15`` and
 ``slice-link_stall`` assume, and ``S`` = 8 with invalidations on. At the
 default configuration of sixteen waiting entries the formula gives ``S`` =
-18, or 20 with invalidations on.
+18, or 20 with invalidations on. These are upper bounds. No cover task shows
+a fill held for ``H`` cycles, and with four waiting entries and four copies
+per TLB a fill is seldom held for its copies at all (see the cover task
+above).
 
 The harness has one slice. With several slices the front end takes their
 fills round robin, so a fill can also wait while fills of other slices are
 taken, and those can take the copies it waits for. The simulation form
 allows that wait, but no bound is proved for it.
+
+With these properties added, ``core_front-bound``, ``core_front-matched``,
+``core_front-bound_inv``, ``core_front-matched_inv``, ``core_front-link`` and
+``core_front-link_inv`` took 121 s to 164 s of CPU time (141 s to 288 s of
+wall time) beside one other proof at a load average of 16 to 43.
 
 Each new task and the held-fill properties were seen to fail on a fault put
 into a scratch copy of the RTL:
@@ -1177,7 +1185,7 @@ copy fault is not reached in simulation, because no test keeps every DTLB
 copy in use while a fill names only ITLB misses. With the faults removed,
 ``formal_sva_l1_hold_small`` fails with ``ALP_CORE_HOLD_BOUND`` set to 1 and
 ``formal_sva_front_hold_fence`` with ``ALP_CORE_CREDIT_STALL`` set to 1.
-``formal_sva_top_random`` meets no fill held for two cycles and no link
+``formal_sva_top_random`` meets no fill held for more than two cycles and no link
 without a credit, so only the fence tests exercise the two bounds.
 
 Bound with invalidations on

@@ -15,7 +15,8 @@ module alp_core_front_fv
     parameter int unsigned LinkBound = 1,
     parameter bit Invalidations = 1'b0,
     parameter bit FillLink = 1'b0,
-    parameter bit FreeFigures = 1'b0,
+    parameter bit FreeLinkBound = 1'b0,
+    parameter bit FreeFillLatency = 1'b0,
     parameter int unsigned LinkBoundWidth = 8,
     parameter int unsigned FillLatencyWidth = 16,
     localparam int unsigned PageBits = 2,
@@ -52,7 +53,7 @@ module alp_core_front_fv
     input fault_e                      fill_store_fault_i,
     input epoch_t                      fill_epoch_i,
 
-    // Slice figures P and F, read only with FreeFigures and held from reset
+    // Slice figures P and F, each read only if it is free, and held from reset
     input logic [  LinkBoundWidth-1:0] link_bound_i,
     input logic [FillLatencyWidth-1:0] fill_latency_i,
 
@@ -73,7 +74,7 @@ module alp_core_front_fv
   localparam alp_cfg_t FvCfg = small_cfg();
 
   // Phase bounds, each proved below, and the response bound they add up to. The slice's
-  // figures P and F are parameters, or with FreeFigures inputs that the solver picks once.
+  // figures P and F are parameters, or inputs that the solver picks once.
   localparam int unsigned BlockBound = WaitEntries + 1;
   localparam int unsigned StreakBound = FillLink ? BlockBound + 1 : BlockBound;
   localparam int unsigned HeadWait = FillLink ? BlockBound + 1 : 0;
@@ -114,8 +115,9 @@ module alp_core_front_fv
     return figures;
   endfunction
 
-  localparam int unsigned MaxLinkBound = FreeFigures ? (1 << LinkBoundWidth) - 1 : LinkBound;
-  localparam int unsigned MaxFillLatency = FreeFigures ? (1 << FillLatencyWidth) - 1 : FillLatency;
+  localparam int unsigned MaxLinkBound = FreeLinkBound ? (1 << LinkBoundWidth) - 1 : LinkBound;
+  localparam int unsigned MaxFillLatency =
+      FreeFillLatency ? (1 << FillLatencyWidth) - 1 : FillLatency;
   localparam figures_t MaxFigures = figures_of(MaxLinkBound, MaxFillLatency);
   localparam int unsigned QuietWidth = $clog2(MaxFigures.quiet + 2);
   localparam int unsigned GhostWidth = (QuietWidth > 14) ? QuietWidth : 14;
@@ -357,16 +359,17 @@ module alp_core_front_fv
     fill_latency_q <= fill_latency_i;
   end
 
-  assign link_bound = FreeFigures ? int'(link_bound_i) : LinkBound;
-  assign fill_latency = FreeFigures ? int'(fill_latency_i) : FillLatency;
+  assign link_bound = FreeLinkBound ? int'(link_bound_i) : LinkBound;
+  assign fill_latency = FreeFillLatency ? int'(fill_latency_i) : FillLatency;
   assign figures = figures_of(link_bound, fill_latency);
 
   assume_figures_held :
   assume property (@(posedge clk_i)
-      !FreeFigures || !started_q ||
-      (link_bound_i == link_bound_q && fill_latency_i == fill_latency_q));
+      !started_q || ((!FreeLinkBound || link_bound_i == link_bound_q) &&
+                     (!FreeFillLatency || fill_latency_i == fill_latency_q)));
   assume_figures_range :
-  assume property (@(posedge clk_i) !FreeFigures || (link_bound_i != '0 && fill_latency_i != '0));
+  assume property (@(posedge clk_i)
+      (!FreeLinkBound || link_bound_i != '0) && (!FreeFillLatency || fill_latency_i != '0));
 
   // The core holds a refused lookup and reuses the watched tag only after its response
   logic        refused_q      [L1Ports];
