@@ -1080,8 +1080,9 @@ Held fills
 The front end takes at most one fill a cycle. It holds the fill at the head
 of its buffer back only while every copy of a TLB that the fill names is in
 use, or in the first two cycles of an operation on the invalidation channel,
-so that the fill is checked against a complete history. Every task of
-``core_front.sby`` proves this, with these properties:
+so that the fill is checked against a complete history. Every proof task of
+``core_front.sby`` proves this, with these properties, where ``W`` is again
+the number of waiting entries:
 
 .. list-table::
    :header-rows: 1
