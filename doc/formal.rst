@@ -927,14 +927,16 @@ sizes its ghost counters for the largest of them, so you can run it at
 other figures by setting ``LinkBound`` and ``FillLatency`` alone.
 
 A k-induction proves the bound only at the figures it runs with. With
-``FreeFigures`` set, ``P`` and ``F`` are instead inputs that the solver
-chooses once and holds (``P`` from 1 to 255, ``F`` from 1 to 65,535), and
-the harness checks the formula for every choice. That task,
-``core_front-figures``, was not decided: Bitwuzla stopped at the task's
-limit of 600 s, and Yices, with ``P`` below 64 and ``F`` below 4,096,
-stopped at 2,700 s, both in the last induction step, beside one other proof
-at a load average of 16 to 43. It is not part of ``make formal``, and the
-bound is proved only at the points below.
+``FreeLinkBound`` and ``FreeFillLatency`` set, ``P`` and ``F`` are instead
+inputs that the solver chooses once and holds (``P`` from 1 to 255, ``F``
+from 1 to 65,535), and the harness checks the formula for every choice.
+That task, ``core_front-figures``, was not decided. Bitwuzla stopped at the
+task's limit of 600 s, and Yices, with ``P`` below 64 and ``F`` below 4,096,
+stopped at 2,700 s, both in the last induction step. With ``P`` held at 34
+and only ``F`` free, Bitwuzla had not decided it after 1,500 s either. These
+runs had one other proof beside them at a load average of 16 to 43. The task
+is not part of ``make formal``, and the bound is proved only at the points
+below.
 
 The run times below were measured with one other proof beside each, on a
 shared machine at a load average near 34 on eight cores.
@@ -993,15 +995,15 @@ of 16 to 43 on eight cores.
      - 3,897
      - 23,770
      - 285,266
-     - 235 s
-     - 427 s
+     - 239 s
+     - 296 s
    * - ``core_front-link_walk2``
      - 34
      - 2,363
      - 16,935
      - 203,246
-     - 187 s
-     - 408 s
+     - 189 s
+     - 263 s
    * - ``core_front-link_walk15``
      - 34
      - 3,897

@@ -52,7 +52,8 @@ Features and checks not yet built
        bits and faults is read from the RTL, not proved.
    * - Front-end bound for every slice figure
      - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
-       not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges).
+       not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),
+       nor in 1,500 s with ``P`` held at 34.
        The bound is proved only at the figures that the tasks set, so a new
        slice figure needs its own run.
    * - Bounds under invalidations count from the last operation
