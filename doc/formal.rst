@@ -970,7 +970,7 @@ The tasks at the figures of the slice's stalled links and long walks are
 k-inductions of depth 2 (smtbmc with Bitwuzla) as well. The two-place link
 forms are described under "Chain from a lookup to its answer" below. Their
 run times were measured with one other proof beside each, at a load average
-of 16 to 43 on eight cores.
+of 12 to 23 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -1009,8 +1009,8 @@ of 16 to 43 on eight cores.
      - 3,897
      - 27,673
      - 332,102
-     - 234 s
-     - 488 s
+     - 217 s
+     - 241 s
 
 Each proof was seen to fail on a fault put into a scratch copy of the RTL:
 
