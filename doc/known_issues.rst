@@ -40,19 +40,28 @@ Features and checks not yet built
        445 + 9 x W + 79 x S + 18 x R for every miss (41,932 cycles at W =
        2,279 and R = 1,139, 69,544 at W = 3,813 and R = 1,906).
        ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
-       front-end bound takes these as parameters and was run at P = 1, F = 8
-       and P = 16, F = 44 only. The chain is still open in these places: the
-       pop while a miss is parked (bounded by reasoning only, by many head
-       waits, see "Parked misses" in the formal proofs document), S = 6
-       (which follows from the front end's held-fill bound by reasoning
-       only), the tag engine's time (``tag_engine-time`` bounds its refusal
-       of an offered result and its time from intake to the slice, but the
-       slice tasks' walk time does not include them), and the wait of a walk
-       result while the tag engine refuses it. The walk proofs bound that
-       wait for refusals of up to 88 cycles at N = 2 and 114 at N = 15, the
-       figures of ``tag_engine-time`` and ``tag_engine-time_mem15``
-       (``walk_bound-progress_stall_tag``, ``walk_bound-latency_stall_tag``),
-       but the slice tasks' walk time does not include it.
+       front-end bound takes these as parameters and was run at P = 1, F = 8,
+       P = 16, F = 44 and P = 34, F = 2,363 or 3,897, and the front end proves
+       that a fill link lacks a credit for at most S = 6 cycles in a row with
+       invalidations off (8 with them on) at four waiting entries and one
+       slice. The chain is still open in these places: the pop while a miss
+       is parked (bounded by reasoning only, by many head waits, see "Parked
+       misses" in the formal proofs document), the front-end bound at the
+       figures of parked misses, the tag engine's time (``tag_engine-time``
+       bounds its refusal of an offered result and its time from intake to
+       the slice, but the slice tasks' walk time does not include them), and
+       the wait of a walk result while the tag engine refuses it. The walk
+       proofs bound that wait for refusals of up to 88 cycles at N = 2 and
+       114 at N = 15, the figures of ``tag_engine-time`` and
+       ``tag_engine-time_mem15`` (``walk_bound-progress_stall_tag``,
+       ``walk_bound-latency_stall_tag``), but the slice tasks' walk time does
+       not include it.
+   * - Front-end bound for every slice figure
+     - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
+       not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),
+       nor in 1,500 s with ``P`` held at 34.
+       The bound is proved only at the figures that the tasks set, so a new
+       slice figure needs its own run.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
@@ -299,6 +308,14 @@ Weaknesses
        completes atomics is therefore withheld until the count wraps, and the
        memory port proofs do not cover that order. The latency rule forces
        most B beats before it arises. Found by reading the harness.
+   * - Held fills with several slices or more waiting entries
+     - The front-end proofs have one slice and four waiting entries, where
+       a fill link lacks a credit for at most 6 cycles in a row (8 with
+       invalidations on). The formula gives 18 (20) at the default sixteen
+       waiting entries, and with several slices a fill can also wait while
+       the front end takes fills of other slices, for which no bound is
+       proved. The slice bounds with stalled links assume 6. Found by
+       reading the fill arbiter.
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then

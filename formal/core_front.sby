@@ -8,6 +8,11 @@ matched_inv
 reach_inv
 link
 link_inv
+figures
+matched_walk2 long
+matched_walk15 long
+link_walk2 long
+link_walk15 long
 
 [options]
 bound: mode prove
@@ -18,7 +23,8 @@ matched: mode prove
 matched: depth 2
 reach: mode cover
 reach: depth 14
-timeout 600
+~long: timeout 600
+long: timeout 1500
 bound_inv: mode prove
 bound_inv: depth 2
 matched_inv: mode prove
@@ -29,6 +35,16 @@ link: mode prove
 link: depth 2
 link_inv: mode prove
 link_inv: depth 2
+figures: mode prove
+figures: depth 2
+matched_walk2: mode prove
+matched_walk2: depth 2
+matched_walk15: mode prove
+matched_walk15: depth 2
+link_walk2: mode prove
+link_walk2: depth 2
+link_walk15: mode prove
+link_walk15: depth 2
 
 [engines]
 bound: smtbmc bitwuzla
@@ -40,6 +56,11 @@ matched_inv: smtbmc bitwuzla
 reach_inv: smtbmc yices
 link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
+figures: smtbmc bitwuzla
+matched_walk2: smtbmc bitwuzla
+matched_walk15: smtbmc bitwuzla
+link_walk2: smtbmc bitwuzla
+link_walk15: smtbmc bitwuzla
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
@@ -51,6 +72,11 @@ matched_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_
 reach_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G Invalidations=1 -G LinkBound=4
 link: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1
 link_inv: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G Invalidations=1
+figures: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FreeLinkBound=1 -G FreeFillLatency=1
+matched_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=2363 -G LinkBound=34
+matched_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=3897 -G LinkBound=34
+link_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=2363 -G LinkBound=34
+link_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=3897 -G LinkBound=34
 prep -top alp_core_front_fv
 flatten
 memory_map
