@@ -361,8 +361,16 @@ module alp_core_front
       .grant_index_o(fill_pick)
   );
 
+  // Pad the fill links to a power of two, so every value of the pick indexes a link
+  l1_fill_t fill_row[1 << SliceIndexWidth];
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < (1 << SliceIndexWidth); slice++) fill_row[slice] = '0;
+    for (int unsigned slice = 0; slice < Slices; slice++) fill_row[slice] = fill_i[slice];
+  end
+
   assign fill_pop = fill_any;
-  assign fill = fill_i[fill_pick];
+  assign fill = fill_row[fill_pick];
   assign fill_mask[0] = fill.waiters[L1MissPerTlb-1:0];
   assign fill_mask[ItlbIndex] = fill.waiters[Candidates-1:L1MissPerTlb];
 
@@ -539,6 +547,9 @@ module alp_core_front
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      fill_valid_i[slice] |-> fill_i[slice].waiters != '0);
   end
+
+  // The pick names a real link, so the padded links are never read
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_any |-> 32'(fill_pick) < Slices);
 
   // Every entry goes out on at most one link
   for (genvar tlb = 0; tlb < NumTlbs; tlb++) begin : gen_take_check

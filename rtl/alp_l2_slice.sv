@@ -225,6 +225,27 @@ module alp_l2_slice
     if (s4_valid_q && s4_retry_q) retries_in_flight++;
   end
 
+  // Pad the per-core flags and requests to a power of two, so that a core number of the
+  // index width always names an entry, also at core counts such as one or five
+  localparam int unsigned CoreSlots = 1 << CoreIndexWidth;
+  logic [CoreSlots-1:0] fill_space_row;
+  logic [CoreSlots-1:0] send_want_row;
+  miss_req_t req_row[CoreSlots];
+  logic [CoreIndexWidth-1:0] park_core;
+
+  always_comb begin
+    fill_space_row = '0;
+    send_want_row  = '0;
+    for (int unsigned core = 0; core < CoreSlots; core++) req_row[core] = '0;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      fill_space_row[core] = fill_space[core];
+      send_want_row[core] = send_want[core];
+      req_row[core] = req_i[core];
+    end
+  end
+
+  assign park_core = CoreIndexWidth'(park_req.core);
+
   // Collect S1 candidates
   logic [NumCores-1:0] lookup_ok;
   logic retry_ok;
@@ -235,8 +256,7 @@ module alp_l2_slice
       lookup_ok[core] = req_valid_i[core] && fill_space[core] && !send_want[core] && park_space;
     end
   end
-  assign retry_ok = park_valid && fill_space[CoreIndexWidth'(park_req.core)] &&
-      !send_want[CoreIndexWidth'(park_req.core)];
+  assign retry_ok = park_valid && fill_space_row[park_core] && !send_want_row[park_core];
   assign write_slot = s3_valid_q && s3_op_q == OP_INSTALL;
   assign others_waiting = install_req || retry_ok || lookup_ok != '0;
 
@@ -287,7 +307,7 @@ module alp_l2_slice
   assign s1_op = inv_read_grant ? OP_INV : (install_grant ? OP_INSTALL : OP_LOOKUP);
   // Select the request by the parked miss's readiness, which a grant to an invalidation
   // or install can only override when S1 holds no lookup
-  assign s1_req = retry_ok ? park_req : req_i[pick];
+  assign s1_req = retry_ok ? park_req : req_row[pick];
 
   // Select the key and set by the requests rather than the grants, to keep the grants off
   // the CAM compare. Only an invalidation read can take S1 from an install request.
@@ -805,6 +825,14 @@ module alp_l2_slice
 
   alp_l2_slice_fill_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot |-> !s1_valid);
+
+  // Core numbers stay below the core count, so the padded entries are never read
+  alp_l2_slice_park_core :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park_valid |-> 32'(park_req.core) < NumCores);
+
+  alp_l2_slice_pick_core :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_grant |-> 32'(pick) < NumCores);
 `endif
 
 endmodule
