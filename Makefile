@@ -41,6 +41,8 @@ lint-slang:
 elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 	cd $(TOP_DIR) && $(ELAB_CMD)
+	@echo "elab: every tested core and slice count"
+	cd $(TOP_DIR) && $(ELAB_SIZES_CMD)
 
 test:
 	@echo "test: unit and top-level tests"
