@@ -44,12 +44,22 @@ package alp_l2_pkg;
     INV_READ_SWEEP = 2'd2
   } inv_read_e;
 
+  // Svadu and Svpbmt enables of the first stage (VS or single) and of the G stage, zero for a
+  // stage that the regime does not have
+  typedef struct packed {
+    logic vs_adue;
+    logic vs_pbmte;
+    logic g_adue;
+    logic g_pbmte;
+  } stage_enables_t;
+
   // Key of a lookup
   typedef struct packed {
     regime_e regime;
     asid_t asid;
     vmid_t vmid;
     core_id_t core;
+    stage_enables_t enables;
     vpn_t vpn;
   } lookup_key_t;
 
@@ -85,6 +95,27 @@ package alp_l2_pkg;
     return regime == REGIME_TWO || regime == REGIME_GONLY;
   endfunction
 
+  // Enables that govern the stages of a regime
+  function automatic stage_enables_t stage_enables_of(xlate_ctx_t ctx);
+    stage_enables_t enables;
+    regime_e regime;
+    regime  = alp_regime(ctx);
+    enables = '0;
+    if (regime == REGIME_SINGLE) begin
+      enables.vs_adue  = ctx.adue;
+      enables.vs_pbmte = ctx.pbmte;
+    end
+    if (regime == REGIME_TWO) begin
+      enables.vs_adue  = ctx.vs_adue;
+      enables.vs_pbmte = ctx.vs_pbmte;
+    end
+    if (regime_virtual(regime)) begin
+      enables.g_adue  = ctx.adue;
+      enables.g_pbmte = ctx.pbmte;
+    end
+    return enables;
+  endfunction
+
   // Key of a miss from its context
   function automatic lookup_key_t key_of(core_id_t core, vpn_t vpn, xlate_ctx_t ctx);
     lookup_key_t key;
@@ -92,6 +123,7 @@ package alp_l2_pkg;
     key.asid = alp_asid(ctx);
     key.vmid = ctx.virt ? ctx.hgatp_vmid : '0;
     key.core = core;
+    key.enables = stage_enables_of(ctx);
     key.vpn = vpn;
     return key;
   endfunction
@@ -172,11 +204,28 @@ package alp_l2_pkg;
     return entry.regime == key.regime && asid_match && vmid_match && core_match && page_match;
   endfunction
 
-  // Same page and context, for merging misses
+  // Same page, context and stage enables, for merging misses. A walk's result depends on the
+  // enables, so misses of cores whose menvcfg or henvcfg differ never share one.
   function automatic logic same_key(lookup_key_t a, lookup_key_t b, logic shared_ids);
     return a.regime == b.regime && (!regime_has_asid(a.regime) || a.asid == b.asid) &&
         (!regime_virtual(a.regime) || a.vmid == b.vmid) &&
-        (shared_ids || a.regime == REGIME_BARE || a.core == b.core) && a.vpn == b.vpn;
+        (shared_ids || a.regime == REGIME_BARE || a.core == b.core) && a.enables == b.enables &&
+        a.vpn == b.vpn;
+  endfunction
+
+  // A cached memory type other than PMA answers only a lookup whose stages all allow Svpbmt,
+  // because the entry does not say which stage gave it. A lookup with the VS-stage PBMTE
+  // clear and the G-stage one set therefore walks for such a page. Cached entries do not
+  // depend on ADUE, because the A and D bits that they hold are those of memory.
+  function automatic logic entry_serves(entry_t entry, lookup_key_t key);
+    logic allowed;
+    case (key.regime)
+      REGIME_SINGLE: allowed = key.enables.vs_pbmte;
+      REGIME_TWO: allowed = key.enables.vs_pbmte && key.enables.g_pbmte;
+      REGIME_GONLY: allowed = key.enables.g_pbmte;
+      default: allowed = 1'b1;
+    endcase
+    return entry.pbmt == PBMT_PMA || allowed;
   endfunction
 
   // Stores and AMOs need D set in every stage of the regime

@@ -347,7 +347,8 @@ module alp_l2_slice
           !(s3_forward_valid_q && !s3_forward_super_q && s3_forward_way_q == way_index_t'(way));
     end
     super_live = s3_super_hit_q && super_valid[s3_super_slot_q] &&
-        !(s3_forward_valid_q && s3_forward_super_q && s3_forward_slot_q == s3_super_slot_q);
+        !(s3_forward_valid_q && s3_forward_super_q && s3_forward_slot_q == s3_super_slot_q) &&
+        entry_serves(s3_super_entry_q, s3_key_q);
   end
 
   // Select the hit
@@ -366,13 +367,15 @@ module alp_l2_slice
     any_way_hit = 1'b0;
     hit_way = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      way_hit[way] = way_live[way] && entry_hits(way_entry[way], s3_key_q, 1'b0, shared_ids);
+      way_hit[way] = way_live[way] && entry_hits(way_entry[way], s3_key_q, 1'b0, shared_ids) &&
+          entry_serves(way_entry[way], s3_key_q);
       if (way_hit[way] && !any_way_hit) begin
         any_way_hit = 1'b1;
         hit_way = way_index_t'(way);
       end
     end
-    forward_hit = s3_forward_valid_q && entry_hits(install_entry, s3_key_q, 1'b0, shared_ids);
+    forward_hit = s3_forward_valid_q && entry_hits(install_entry, s3_key_q, 1'b0, shared_ids) &&
+        entry_serves(install_entry, s3_key_q);
     if (forward_hit) hit_entry = install_entry;
     else if (super_live) hit_entry = s3_super_entry_q;
     else hit_entry = way_entry[hit_way];

@@ -785,6 +785,7 @@ module tb_sys;
   `include "sys_tests_closure.svh"
   `include "sys_tests_short.svh"
   `include "sys_tests_stream.svh"
+  `include "sys_tests_enables.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -819,6 +820,9 @@ module tb_sys;
       "store_priv_stream": fork test_store_priv_stream(); join_none
       "walk_op_stream": fork test_walk_op_stream(); join_none
       "park_stream": fork test_park_stream(); join_none
+      "shared_adue": fork test_shared_adue(); join_none
+      "shared_pbmte": fork test_shared_pbmte(); join_none
+      "shared_pbmte_guest": fork test_shared_pbmte_guest(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
