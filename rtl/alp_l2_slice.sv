@@ -113,7 +113,10 @@ module alp_l2_slice
   logic inv_read_grant;
   logic others_waiting;
   logic inv_reads_in_flight;
+  // Read only by the proof harness
+  /* verilator lint_off UNUSEDSIGNAL */
   logic inv_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   epoch_t applied_epoch;
   logic hist_valid[History];
   inv_t hist[History];
@@ -782,20 +785,20 @@ module alp_l2_slice
   alp_l2_slice_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s1_users));
 
-  // A lookup never meets two matching entries, except pieces of an old and a new leaf
-  // while the operation that covers the old one is in progress
-  logic [Ways+1:0] s3_matches;
+  // A lookup can meet two entries after a page-table change that no fence has covered yet,
+  // such as an old 4 KiB piece and a new superpage over it. The answer is then exactly one
+  // of them, never a mix.
+  logic answer_matches;
   always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) s3_matches[way] = way_hit[way];
-    s3_matches[Ways]   = super_live;
-    s3_matches[Ways+1] = forward_hit;
+    answer_matches = (forward_hit && hit_entry == install_entry) ||
+        (super_live && hit_entry == s3_super_entry_q);
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (way_hit[way] && hit_entry == way_entry[way]) answer_matches = 1'b1;
+    end
   end
 
-  logic check_single;
-  assign check_single = s3_lookup && !inv_busy;
-
-  alp_l2_slice_single_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_single |-> $onehot0(s3_matches));
+  alp_l2_slice_one_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_lookup && s3_hit |-> answer_matches);
 
   alp_l2_slice_walk_required :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

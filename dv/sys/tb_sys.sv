@@ -786,6 +786,7 @@ module tb_sys;
   `include "sys_tests_short.svh"
   `include "sys_tests_stream.svh"
   `include "sys_tests_enables.svh"
+  `include "sys_tests_overlap.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -823,6 +824,7 @@ module tb_sys;
       "shared_adue": fork test_shared_adue(); join_none
       "shared_pbmte": fork test_shared_pbmte(); join_none
       "shared_pbmte_guest": fork test_shared_pbmte_guest(); join_none
+      "superpage_over_leaf": fork test_superpage_over_leaf(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
