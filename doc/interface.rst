@@ -625,10 +625,17 @@ before relying on the new attributes.
 
 ``SHARED_IDS`` = 1 declares that ASIDs and VMIDs name the same address space
 on every core. While it is 0 (the ISA's rule, and the reset value), the shared
-structures keep each core's translations apart. While it is 1, every core must
-also run with the same ``ADUE`` and ``PBMTE`` bits in ``menvcfg`` and in
-``henvcfg``, because a walk, a slice entry and a walk-cache entry made for one
-core then serve the others, and the block does not check this. Software changes it only
+structures keep each core's translations apart. While it is 1, a walk, a slice
+entry and a walk-cache entry made for one core serve the others. The cores may
+still run with different ``ADUE`` and ``PBMTE`` bits, because misses whose
+bits differ never share a walk and a cached memory type other than PMA
+answers only a lookup whose stages all have ``PBMTE`` set. One rule remains:
+if the G stage of a VMID gives the guest's VS-stage page-table pages a PBMT
+other than 0, every core that runs that VMID must have the same
+``menvcfg.PBMTE``. Cached translations and walk-cache entries do not record
+the memory type of the table pages that their walk read, so a core with
+``PBMTE`` clear could otherwise skip a table read that faults for it. The
+block does not check this rule. Software changes ``SHARED_IDS`` only
 while the cores are not translating, and then removes every cached
 translation with a global SFENCE.VMA and a global HFENCE.GVMA, both without
 operands.
@@ -701,7 +708,14 @@ Requests that meet
        replaces the old one, so two entries never match one page.
    * - Lookups from several cores to one page, missing in the L2
      - They share one walk in the slice, and every waiting core receives the
-       same fill.
+       same fill, when their ``ADUE`` and ``PBMTE`` bits for the stages of
+       the regime are equal. Otherwise each set of bits takes its own walk.
+   * - A lookup after a page-table change that no fence has covered yet,
+       where an entry of the old leaf and one of the new leaf both cover the
+       page (for example an old 4 KiB page under a new 2 MiB page)
+     - The answer is the translation of exactly one of the two entries, old
+       or new, never a mix of them. After the acknowledgment of a fence that
+       covers the change, only the new one.
    * - Misses that find every miss entry of their slice busy
      - The slice holds up to eight of them and hands out freed miss entries
        in the order in which it took the misses from the crossbar. A waiting

@@ -289,21 +289,33 @@ Weaknesses
        store with SUM set takes 2 walks on a U page, where 1 would have
        served. Before the rule, 6 of its 13 rounds answered an allowed
        store with D clear, and that store walked again after its answer.
-   * - Slice misses that differ in ``ADUE`` or ``PBMTE``
-     - The slice miss key leaves out the Svadu and Svpbmt enables of the
-       miss. With ``CTRL.SHARED_IDS`` set, misses of two cores whose
-       ``menvcfg`` or ``henvcfg`` differ can share one walk, and the second
-       then takes a result (for example a page fault for A = 0 under Svade)
-       that its own walk would not give. The interface specification now
-       requires equal enables on every core while ``SHARED_IDS`` is set, and
-       the block does not check that rule. Found by reading the design, not
-       seen in a test.
-   * - Superpage install over pieces of a smaller leaf
-     - A superpage install clears the way entries whose filter bits name the
-       same leaf, or a larger older one. A 4 KiB or 64 KiB piece of a
-       different, smaller leaf inside the new superpage's range can only
-       exist after a page-table change, and both entries may then match one
-       lookup until the fence that covers the change completes.
+   * - Shared IDs and memory types on guest page-table pages
+     - Misses whose ``ADUE`` or ``PBMTE`` bits differ never share a walk,
+       and a cached memory type answers only lookups with Svpbmt on in
+       every stage (``sys_shared_adue``, ``sys_shared_pbmte`` and
+       ``sys_shared_pbmte_guest``). Cached two-stage translations and the
+       VS-stage and G leaf walk caches do not record the memory type of the
+       VS-stage page-table pages that their walk read, though. With
+       ``CTRL.SHARED_IDS`` set, a core with ``menvcfg.PBMTE`` clear could
+       therefore use a translation whose table read would have faulted for
+       it, if the hypervisor gives the guest's page-table pages a PBMT other
+       than 0. The interface specification forbids that combination, and the
+       block does not check it. Found by reading the design, not seen in a
+       test.
+   * - Superpage beside pieces of a smaller leaf
+     - A superpage install clears the way entries whose filter bits name
+       the same leaf, or a larger older one. After a page-table change that
+       no fence has covered yet, a 4 KiB or 64 KiB piece of an older,
+       smaller leaf can stay beside the new superpage, and both match one
+       lookup. The slice then answers from exactly one of them (a
+       forwarded install first, then the superpage, then the lowest way),
+       never a mix, and ``alp_l2_slice_one_answer`` checks this. The L1
+       removes every overlapping entry when it installs a fill, so an L1
+       never holds both, and the walk caches take the first match.
+       ``sys_superpage_over_leaf`` builds the case, sees 8 of 8 fetches
+       meet both entries in the slice and all answered from the superpage,
+       and the old single-match assertion fired there. Both translations
+       are allowed until the fence, so this is not a corruption.
    * - Random ISA images avoid QEMU's known differences
      - The random images turn three kinds of access into others (a
        two-stage store meeting VS D = 0 over a faulting G stage becomes a
@@ -361,15 +373,6 @@ Weaknesses
        input that the slow-corner library, to which the netlist is linked,
        lacks. Layout timing passes that arc by at the fast corner and keeps
        the positive and negative unate arcs of both libraries.
-   * - Reads past a one-entry array at one core or one slice
-     - Synthesis at one core and one slice warns that the read of ``fill_i``
-       in ``alp_core_front`` and the reads of ``fill_space`` and
-       ``send_want`` in ``alp_l2_slice`` can index past the end of a
-       one-entry array. The RTL simulation gives an unknown there and the
-       netlist any value. Both gate-level tests pass, and the index was not
-       analysed further, so nothing proves that such a read never reaches an
-       output. The full-size unit builds, whose netlists are proved equivalent,
-       give no such warning.
 
 Mutants
 -------

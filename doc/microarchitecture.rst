@@ -101,6 +101,14 @@ fault and response unit (16 x 219 = 3,504 bits) are under the limit and stay
 in flops. The walk contexts (16 x 750 bits) are state registers rather than
 an array, as described under Walk contexts below.
 
+An array with one entry per core or per slice that is read by a core or
+slice number is read through a copy padded to a power of two, with the extra
+entries held at zero. At one core, one slice or a core count such as five,
+every value of the index then names an entry, and the elaboration check of
+``make elab``, which runs at every tested core and slice count, refuses a
+read that could pass the end of an array. Assertions check that the padded
+entries are never selected.
+
 Translation entries
 -------------------
 
@@ -457,6 +465,20 @@ and when the park buffer has room for all lookups that might still park.
 These reservations let the pipeline run without stalls, one lookup per
 cycle.
 
+S3 takes the hit from the install forwarded from the fill's holding
+register, else from the superpage CAM's first match, else from the lowest
+matching way. A lookup can meet more than one entry after a page-table change
+that no fence has covered yet, for example an old 4 KiB piece in a way and a
+new superpage over it, because an install clears only the entries of its own
+set and those whose filter bits name its leaf. The answer is then exactly one
+of them, which the ISA allows until the fence, and never a mix. An entry
+whose memory type is not PMA hits only a lookup whose stages all have
+``PBMTE`` set, because the entry does not say which stage gave the type. A
+two-stage lookup with ``henvcfg.PBMTE`` clear and ``menvcfg.PBMTE`` set
+therefore walks for such a page each time, and the install replaces the old
+entry. Cached entries do not depend on ``ADUE``, because the A and D bits
+that they hold are those in memory.
+
 A hit is used unless the request is walk-required or is a store that meets
 D = 0. Its answer carries the looked-up 4 KiB page, the entry's size and
 attributes, the one miss bit of the request and the slice's
@@ -473,7 +495,12 @@ Miss entries and the park buffer
 
 Eight miss entries merge misses for the same key and page from all cores,
 D and I alike. The key is the regime, the ASID (single-stage and two-stage),
-the VMID (V = 1) and the core (while IDs are private, except for Bare). A
+the VMID (V = 1), the core (while IDs are private, except for Bare) and the
+``ADUE`` and ``PBMTE`` bits of each stage of the regime (``menvcfg`` for the
+single stage and the G stage, ``henvcfg`` for the VS stage). A walk's result
+depends on these bits, so misses of cores whose bits differ take walks of
+their own. The L1 miss entries compare the whole walk context, which holds
+the same bits. A
 store or AMO merges only into an entry opened by a store whose walk sets D
 wherever the leaf allows the merging store. The walk's store check reads the
 privilege and the SUM bit of the stage (``vsstatus.SUM`` when V is 1), so
@@ -643,7 +670,12 @@ the winner's data, so the data arrives in P3 beside the key. The G leaf cache
 takes the first matching entry instead, because every leaf it holds for a page
 is a translation of that page. The key is the regime, the ASID (VS non-leaf
 only, unless global), the VMID, the core (while IDs are private), the mode
-width, the level and the page.
+width, the level and the page. The winner is one-hot, so two matching entries
+are never mixed. The key holds no ``ADUE`` or ``PBMTE`` bits. Pointers carry
+no A, D or PBMT, and a G leaf is cached only once A is set in memory. The
+VS non-leaf and G leaf entries do depend on the G-stage memory type of the
+VS-stage table pages, though, which the interface specification covers with
+a rule for shared IDs.
 
 .. list-table::
    :header-rows: 1
