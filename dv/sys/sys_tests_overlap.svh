@@ -23,11 +23,14 @@ endfunction
 task automatic test_superpage_over_leaf();
   localparam vaddr_t Range = vaddr_t'(64'h5200_0000);
   localparam int OtherRanges = 48;
+  localparam int Rounds = 4;
   sys_space sv39;
   sys_page pieces[$];
   sys_page others[$];
   sys_page super_page;
   sys_lookup answers[$];
+  sys_lookup fresh;
+  bit built;
   int offsets[$] = '{1, 2, 3, 5, 8, 13, 21, 34};
   int fresh_core;
   int old_count;
@@ -45,8 +48,8 @@ task automatic test_superpage_over_leaf();
     pieces.push_back(sv39.map(Range + vaddr_t'(offsets[i]) * 64'h1000, SIZE_4K,
                               alp_pte_flags("VRWXAD"), host_page(SIZE_4K)));
   end
-  for (int i = 0; i < OtherRanges; i++) begin
-    others.push_back(sv39.map(vaddr_t'(64'h4000_0000) + vaddr_t'(i) * 64'h20_0000 + 64'h6_4000,
+  for (int i = 0; i < Rounds * OtherRanges; i++) begin
+    others.push_back(sv39.map(vaddr_t'(64'h8000_0000) + vaddr_t'(i) * 64'h20_0000 + 64'h6_4000,
                               SIZE_4K, alp_pte_flags("VRWXAD"), host_page(SIZE_4K)));
   end
   scoreboard.forget_history();
@@ -60,14 +63,24 @@ task automatic test_superpage_over_leaf();
   super_page = sv39.map(Range, SIZE_2M, alp_pte_flags("VRWXAD"), new_host);
 
   // Walks of other ranges push the pointer to the old table out of the walk cache, so that
-  // the next walk in the range reads the new leaf
-  phase($sformatf("core %0d loads pages of %0d other ranges", fresh_core, OtherRanges));
-  foreach (others[i]) void'(probe(fresh_core, others[i], ACC_LOAD, -1, "other range"));
-  drain();
-
-  phase($sformatf("core %0d loads a page of the range that no entry holds", fresh_core));
-  void'(probe(fresh_core, super_page, ACC_LOAD, 100, "fresh page of the superpage"));
-  drain();
+  // a walk in the range reads the new leaf. A walk that still meets the old pointer faults,
+  // which is allowed before the fence, and the next round walks more ranges.
+  built = 1'b0;
+  for (int round = 0; round < Rounds && !built; round++) begin
+    int page = 100 + round;
+    phase($sformatf("core %0d loads pages of %0d other ranges, then a page of the range",
+                    fresh_core, OtherRanges));
+    for (int i = round * OtherRanges; i < (round + 1) * OtherRanges; i++) begin
+      void'(probe(fresh_core, others[i], ACC_LOAD, -1, "other range"));
+    end
+    drain();
+    fresh = push(fresh_core, 0, super_page.va + vaddr_t'(page) * 64'h1000, ACC_LOAD, sv39.ctx,
+                 1'b0, "fresh page of the superpage");
+    drain();
+    built = fresh.answered && !fresh.seen.fault &&
+        fresh.seen.paddr[PaWidth-1:PageOffsetWidth] == new_host + ppn_t'(page);
+  end
+  check(built, $sformatf("no walk in the range read the new leaf after %0d rounds", Rounds));
 
   // Fetch the pieces, because the ITLB holds nothing of the range and sends every one to the
   // slice, where it meets an old piece and the superpage
