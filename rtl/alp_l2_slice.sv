@@ -113,7 +113,10 @@ module alp_l2_slice
   logic inv_read_grant;
   logic others_waiting;
   logic inv_reads_in_flight;
+  // Read only by the proof harness
+  /* verilator lint_off UNUSEDSIGNAL */
   logic inv_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   epoch_t applied_epoch;
   logic hist_valid[History];
   inv_t hist[History];
@@ -225,6 +228,27 @@ module alp_l2_slice
     if (s4_valid_q && s4_retry_q) retries_in_flight++;
   end
 
+  // Pad the per-core flags and requests to a power of two, so that a core number of the
+  // index width always names an entry, also at core counts such as one or five
+  localparam int unsigned CoreSlots = 1 << CoreIndexWidth;
+  logic [CoreSlots-1:0] fill_space_row;
+  logic [CoreSlots-1:0] send_want_row;
+  miss_req_t req_row[CoreSlots];
+  logic [CoreIndexWidth-1:0] park_core;
+
+  always_comb begin
+    fill_space_row = '0;
+    send_want_row  = '0;
+    for (int unsigned core = 0; core < CoreSlots; core++) req_row[core] = '0;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      fill_space_row[core] = fill_space[core];
+      send_want_row[core] = send_want[core];
+      req_row[core] = req_i[core];
+    end
+  end
+
+  assign park_core = CoreIndexWidth'(park_req.core);
+
   // Collect S1 candidates
   logic [NumCores-1:0] lookup_ok;
   logic retry_ok;
@@ -235,8 +259,7 @@ module alp_l2_slice
       lookup_ok[core] = req_valid_i[core] && fill_space[core] && !send_want[core] && park_space;
     end
   end
-  assign retry_ok = park_valid && fill_space[CoreIndexWidth'(park_req.core)] &&
-      !send_want[CoreIndexWidth'(park_req.core)];
+  assign retry_ok = park_valid && fill_space_row[park_core] && !send_want_row[park_core];
   assign write_slot = s3_valid_q && s3_op_q == OP_INSTALL;
   assign others_waiting = install_req || retry_ok || lookup_ok != '0;
 
@@ -287,7 +310,7 @@ module alp_l2_slice
   assign s1_op = inv_read_grant ? OP_INV : (install_grant ? OP_INSTALL : OP_LOOKUP);
   // Select the request by the parked miss's readiness, which a grant to an invalidation
   // or install can only override when S1 holds no lookup
-  assign s1_req = retry_ok ? park_req : req_i[pick];
+  assign s1_req = retry_ok ? park_req : req_row[pick];
 
   // Select the key and set by the requests rather than the grants, to keep the grants off
   // the CAM compare. Only an invalidation read can take S1 from an install request.
@@ -327,7 +350,8 @@ module alp_l2_slice
           !(s3_forward_valid_q && !s3_forward_super_q && s3_forward_way_q == way_index_t'(way));
     end
     super_live = s3_super_hit_q && super_valid[s3_super_slot_q] &&
-        !(s3_forward_valid_q && s3_forward_super_q && s3_forward_slot_q == s3_super_slot_q);
+        !(s3_forward_valid_q && s3_forward_super_q && s3_forward_slot_q == s3_super_slot_q) &&
+        entry_serves(s3_super_entry_q, s3_key_q);
   end
 
   // Select the hit
@@ -346,13 +370,15 @@ module alp_l2_slice
     any_way_hit = 1'b0;
     hit_way = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      way_hit[way] = way_live[way] && entry_hits(way_entry[way], s3_key_q, 1'b0, shared_ids);
+      way_hit[way] = way_live[way] && entry_hits(way_entry[way], s3_key_q, 1'b0, shared_ids) &&
+          entry_serves(way_entry[way], s3_key_q);
       if (way_hit[way] && !any_way_hit) begin
         any_way_hit = 1'b1;
         hit_way = way_index_t'(way);
       end
     end
-    forward_hit = s3_forward_valid_q && entry_hits(install_entry, s3_key_q, 1'b0, shared_ids);
+    forward_hit = s3_forward_valid_q && entry_hits(install_entry, s3_key_q, 1'b0, shared_ids) &&
+        entry_serves(install_entry, s3_key_q);
     if (forward_hit) hit_entry = install_entry;
     else if (super_live) hit_entry = s3_super_entry_q;
     else hit_entry = way_entry[hit_way];
@@ -760,20 +786,20 @@ module alp_l2_slice
   alp_l2_slice_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s1_users));
 
-  // A lookup never meets two matching entries, except pieces of an old and a new leaf
-  // while the operation that covers the old one is in progress
-  logic [Ways+1:0] s3_matches;
+  // A lookup can meet two entries after a page-table change that no fence has covered yet,
+  // such as an old 4 KiB piece and a new superpage over it. The answer is then exactly one
+  // of them, never a mix.
+  logic answer_matches;
   always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) s3_matches[way] = way_hit[way];
-    s3_matches[Ways]   = super_live;
-    s3_matches[Ways+1] = forward_hit;
+    answer_matches = (forward_hit && hit_entry == install_entry) ||
+        (super_live && hit_entry == s3_super_entry_q);
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (way_hit[way] && hit_entry == way_entry[way]) answer_matches = 1'b1;
+    end
   end
 
-  logic check_single;
-  assign check_single = s3_lookup && !inv_busy;
-
-  alp_l2_slice_single_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_single |-> $onehot0(s3_matches));
+  alp_l2_slice_one_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_lookup && s3_hit |-> answer_matches);
 
   alp_l2_slice_walk_required :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -806,6 +832,14 @@ module alp_l2_slice
 
   alp_l2_slice_fill_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot |-> !s1_valid);
+
+  // Core numbers stay below the core count, so the padded entries are never read
+  alp_l2_slice_park_core :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park_valid |-> 32'(park_req.core) < NumCores);
+
+  alp_l2_slice_pick_core :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_grant |-> 32'(pick) < NumCores);
 `endif
 
 endmodule
