@@ -12,6 +12,12 @@ budget=${EQUIV_BUDGET:-1800}
 threads=${EQUIV_THREADS:-2}
 clocks=${EQUIV_CLOCKS:-clk_i}
 macros=${EQUIV_MACROS:-fakeram7_128x64}
+# Reset held at the start, as NAME=VALUE words, and the checker's memory limit in GB
+resets=${EQUIV_RESET:-}
+reset_cycles=${EQUIV_RESET_CYCLES:-2}
+rss_gb=${EQUIV_RSS_GB:-}
+# What registers that the reset leaves unset may power up as
+unset_registers=${EQUIV_UNSET_REGISTERS:-}
 # Physical cells of the layout carry no logic and have no timing library
 ignored=${EQUIV_IGNORED_CELLS:-TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R}
 
@@ -110,6 +116,14 @@ done
   echo "clock: [$(join "${clock_list[@]}")]"
   [ ${#ignored_list[@]} -gt 0 ] && echo "ignored_cells: [$(join "${ignored_list[@]}")]"
   echo "clock_gates: as_enables"
+  if [ -n "$resets" ]; then
+    reset_list=()
+    for reset in $resets; do reset_list+=("${reset%%=*}: ${reset#*=}"); done
+    echo "reset: {$(join "${reset_list[@]}")}"
+    echo "reset_cycles: $reset_cycles"
+  fi
+  [ -n "$unset_registers" ] && echo "unset_registers: $unset_registers"
+  [ -n "$rss_gb" ] && echo "budget_rss_gb: $rss_gb"
   for key in "${needs[@]}"; do echo "$key"; done
   [ ${#hint_paths[@]} -gt 0 ] && echo "hints: [$(join "${hint_paths[@]}")]"
   echo "budget_wall_s: $budget"
@@ -127,6 +141,7 @@ elapsed=$(($(date +%s) - start))
 if [ $status -eq 0 ] && [[ $verdict == "Verdict: EQUIVALENT (exit 0)"* ]]; then
   echo "equiv: PASS $unit in $elapsed s"
   echo "equiv: $verdict"
+  [ -n "$resets" ] && echo "equiv: $unit compared from a reset of $resets held for $reset_cycles cycles"
   exit 0
 fi
 case $status in
