@@ -182,6 +182,12 @@ EQUIV_DIR = $(BUILD_DIR)/equiv
 EQUIV_UNITS ?= $(or $(UNIT),$(SYNTH_UNITS) $(PNR_TOP))
 EQUIV_NETLIST ?= $(PNR_DIR)/%/results/asap7/%/base/6_final.v
 EQUIV_HINTS ?= $(dir $(PNR_DIR))synth/%/hints
+# The small top is compared from reset, because without one the checker relates
+# none of its registers. The units need no reset. The memory limit stops a run
+# that would take the machine.
+EQUIV_TOP_RESET ?= rst_ni=0
+EQUIV_TOP_RESET_CYCLES ?= 2
+EQUIV_RSS_GB ?= 16
 
 equiv:
 	@echo "equiv: $(words $(EQUIV_UNITS)) netlists against the RTL"
@@ -191,11 +197,13 @@ equiv:
 	  for unit in $(EQUIV_UNITS); do \
 	    netlist=$$(echo '$(EQUIV_NETLIST)' | sed "s/%/$$unit/g"); \
 	    hints=$$(echo '$(EQUIV_HINTS)' | sed "s/%/$$unit/g"); \
-	    list=$(RTL_LIST); defines=; \
+	    list=$(RTL_LIST); defines=; reset=; \
 	    if [ $$unit = $(PNR_TOP) ]; then \
-	      list=$(EQUIV_DIR)/$$unit.f; defines="$(GLS_DEFINES)"; $(call write_top_list,$$list); \
+	      list=$(EQUIV_DIR)/$$unit.f; defines="$(GLS_DEFINES)"; reset="$(EQUIV_TOP_RESET)"; \
+	      $(call write_top_list,$$list); \
 	    fi; \
-	    EQUIV_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" EQUIV_DEFINES="$$defines" $(EQUIV) $$unit $$netlist \
+	    EQUIV_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" EQUIV_DEFINES="$$defines" EQUIV_RESET="$$reset" \
+	      EQUIV_RESET_CYCLES=$(EQUIV_TOP_RESET_CYCLES) EQUIV_RSS_GB=$(EQUIV_RSS_GB) $(EQUIV) $$unit $$netlist \
 	      $(EQUIV_DIR)/$$unit $$list $$hints >$(EQUIV_DIR)/$$unit.txt 2>&1 || status=1; \
 	    cat $(EQUIV_DIR)/$$unit.txt; \
 	    grep -E '^equiv: (PASS|FAIL)' $(EQUIV_DIR)/$$unit.txt >>$(EQUIV_DIR)/summary.txt || \
