@@ -157,11 +157,23 @@ module alp_l2_miss
   logic load_pending;
   logic load_s4;
 
+  // Take pending entries round robin after the last one loaded. A lowest-first pick let entries
+  // that freed and allocated again pass a pending entry for as long as the walk side refused.
+  logic [Entries-1:0] pending_after;
+  logic [Entries-1:0] pending_pick_from;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      pending_after[entry] = pending_q[entry] && entry > int'(walk_index_q);
+    end
+    pending_pick_from = (pending_after != '0) ? pending_after : pending_q;
+  end
+
   always_comb begin
     pending_found = 1'b0;
     pending_index = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (pending_q[entry] && !pending_found) begin
+      if (pending_pick_from[entry] && !pending_found) begin
         pending_found = 1'b1;
         pending_index = slice_miss_id_t'(entry);
       end
@@ -388,6 +400,24 @@ module alp_l2_miss
   alp_l2_miss_walk_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_valid_o |-> valid_q[walk_o.miss_id] && open_q[walk_o.miss_id]);
+
+  // Count the loads of other entries while each entry is pending
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_pending_wait
+    int unsigned passed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= 0;
+      end else if (!pending_q[entry] || (load_pending && pending_index == slice_miss_id_t'(entry))) begin
+        passed_q <= 0;
+      end else if (load_pending) begin
+        passed_q <= passed_q + 1;
+      end
+    end
+
+    alp_l2_miss_pending_fair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) passed_q <= Entries - 1);
+  end
 `endif
 
 endmodule
