@@ -15,6 +15,7 @@ module alp_l1_front_fv
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic starve_hold_i,
 
     // Free stimulus
     input ctrl_t       ctrl_i,
@@ -97,7 +98,8 @@ module alp_l1_front_fv
       .dtlb_misses_o   (dtlb_misses),
       .itlb_hit_o      (itlb_hit),
       .itlb_miss_o     (itlb_miss),
-      .starving_o      (starving)
+      .starving_o      (starving),
+      .starve_hold_i   (starve_hold_i)
   );
 
   // Reset in the first cycle only

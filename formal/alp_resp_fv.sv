@@ -13,6 +13,7 @@ module alp_resp_fv
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic starve_hold_i,
 
     // Core lookups, the watched one marked
     input logic        req_valid_i[L1Ports],
@@ -99,7 +100,8 @@ module alp_resp_fv
       .copy_busy_o    (copy_busy),
       .hit_o          (hit),
       .miss_o         (miss),
-      .starving_o     (starving)
+      .starving_o     (starving),
+      .starve_hold_i  (starve_hold_i)
   );
 
   alp_core_front_props #(

@@ -74,6 +74,7 @@ module alp_shootdown_fv
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
       .walk_starving_i  (walk_starving_i),
+      .hold_o           (),
       .inv_valid_o      (ctrl_inv_valid),
       .inv_o            (ctrl_inv),
       .epoch_o          (ctrl_epoch),

@@ -55,8 +55,10 @@ module alp_core_front
     output logic       itlb_hit_o,
     output logic       itlb_miss_o,
 
-    // A miss entry of either TLB, or a waiting lookup, has waited StarveWaitCycles
-    output logic starving_o
+    // A miss entry of either TLB, or a waiting lookup, has waited StarveWaitCycles, and the
+    // shootdown controller's hold that keeps new marks back
+    output logic starving_o,
+    input  logic starve_hold_i
 );
 
   localparam int unsigned Slices = Cfg.NumSlices;
@@ -192,7 +194,8 @@ module alp_core_front
       .copy_busy_o(copy_busy),
       .hit_o(hit_event),
       .miss_o(miss_event),
-      .starving_o(waiter_starving)
+      .starving_o(waiter_starving),
+      .starve_hold_i(starve_hold_i)
   );
 
   // Data TLB
@@ -262,7 +265,8 @@ module alp_core_front
       .inv_group_i(inv_group),
       .inv_i(inv_op),
       .inv_block_i(inv_block),
-      .starving_o(tlb_starving[0])
+      .starving_o(tlb_starving[0]),
+      .starve_hold_i(starve_hold_i)
   );
 
   // Instruction TLB
@@ -332,7 +336,8 @@ module alp_core_front
       .inv_group_i(inv_group),
       .inv_i(inv_op),
       .inv_block_i(inv_block),
-      .starving_o(tlb_starving[ItlbIndex])
+      .starving_o(tlb_starving[ItlbIndex]),
+      .starve_hold_i(starve_hold_i)
   );
 
   // Take one fill per cycle, round robin over the slices, and none in the first two

@@ -59,8 +59,9 @@ module alp_l1_miss
     input inv_t inv_i,
     input ppn_t inv_block_i,
 
-    // An entry has waited StarveWaitCycles
-    output logic starving_o
+    // An entry has waited StarveWaitCycles, and the hold that keeps new marks back
+    output logic starving_o,
+    input  logic starve_hold_i
 );
 
   typedef enum logic [1:0] {
@@ -83,6 +84,7 @@ module alp_l1_miss
 
   typedef logic [MissAgeWidth-1:0] miss_age_t;
   localparam miss_age_t AgeLimit = miss_age_t'(StarveWaitCycles);
+  localparam miss_age_t AgeBeforeMark = miss_age_t'(StarveWaitCycles - 1);
 
   miss_state_e state_q[L1MissPerTlb];
   l1_miss_key_t key_q[L1MissPerTlb];
@@ -228,7 +230,9 @@ module alp_l1_miss
     end
   end
 
-  // Count the cycles each entry waits, up to the starving mark
+  // Count the cycles each entry waits, up to the starving mark. An entry stops one short of
+  // the mark while the controller holds an operation, so that a hold ends once the waiters
+  // that began it are served.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned index = 0; index < L1MissPerTlb; index++) age_q[index] <= '0;
@@ -236,7 +240,8 @@ module alp_l1_miss
       for (int unsigned index = 0; index < L1MissPerTlb; index++) begin
         if (allocate[index]) begin
           age_q[index] <= carry_valid_q ? carry_age_q : '0;
-        end else if (busy[index] && age_q[index] != AgeLimit) begin
+        end else if (busy[index] && age_q[index] != AgeLimit &&
+                     !(starve_hold_i && age_q[index] == AgeBeforeMark)) begin
           age_q[index] <= age_q[index] + 1'b1;
         end
       end

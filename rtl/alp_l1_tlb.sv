@@ -64,8 +64,9 @@ module alp_l1_tlb
     input inv_t         inv_i,
     input ppn_t         inv_block_i,
 
-    // A miss entry has waited StarveWaitCycles
-    output logic starving_o
+    // A miss entry has waited StarveWaitCycles, and the hold that keeps new marks back
+    output logic starving_o,
+    input  logic starve_hold_i
 );
 
   l1_answer_t cam_answer[Ports];
@@ -138,7 +139,8 @@ module alp_l1_tlb
       .inv_apply_i(inv_apply_i),
       .inv_i(inv_i),
       .inv_block_i(inv_block_i),
-      .starving_o(starving_o)
+      .starving_o(starving_o),
+      .starve_hold_i(starve_hold_i)
   );
 
   for (genvar port = 0; port < Ports; port++) begin : gen_answer

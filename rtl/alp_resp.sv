@@ -54,8 +54,9 @@ module alp_resp
     output logic hit_o [L1Ports],
     output logic miss_o[L1Ports],
 
-    // A waiter has waited StarveWaitCycles for its fill
-    output logic starving_o
+    // A waiter has waited StarveWaitCycles for its fill, and the hold that keeps new marks back
+    output logic starving_o,
+    input  logic starve_hold_i
 );
 
   localparam int unsigned Waits = Cfg.RespWaitEntries;
@@ -70,6 +71,7 @@ module alp_resp
   typedef logic [WaitCountWidth-1:0] wait_count_t;
   typedef logic [MissAgeWidth-1:0] wait_age_t;
   localparam wait_age_t AgeLimit = wait_age_t'(StarveWaitCycles);
+  localparam wait_age_t AgeBeforeMark = wait_age_t'(StarveWaitCycles - 1);
 
   typedef enum logic [2:0] {
     WAIT_FREE,
@@ -507,7 +509,9 @@ module alp_resp
     end
   end
 
-  // Count the cycles each waiter spends before its answer, up to the starving mark
+  // Count the cycles each waiter spends before its answer, up to the starving mark. A waiter
+  // stops one short of the mark while the controller holds an operation, so that a hold ends
+  // once the waiters that began it are answered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned index = 0; index < Waits; index++) age_q[index] <= '0;
@@ -515,7 +519,8 @@ module alp_resp
       for (int unsigned index = 0; index < Waits; index++) begin
         if (state_q[index] == WAIT_FREE) begin
           age_q[index] <= '0;
-        end else if (age_q[index] != AgeLimit) begin
+        end else if (age_q[index] != AgeLimit &&
+                     !(starve_hold_i && age_q[index] == AgeBeforeMark)) begin
           age_q[index] <= age_q[index] + 1'b1;
         end
       end

@@ -28,8 +28,9 @@ module alp_shootdown
     output logic cmd_ready_o,
     output logic cmd_done_o,
 
-    // Some walk has been restarted too often
-    input logic walk_starving_i,
+    // A waiter has passed its starving mark, and the hold that keeps new marks back
+    input  logic walk_starving_i,
+    output logic hold_o,
 
     // Operation and acknowledgments through the network
     output logic                    inv_valid_o,
@@ -49,20 +50,12 @@ module alp_shootdown
   localparam int unsigned QueueIndexWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
-  // A starving walk gets this many cycles to fill before the next operation goes ahead anyway.
-  // An uncached Sv48x4 two-stage walk (24 dependent PTE reads and its A/D updates at 80-cycle
-  // memory latency) fits with margin, so only stalled memory runs the limit out.
-  localparam int unsigned StarveHoldCycles = 4096;
-  localparam int unsigned HoldCountWidth = $clog2(StarveHoldCycles + 1);
-
   typedef logic [SourceWidth-1:0] source_t;
   typedef logic [QueueIndexWidth-1:0] queue_index_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
-  typedef logic [HoldCountWidth-1:0] hold_count_t;
 
   localparam queue_count_t QueueFull = queue_count_t'(QueueDepth);
   localparam queue_index_t QueueLast = queue_index_t'(QueueDepth - 1);
-  localparam hold_count_t HoldLimit = hold_count_t'(StarveHoldCycles);
   localparam logic [AckTargets-1:0] AllAcked = '1;
 
   // Map a fence to its broadcast operation
@@ -130,9 +123,9 @@ module alp_shootdown
   logic                         done_q;
 
   // Starvation guard
-  hold_count_t                  hold_count_q;
   logic                         waiting;
   logic                         hold;
+  logic                         hold_q;
 
   // Per-core fence queues
   for (genvar core = 0; core < Cfg.NumCores; core++) begin : gen_queue
@@ -230,20 +223,18 @@ module alp_shootdown
     end
   end
 
-  // Hold while a starving walk still has time to fill
+  // Hold the next operation until every starving waiter is answered. Waiters keep their marks
+  // back while the hold is published, so the set only shrinks and the hold cannot last forever.
   assign waiting = !running_q && request != '0;
-  assign hold = walk_starving_i && hold_count_q != HoldLimit;
-  assign start = waiting && !hold;
+  assign hold = waiting && walk_starving_i;
+  assign start = waiting && !walk_starving_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_count_q <= '0;
-    end else if (start) begin
-      hold_count_q <= '0;
-    end else if (waiting && walk_starving_i && hold_count_q != HoldLimit) begin
-      hold_count_q <= hold_count_q + 1'b1;
-    end
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= hold;
   end
+
+  assign hold_o = hold_q;
 
   // Build the granted operation
   always_comb begin
@@ -332,8 +323,13 @@ module alp_shootdown
   assert property (@(posedge clk_i) disable iff (!rst_ni) !complete |=> $stable(epoch_q));
 
   alp_shootdown_starve_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start && walk_starving_i |-> hold_count_q == HoldLimit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !walk_starving_i);
+
+  alp_shootdown_hold_ends_in_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |=> hold || start);
+
+  alp_shootdown_hold_published :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o == $past(hold));
 
   alp_shootdown_command_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

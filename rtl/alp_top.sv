@@ -181,6 +181,7 @@ module alp_top
 
   // Core front ends
   logic [Cfg.NumCores-1:0] core_starving;
+  logic starve_hold;
 
   for (genvar core = 0; core < Cfg.NumCores; core++) begin : gen_core
     alp_core_front #(
@@ -216,7 +217,8 @@ module alp_top
         .dtlb_misses_o   (dtlb_misses[core]),
         .itlb_hit_o      (itlb_hit[core]),
         .itlb_miss_o     (itlb_miss[core]),
-        .starving_o      (core_starving[core])
+        .starving_o      (core_starving[core]),
+        .starve_hold_i   (starve_hold)
     );
   end
 
@@ -392,7 +394,7 @@ module alp_top
   logic shootdown_start;
   logic shootdown_done;
 
-  // Hold the next operation while a walk or an L1 miss entry starves
+  // Hold the next operation while a walk, an L1 miss entry or a waiting lookup starves
   logic starving;
   assign starving = walk_starving || core_starving != '0;
 
@@ -415,6 +417,7 @@ module alp_top
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
       .walk_starving_i  (starving),
+      .hold_o           (starve_hold),
       .inv_valid_o      (ctrl_inv_valid),
       .inv_o            (ctrl_inv),
       .epoch_o          (ctrl_epoch),

@@ -83,6 +83,7 @@ module tb_l1;
   logic itlb_hit;
   logic itlb_miss;
   logic starving;
+  logic starve_hold = 1'b0;
 
   alp_core_front #(
       .Cfg(Cfg),
@@ -115,7 +116,8 @@ module tb_l1;
       .dtlb_misses_o(dtlb_misses),
       .itlb_hit_o(itlb_hit),
       .itlb_miss_o(itlb_miss),
-      .starving_o(starving)
+      .starving_o(starving),
+      .starve_hold_i(starve_hold)
   );
 
   // World snapshots: the page tables as software left them at each change

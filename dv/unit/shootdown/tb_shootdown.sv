@@ -29,8 +29,8 @@ module tb;
   localparam alp_cfg_t Cfg = make_cfg();
   localparam int unsigned Targets = Cores + Slices + 2;
 
-  // Hold limit of the starvation guard, in cycles of a held operation
-  localparam int unsigned StarveLimit = 4096;
+  // A hold has no limit, so the directed holds run well past the earlier 4,096-cycle cap
+  localparam int unsigned LongHold = 10000;
 
   // Cycles from the last fence transfer to the broadcast, once nothing holds it
   localparam int unsigned StartLatency = 3;
@@ -89,6 +89,7 @@ module tb;
   logic                      cmd_ready;
   logic                      cmd_done;
   logic                      walk_starving;
+  logic                      hold;
   logic                      start_event;
   logic                      done_event;
 
@@ -108,6 +109,7 @@ module tb;
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
       .walk_starving_i  (walk_starving),
+      .hold_o           (hold),
       .inv_valid_o      (ctrl_inv_valid),
       .inv_o            (ctrl_inv),
       .epoch_o          (ctrl_epoch),
@@ -213,7 +215,7 @@ module tb;
 
   // Starvation bookkeeping at the controller side
   logic ctrl_valid_before;
-  int unsigned starve_count;
+  int unsigned hold_cycles;
 
   // Broadcast kind of a fence, from the fence table of the specification
   function automatic inv_op_e expected_kind(fence_op_e op);
@@ -258,7 +260,7 @@ module tb;
     op_complete = 1'b0;
     for (int unsigned target = 0; target < Targets; target++) target_acked[target] = 1'b0;
     ctrl_valid_before = 1'b0;
-    starve_count = 0;
+    hold_cycles = 0;
   endtask
 
   task automatic model_accept_fence(int unsigned core, fence_req_t fence);
@@ -409,13 +411,17 @@ module tb;
     if (ctrl_inv_valid && !ctrl_valid_before) begin
       ctrl_starts++;
       if (!start_event) fail("no start event with the operation");
-      if (walk_starving && starve_count < StarveLimit) begin
-        fail($sformatf("operation started after %0d held cycles of a starving walk", starve_count));
+      if (walk_starving) begin
+        fail($sformatf("operation started while a waiter starved, %0d cycles into the hold",
+                       hold_cycles));
       end
-      starve_count = 0;
+      hold_cycles = 0;
     end else begin
       if (start_event) fail("start event without a new operation");
-      if (!ctrl_valid_before && walk_starving) starve_count++;
+    end
+    if (hold) hold_cycles++;
+    if (hold && (ctrl_inv_valid || !walk_starving)) begin
+      fail("hold published without a starving waiter and a waiting operation");
     end
     if (!ctrl_inv_valid && ctrl_valid_before) begin
       ctrl_ends++;
@@ -834,41 +840,47 @@ module tb;
     int unsigned held_start;
     logic seen;
 
-    $display("[%0d] hold until the starving walk fills", cycle);
+    $display("[%0d] hold until the starving waiter is answered", cycle);
     set_targets(4, 50);
     starve_request = 1'b1;
     @(posedge clk);
     push_fence(0, make_fence(FENCE_HFENCE_GVMA, 1'b1, 1'b1, 64'h0000_0040_0000_0000));
     wait_start(1000, waited);
     if (waited <= 1000) fail($sformatf("operation started %0d cycles into the hold", waited));
+    if (!hold) fail("hold not published while the operation waits");
     starve_request = 1'b0;
     wait_start(20, waited);
     if (waited > StartLatency + 2)
       fail($sformatf("held operation took %0d cycles after release", waited));
     wait_quiet("hold and release");
 
-    $display("[%0d] hold limit with a walk that never fills", cycle);
+    $display("[%0d] hold without a limit for a waiter that is never answered", cycle);
     starve_request = 1'b1;
     @(posedge clk);
     held_start = cycle;
     push_fence(1 % Cores, make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b1, 64'h0000_0000_8000_1000));
-    wait_start(StarveLimit + 100, waited);
-    if (waited < StarveLimit || waited > StarveLimit + StartLatency + 8) begin
-      fail($sformatf("held operation started after %0d cycles, limit %0d", waited, StarveLimit));
-    end else begin
-      $display("[%0d] hold ran out after %0d cycles", cycle, waited);
-    end
-
-    // Each later operation is held again
     push_fence(2 % Cores, make_fence(FENCE_HFENCE_VVMA, 1'b1, 1'b0, '0));
     directed_commands.push_back('{first: 44'h4000, last: 44'h43ff});
-    wait_start(StarveLimit + 200, waited);
-    if (waited < StarveLimit) fail($sformatf("second held operation waited %0d cycles", waited));
-    wait_start(StarveLimit + 200, waited);
-    if (waited < StarveLimit) fail($sformatf("third held operation waited %0d cycles", waited));
+    wait_start(LongHold, waited);
+    if (waited <= LongHold) fail($sformatf("held operation started after %0d cycles", waited));
+    else $display("[%0d] still held after %0d cycles", cycle, waited);
+    if (!hold) fail("hold not published while the operations wait");
+
+    // The next operation is held again for a waiter that starves after the release
     starve_request = 1'b0;
-    wait_quiet("hold limit");
-    $display("[%0d] limit phase took %0d cycles", cycle, cycle - held_start);
+    wait_start(20, waited);
+    if (waited > StartLatency + 2) begin
+      fail($sformatf("first operation took %0d cycles after release", waited));
+    end
+    repeat (2) @(posedge clk);
+    starve_request = 1'b1;
+    wait_start(LongHold, waited);
+    if (waited <= LongHold) begin
+      fail($sformatf("second operation was not held again (%0d cycles)", waited));
+    end
+    starve_request = 1'b0;
+    wait_quiet("hold without a limit");
+    $display("[%0d] unlimited hold phase took %0d cycles", cycle, cycle - held_start);
 
     $display("[%0d] walk starts starving during an operation", cycle);
     set_targets(60, 0, 30);
@@ -900,17 +912,21 @@ module tb;
     starve_request = 1'b0;
     wait_quiet("barrier during a hold");
 
-    $display("[%0d] reset during a hold restarts the limit", cycle);
+    $display("[%0d] reset during a hold clears the published hold", cycle);
     starve_request = 1'b1;
     push_fence(0, make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b0, '0));
-    repeat (StarveLimit - 1000) @(posedge clk);
+    repeat (3000) @(posedge clk);
+    if (!hold) fail("hold not published before the reset");
     #2 reset_block(3);
+    if (hold) fail("hold published after the reset");
     push_fence(0, make_fence(FENCE_SFENCE_VMA, 1'b0, 1'b0, '0));
-    wait_start(StarveLimit + 100, waited);
-    if (waited < StarveLimit || waited > StarveLimit + StartLatency + 8) begin
-      fail($sformatf("operation after reset held %0d cycles", waited));
-    end
+    wait_start(3000, waited);
+    if (waited <= 3000) fail($sformatf("operation after reset held only %0d cycles", waited));
     starve_request = 1'b0;
+    wait_start(20, waited);
+    if (waited > StartLatency + 2) begin
+      fail($sformatf("operation after reset took %0d cycles after release", waited));
+    end
     wait_quiet("reset during a hold");
   endtask
 
