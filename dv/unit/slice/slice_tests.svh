@@ -1200,6 +1200,7 @@ task automatic test_store_priv();
 endtask
 
 `include "slice_park_starve.svh"
+`include "slice_pending_fair.svh"
 
 // Test selection and result
 initial begin
@@ -1246,6 +1247,7 @@ initial begin
     "plru": test_plru();
     "park_order": test_park_order();
     "park_starve": test_park_starve();
+    "pending_fair": test_pending_fair();
     "leaf512": test_leaf512();
     "leaf512_guest": test_leaf512_guest();
     "answered_resend": test_answered_resend();
