@@ -10,6 +10,14 @@ bind alp_top alp_shootdown_props #(
     .ack_i      (u_inv_net.ack_vector)
 );
 
+bind alp_top alp_shootdown_hold_props u_shootdown_hold_props (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .starving_i(u_shootdown.walk_starving_i),
+    .hold_i    (u_shootdown.hold_o),
+    .running_i (u_shootdown.running_q)
+);
+
 bind alp_top alp_shootdown_order_props #(
     .Cfg        (Cfg),
     .Outstanding(16)

@@ -35,6 +35,7 @@ module alp_shootdown_fv
   localparam int unsigned Outstanding = FvCfg.LinkDepth + QueueDepth + 2;
 
   // Controller and network
+  logic                        hold;
   logic                        ctrl_inv_valid;
   inv_t                        ctrl_inv;
   epoch_t                      ctrl_epoch;
@@ -74,7 +75,7 @@ module alp_shootdown_fv
       .cmd_ready_o      (cmd_ready),
       .cmd_done_o       (cmd_done),
       .walk_starving_i  (walk_starving_i),
-      .hold_o           (),
+      .hold_o           (hold),
       .inv_valid_o      (ctrl_inv_valid),
       .inv_o            (ctrl_inv),
       .epoch_o          (ctrl_epoch),
@@ -115,6 +116,14 @@ module alp_shootdown_fv
   );
 
   logic [AckTargets-1:0] target_ack;
+
+  alp_shootdown_hold_props u_hold_props (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .starving_i(walk_starving_i),
+      .hold_i    (hold),
+      .running_i (u_shootdown.running_q)
+  );
 
   assign target_ack = {tag_ack_i, walk_ack_i, slice_ack_i[0], core_ack_i[1], core_ack_i[0]};
 
@@ -218,6 +227,29 @@ module alp_shootdown_fv
   assert property (@(posedge clk_i) !rst_ni || helper_number);
   helper_shootdown_acks :
   assert property (@(posedge clk_i) !rst_ni || helper_acks);
+
+  // A published hold has an operation waiting and none running, and no push overwrites a
+  // waiting head, so the fence queues hold their count between the pointers
+  logic helper_hold;
+  logic [1:0] queue_consistent;
+
+  for (genvar core = 0; core < 2; core++) begin : gen_queue_helper
+    assign queue_consistent[core] = 32'(u_shootdown.gen_queue[core].count_q) <= QueueDepth &&
+        32'(u_shootdown.gen_queue[core].write_q) ==
+        (32'(u_shootdown.gen_queue[core].read_q) + 32'(u_shootdown.gen_queue[core].count_q)) %
+        QueueDepth;
+  end
+
+  logic running_sourced;
+
+  assign running_sourced = !u_shootdown.running_q || (u_shootdown.source_q == 2 ?
+      u_shootdown.command_valid_q : u_shootdown.source_q < 2 &&
+      u_shootdown.request[u_shootdown.source_q]);
+  assign helper_hold = (!hold || (!u_shootdown.running_q && u_shootdown.request != '0)) &&
+      queue_consistent == '1 && running_sourced;
+
+  helper_shootdown_hold :
+  assert property (@(posedge clk_i) !rst_ni || helper_hold);
 
 `ifdef ALP_SHOOTDOWN_ORDER
   // Helper invariants for induction, tying the shadow queues to the link buffers, the

@@ -26,8 +26,8 @@ walk_ack: smtbmc bitwuzla
 l1_ack: smtbmc bitwuzla
 
 [script]
-channel: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_link_buf.sv alp_shootdown.sv alp_inv_net.sv alp_shootdown_props.sv alp_shootdown_order_props.sv alp_shootdown_fv.sv --top alp_shootdown_fv
-order: read_slang -D FORMAL -D ALP_SHOOTDOWN_ORDER alp_pkg.sv alp_fv_pkg.sv alp_link_buf.sv alp_shootdown.sv alp_inv_net.sv alp_shootdown_props.sv alp_shootdown_order_props.sv alp_shootdown_fv.sv --top alp_shootdown_fv
+channel: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_link_buf.sv alp_shootdown.sv alp_inv_net.sv alp_shootdown_props.sv alp_shootdown_hold_props.sv alp_shootdown_order_props.sv alp_shootdown_fv.sv --top alp_shootdown_fv
+order: read_slang -D FORMAL -D ALP_SHOOTDOWN_ORDER alp_pkg.sv alp_fv_pkg.sv alp_link_buf.sv alp_shootdown.sv alp_inv_net.sv alp_shootdown_props.sv alp_shootdown_hold_props.sv alp_shootdown_order_props.sv alp_shootdown_fv.sv --top alp_shootdown_fv
 slice_ack: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_l2_inv.sv alp_shootdown_target_props.sv alp_shootdown_slice_bind.sv alp_shootdown_l2_inv_fv.sv --top alp_shootdown_l2_inv_fv
 walk_ack: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_shootdown_target_props.sv alp_shootdown_walk_bind.sv alp_shootdown_walk_fv_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv
 l1_ack: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_epoch.sv alp_shootdown_target_props.sv alp_shootdown_l1_bind.sv alp_shootdown_l1_fv.sv --top alp_shootdown_l1_fv
@@ -66,5 +66,6 @@ alp_walk_sched_fv.sv
 ../rtl/alp_inv_net.sv
 alp_fv_pkg.sv
 alp_shootdown_props.sv
+alp_shootdown_hold_props.sv
 alp_shootdown_order_props.sv
 alp_shootdown_fv.sv
