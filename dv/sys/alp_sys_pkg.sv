@@ -231,6 +231,14 @@ package alp_sys_pkg;
     int slow_prints;
     bit verbose;
 
+    // Operations on the channel, for the starving rules of the interface specification
+    int mark_cycles;
+    longint op_start_cycles[$];
+    bit op_running;
+    longint last_op_done;
+    int max_late_ops;
+    int max_quiet;
+
     function new(alp_ref_model ref_model, alp_mem_image image);
       model = ref_model;
       tracker = new(model);
@@ -239,6 +247,9 @@ package alp_sys_pkg;
       verbose = 0;
       slow_bound = 1000;
       slow_prints = 5;
+      mark_cycles = 8192;
+      op_running = 0;
+      last_op_done = 0;
       clear_counts();
     endfunction
 
@@ -252,11 +263,36 @@ package alp_sys_pkg;
       strict_answers = 0;
       max_latency = 0;
       slow_answers = 0;
+      max_late_ops = 0;
+      max_quiet = 0;
     endfunction
 
     // Forget every request, as a reset does
     function void clear();
       outstanding.delete();
+      op_running = 0;
+    endfunction
+
+    // Follow the shootdown controller's start and done events
+    function void channel(bit start, bit done, longint cycle);
+      if (done) begin
+        op_running = 0;
+        last_op_done = cycle;
+      end
+      if (start) begin
+        op_running = 1;
+        op_start_cycles.push_back(cycle);
+      end
+    endfunction
+
+    // Operations that started after a lookup had waited mark_cycles
+    function int late_ops(alp_lookup lookup);
+      int count = 0;
+      for (int i = op_start_cycles.size() - 1; i >= 0; i--) begin
+        if (op_start_cycles[i] <= lookup.accept_cycle + longint'(mark_cycles)) break;
+        count++;
+      end
+      return count;
     endfunction
 
     // Forget every change and operation, once no cached state can hold them
@@ -324,6 +360,19 @@ package alp_sys_pkg;
       answered++;
       if (seen.fault) faults++;
       if (int'(cycle - lookup.accept_cycle) > max_latency) max_latency = int'(cycle - lookup.accept_cycle);
+
+      // Record the operations let go after the mark and the wait since the last operation
+      begin
+        int late = late_ops(lookup);
+        longint quiet_from = (last_op_done > lookup.accept_cycle) ? last_op_done : lookup.accept_cycle;
+        int quiet = op_running ? 0 : int'(cycle - quiet_from);
+        if (late > max_late_ops) begin
+          max_late_ops = late;
+          $display("[%0d] checker: core %0d tag %0d accepted in cycle %0d saw %0d operations start after its mark",
+                   cycle, core, tag, lookup.accept_cycle, late);
+        end
+        if (quiet > max_quiet) max_quiet = quiet;
+      end
       if (cycle - lookup.accept_cycle > longint'(slow_bound)) begin
         slow_answers++;
         if (slow_answers <= slow_prints) begin

@@ -1,14 +1,29 @@
 // Closure cases at the top level
 
-localparam int StarveHoldCycles = 4096;
 localparam int StarveWaitCycles = 8192;
 localparam int StarveFillMargin = 64;
 localparam int ClosureLatency = 80;
 
-// Bound of the interface specification for a lookup under back-to-back fences: two waits
-// to the starving mark, each behind one operation, one hold, and the fill and replay
-localparam int StarvedWalkBound = 2 * (StarveWaitCycles + ShootdownTarget) + StarveHoldCycles +
+// Quiet time that the stream bounds rest on at 80-cycle memory. A test that asserts a bound
+// also checks that no lookup waited longer than this after the last operation.
+localparam int StreamQuietCycles = 4096;
+
+// Lookup bound of the interface specification under single-page operations: the mark, one
+// operation let go after it, and two quiet times
+localparam int StarvedWalkBound = StarveWaitCycles + ShootdownTarget + 2 * StreamQuietCycles +
     StarveFillMargin;
+
+// Check the starving rules of the interface specification on every lookup answered so far
+task automatic check_starving_rules(int quiet_cycles);
+  check(scoreboard.max_late_ops <= 1,
+        $sformatf("%0d operations started after a lookup had waited %0d cycles, at most 1",
+                  scoreboard.max_late_ops, StarveWaitCycles));
+  check(scoreboard.max_quiet <= quiet_cycles,
+        $sformatf("a lookup waited %0d cycles after the last operation, beyond the quiet time of %0d that the bound rests on",
+                  scoreboard.max_quiet, quiet_cycles));
+  phase($sformatf("starving rules: at most %0d operation started after a lookup's mark, longest wait after the last operation %0d cycles",
+                  scoreboard.max_late_ops, scoreboard.max_quiet));
+endtask
 
 // Most walk contexts seen busy in one cycle
 int busy_peak;
@@ -434,7 +449,7 @@ task automatic test_s5_gvma_stream();
     end
   join_any
   wait fork;
-  drain_fences(2 * StarveHoldCycles * 4);
+  drain_fences(2 * StarvedWalkBound);
   drain();
 
   // Every walk finished while the stream was still running, each within the bound
@@ -450,6 +465,7 @@ task automatic test_s5_gvma_stream();
     check(walks[i].answered && !walks[i].seen.fault,
           $sformatf("walk %0d of core %0d answered %s", i, walker, model.rsp_string(walks[i].seen)));
   end
+  check_starving_rules(StreamQuietCycles);
   check(!walks_gave_up, $sformatf("%0d walks of core %0d still unanswered after %0d cycles of the stream",
                                   stuck_walks, walker, stream_end - stream_start));
   check(stream_end >= 0 && sent[0] < per_core,

@@ -2,9 +2,13 @@
 
 // Lookup bounds under streams of single-page fences and of fences with tag-policy commands
 localparam int CommandOpCycles = 400;
-localparam int FenceStreamBound = StarveWaitCycles + 2 * StarveHoldCycles + ShootdownTarget +
-    StarveFillMargin;
-localparam int OpStreamBound = StarveWaitCycles + 2 * StarveHoldCycles + CommandOpCycles +
+
+// Quiet time that the parked-miss streams assume against 250 to 400-cycle memory. It is set
+// above the longest wait after the last operation seen with sixteen walk contexts (7,617
+// cycles), and the four-context build passes its own figure.
+localparam int ParkQuietCycles = 12288;
+localparam int FenceStreamBound = StarvedWalkBound;
+localparam int OpStreamBound = StarveWaitCycles + CommandOpCycles + 2 * StreamQuietCycles +
     StarveFillMargin;
 
 // Walks and updates of a refused store and an allowed store that meet
@@ -76,6 +80,15 @@ function automatic int fence_wait_excess(sys_fence fence, sys_fence fences[$]);
   commands_ahead = (completions > fences_ahead) ? completions - fences_ahead : 0;
   return int'(fence.ack_cycle - fence.accept_cycle) - ShootdownTarget * (fences_ahead + 1) -
          CommandOpCycles * commands_ahead;
+endfunction
+
+// Operations that completed while a fence waited, its own included
+function automatic int completions_during(sys_fence fence);
+  int completions = 0;
+  foreach (op_done_cycles[i]) begin
+    if (op_done_cycles[i] >= fence.accept_cycle && op_done_cycles[i] <= fence.ack_cycle) completions++;
+  end
+  return completions;
 endfunction
 
 // Wait until a queued lookup is accepted
@@ -590,15 +603,18 @@ task automatic test_walk_op_stream();
   foreach (sent_fences[i]) begin
     int latency = int'(sent_fences[i].ack_cycle - sent_fences[i].accept_cycle);
     int excess;
+    int hold_bound;
     if (!sent_fences[i].acked) continue;
     excess = fence_wait_excess(sent_fences[i], sent_fences);
+    hold_bound = completions_during(sent_fences[i]) * (StreamQuietCycles + StarveFillMargin);
     if (latency > worst_fence) worst_fence = latency;
     if (excess > worst_excess) worst_excess = excess;
-    check(excess <= StarveHoldCycles,
+    check(excess <= hold_bound,
           $sformatf("core %0d fence %s waited %0d cycles, %0d beyond the operations that completed meanwhile, bound %0d",
                     sent_fences[i].core, fence_string(sent_fences[i].req), latency, excess,
-                    StarveHoldCycles));
+                    hold_bound));
   end
+  check_starving_rules(StreamQuietCycles);
   check(late_walks > 0, "no walk started while an older walk of its core was in flight");
   check(idle_cycles == 0, $sformatf("no walk in flight for %0d cycles of the stream", idle_cycles));
   check(ran_out == 0, "a core ran out of walk pages before the stream ended");
@@ -652,6 +668,7 @@ task automatic test_park_stream();
   bit asid_only = $test$plusargs("fence_asid");
   string fence_text = "";
   int bound;
+  int quiet;
   bit streaming = 1;
   int worst = 0;
   int fence_count = 0;
@@ -662,7 +679,11 @@ task automatic test_park_stream();
   if (!$value$plusargs("pages_per_core=%d", per_core)) per_core = 400;
   if (!$value$plusargs("targets=%d", target_count)) target_count = 12;
   if (!$value$plusargs("target_gap=%d", target_gap)) target_gap = 1500;
-  if (!$value$plusargs("bound=%d", bound)) bound = asid_only ? OpStreamBound : FenceStreamBound;
+  if (!$value$plusargs("quiet=%d", quiet)) quiet = ParkQuietCycles;
+  if (!$value$plusargs("bound=%d", bound)) begin
+    bound = StarveWaitCycles + (asid_only ? CommandOpCycles : ShootdownTarget) + 2 * quiet +
+        StarveFillMargin;
+  end
   start_test();
   space = new_single(AtpSv39, asid_t'(16'h0F40));
   park_pages(space, per_core + target_count, pages);
@@ -773,6 +794,7 @@ task automatic test_park_stream();
   check(scoreboard.max_latency <= bound,
         $sformatf("a lookup was answered after %0d cycles, bound %0d", scoreboard.max_latency,
                   bound));
+  check_starving_rules(quiet);
   phase($sformatf("%0d stream lookups, %0d targets, longest target %0d cycles, longest lookup %0d cycles, %0d walk contexts busy at most, %0d fences, %0d slice misses",
                   sent, targets.size(), worst, scoreboard.max_latency, busy_peak, fence_count,
                   slice_misses[0] - misses_before[0]));
@@ -790,6 +812,8 @@ task automatic test_fence_spin();
   int spin_port = 0;
   int stream_cycles;
   int latency;
+  int quiet;
+  int bound;
   int fence_count = 0;
   int worst = 0;
   int answered = 0;
@@ -797,6 +821,8 @@ task automatic test_fence_spin();
   bit streaming = 1;
   if (!$value$plusargs("stream_cycles=%d", stream_cycles)) stream_cycles = 60000;
   if (!$value$plusargs("latency=%d", latency)) latency = ClosureLatency;
+  if (!$value$plusargs("quiet=%d", quiet)) quiet = StreamQuietCycles;
+  bound = StarveWaitCycles + ShootdownTarget + 2 * quiet + StarveFillMargin;
   start_test();
   axi_knobs.set_fixed_latency(latency);
   space = new_single(AtpSv39, asid_t'(16'h0F50));
@@ -807,7 +833,7 @@ task automatic test_fence_spin();
   scoreboard.forget_history();
 
   phase($sformatf("core %0d reads page %h on port %0d for %0d cycles while %0d cores fence it, %0d-cycle memory, bound %0d",
-                  spin_core, page.va, spin_port, stream_cycles, NumCores, latency, FenceStreamBound));
+                  spin_core, page.va, spin_port, stream_cycles, NumCores, latency, bound));
   stream_start = cycle;
   fork
     // Keep the spinning port's queue full
@@ -839,7 +865,7 @@ task automatic test_fence_spin();
     // Report progress and flag lookups past the bound
     begin
       while (streaming) begin
-        if (cycle % 256 == 0) void'(scoreboard.overdue(cycle, FenceStreamBound));
+        if (cycle % 256 == 0) void'(scoreboard.overdue(cycle, bound));
         if ((cycle - stream_start) % 10000 == 0) begin
           phase($sformatf("%0d spin lookups sent, %0d fences, %0d acknowledged", spins.size(),
                           fence_count, fences_acked));
@@ -849,8 +875,8 @@ task automatic test_fence_spin();
     end
   join
   for (int port = 0; port < PortsPerCore; port++) port_queue[spin_core][port].delete();
-  drain(FenceStreamBound);
-  drain_fences(FenceStreamBound);
+  drain(bound);
+  drain_fences(bound);
 
   // Every spin lookup answered within the bound
   foreach (spins[i]) begin
@@ -858,13 +884,14 @@ task automatic test_fence_spin();
     if (spins[i].accept_cycle == 0) continue;
     if (spins[i].answered) answered++;
     if (spins[i].answered && latency > worst) worst = latency;
-    check(spins[i].answered && latency <= FenceStreamBound,
+    check(spins[i].answered && latency <= bound,
           $sformatf("spin lookup %0d (va %h) answered %0d after %0d cycles, bound %0d", i,
-                    spins[i].req.vaddr, spins[i].answered, latency, FenceStreamBound));
+                    spins[i].req.vaddr, spins[i].answered, latency, bound));
   end
-  check(scoreboard.max_latency <= FenceStreamBound,
+  check(scoreboard.max_latency <= bound,
         $sformatf("a lookup was answered after %0d cycles, bound %0d", scoreboard.max_latency,
-                  FenceStreamBound));
+                  bound));
+  check_starving_rules(quiet);
   check(answered > 0, "no spin lookup was answered");
   phase($sformatf("%0d spin lookups answered, longest %0d cycles; %0d fences, %0d acknowledged",
                   answered, worst, fence_count, fences_acked));

@@ -523,6 +523,7 @@ module tb_sys;
         shootdown_dones++;
         last_shootdown_done = cycle;
       end
+      if (scoreboard != null) scoreboard.channel(events.shootdown_start, events.shootdown_done, cycle);
     end
   end
 
