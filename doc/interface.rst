@@ -723,34 +723,58 @@ tables as they were when the fence was sent, or newer. A lookup accepted
 before the acknowledgment may return the translation from before or after
 the change. The block may remove more than an operation covers.
 
-Fences and tag-policy commands do not starve lookups. While operations arrive
-back to back, from any mix of fence ports and the APB command queue, a lookup
-that misses is answered within 8,192 + 2 x 4,096 + T\ :sub:`op` + 64 cycles of
-its acceptance, where T\ :sub:`op` is the longest operation in the stream.
-T\ :sub:`op` is 48 cycles for single-page fences, giving 16,496 cycles, and
-400 cycles once the stream contains tag-policy commands of any range or
-fences without an address, which sweep every set of a slice, giving 16,848
-cycles.
-The bound covers a lookup that waits on a miss entry in flight and one that
-first waits for a free miss entry of its TLB. Each fence and each command
-meanwhile waits at most 4,096 cycles beyond the operations ahead of it.
+Fences and tag-policy commands do not starve lookups, and lookups do not starve
+them. A lookup that misses is starving once 8,192 cycles have passed since its
+acceptance (its mark). An L1 miss entry is starving 8,192 cycles after it was
+allocated, and a walk is starving once operations have restarted it four
+times. While anything is starving, the block holds the next operation. The
+hold has no time limit. It ends when every waiter that was starving as it
+began has been answered, and a waiter that would reach its mark during the
+hold stays one cycle short of it until the held operation has started. At
+least one operation therefore starts between two holds, and after a lookup
+has passed its mark, at most one more operation starts before it is
+answered.
 
-The lookup bound rests on two conditions:
+The bounds rest on the quiet time Q of your workload. Q is the longest a
+lookup waits, counted from the later of its acceptance and the completion of
+the last operation, while no operation starts. It is finite at every
+configuration, queue depth and memory latency, because without operations
+every walk and fill completes within a bound and every queue on the path of a
+miss serves its waiters in turn. It grows with the number of misses that can
+queue ahead of a lookup and with the memory latency. T\ :sub:`op` is the
+longest operation in the stream: 48 cycles for single-page fences, and 400
+cycles once the stream contains tag-policy commands of any range or fences
+without an address, which sweep every set of a slice.
 
-- A walk and its fill take less than 4,096 cycles without an operation
-  between them, counting a walk that an operation restarts from the return
-  of its outstanding access. An uncached Sv48 over Sv48x4 walk meets this
-  with an 80-cycle memory latency.
-- Once the lookup has waited 8,192 cycles, whatever it still waits for
-  completes within 4,096 cycles without an operation, counted from any
-  later cycle. This includes a miss entry of its TLB, a miss entry or a
-  place in the parked queue of its slice, a walk context, its walk, the tag
-  join and the fill, behind every miss queued ahead of it.
+.. list-table::
+   :header-rows: 1
 
-Where more misses are queued ahead of a lookup than the block clears in
-4,096 cycles, the block gives no bound for that lookup, with or without
-operations. This can happen when every core misses into one slice and memory
-answers in hundreds of cycles.
+   * - Figure
+     - Bound
+   * - Operations that start after a lookup has passed its mark, until the
+       lookup is answered
+     - 1
+   * - Lookup that misses, from acceptance to answer
+     - 8,192 + T\ :sub:`op` + 2 x Q + 64 cycles
+   * - Hold of one operation
+     - Q + 64 cycles
+   * - Fence or command, from acceptance to acknowledgment, with k
+       operations started ahead of it (counting one that runs at its
+       acceptance)
+     - (k + 1) x (Q + T\ :sub:`op` + 64) cycles
+
+The 64 cycles cover the registered flags, the broadcast and the replay. The
+controller serves the cores and the command queue round robin, so the q-th
+fence in a core's queue has at most q x (N + 1) operations ahead of it, with
+N cores. The lookup bound covers a lookup that waits on a miss entry in
+flight and one that first waits for a free miss entry of its TLB.
+
+A workload whose quiet time is 4,096 cycles gives a lookup bound of 16,496
+cycles under single-page fences and 16,848 cycles once tag-policy commands
+are mixed in. When every core misses into one slice, Q can be far longer, so
+the lookup bound and the hold grow with it. With four walk contexts and 250
+to 400-cycle memory, for example, a lookup waits about 20,000 cycles even
+without operations.
 
 Memory port
 -----------

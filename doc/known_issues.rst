@@ -139,18 +139,6 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
-   * - ``sys_park_stream_fence_all_c8s1w4d48``
-     - More misses queue ahead of a waiting lookup than four walk contexts
-       clear in one hold, which is outside the conditions of the lookup
-       bound (see the weakness below). A lookup was answered after 22,304
-       cycles against 16,496.
-   * - ``sys_park_stream_fence_asid``
-     - Every core misses into one slice against 250 to 400-cycle memory
-       while every core sends fences of the whole ASID, each of which drops
-       the fills in transit and sends their lookups back. The queue ahead of
-       a lookup takes longer than one hold to clear, which is outside the
-       conditions of the lookup bound. A lookup was answered after 18,086
-       cycles against 16,848.
 
 Targets
 -------
@@ -335,42 +323,30 @@ Weaknesses
        The reset checks skip that edge, and the slice and shootdown
        testbenches pulse their first reset.
    * - Fences wait behind a starving miss
-     - An L1 miss entry, or a waiting lookup, that has waited 8,192 cycles
-       holds the next shootdown operation until its fill arrives or, for a
-       lookup, until it is answered, so a fence can wait up to 4,096 cycles
-       beyond the operations ahead of it. The interface specification gives
-       both figures. Under the walk benchmark a waiting lookup can pass the
-       mark without fences (12,414 cycles seen). ``sys_park_stream_fences``,
-       ``sys_park_stream_fence_all`` and ``sys_fence_spin`` assert the
-       16,496-cycle lookup bound under a stream of single-page fences, and
-       ``sys_walk_op_stream`` the 16,848-cycle bound under fences and
-       tag-policy commands. ``sys_s5_gvma_stream`` still asserts the earlier
-       and looser 20,640 cycles. ``l1_starving`` checks the flag for a miss
-       entry and for a lookup parked behind busy miss entries. The mark is
-       above the longest miss wait seen under the walk benchmark, not derived
-       from a worst case.
-   * - Fence-stream bound for lookups that wait for a miss entry
-     - The lookup bound of the interface specification is derived from each
-       waiting lookup's own count, and holds only while whatever a lookup
-       still waits for after the mark completes within one 4,096-cycle hold.
-       Beyond that no bound is derived, with or without operations, so a
-       lookup behind a longer queue has no bound. It can be sent back to the
-       waiting buffer by the operation at the end of every hold, and the slice
-       takes walk requests from its pending miss entries lowest entry first,
-       which lets later misses pass a pending entry for as long as the walk
-       scheduler refuses requests (found by reading the RTL, not seen in a
-       test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing into
-       one slice, four walk contexts, 250 to 400-cycle memory, fences from
-       every core) fails with a lookup answered after 22,304 cycles, and
-       ``sys_park_stream_fence_asid`` (the default build, with fences of the
-       whole ASID from every core) with 18,086 cycles. The four-walker
-       workload without fences (``park_stream`` at that size, seed 3, eight
-       targets) gave 20,154 cycles, so the queue sets that wait. Until waiting
-       lookups were kept starving through their replay, the operation let go
-       when a starving lookup's fill was taken made the copies of its later
-       replays stale, and ``sys_fence_spin`` answered its first lookup only
-       after the 60,000-cycle fence stream had ended, 64,379 cycles after
-       acceptance. It now takes at most 10,949 cycles.
+     - An L1 miss entry, a waiting lookup or a walk that is starving holds
+       the next shootdown operation until every waiter that was starving
+       when the hold began is answered, without a time limit. A fence can
+       therefore wait up to the quiet time of the workload, plus 64 cycles,
+       for each operation ahead of it and for its own, as the interface
+       specification states. Under the walk benchmark a waiting lookup can
+       pass the mark without fences (12,414 cycles seen), and a fence sent
+       then waits for it. The mark is above the longest miss wait seen under
+       the walk benchmark, not derived from a worst case.
+   * - Quiet time not proved at the default size
+     - The lookup and fence bounds of the interface specification rest on
+       the quiet time Q. The formal proofs give it only at their small size,
+       and not for a miss that is parked in the slice, so at the default size
+       it is argued, not proved. The system tests check the Q that their
+       figures assume against the longest wait after the last operation that
+       they see: 4,096 cycles at 80-cycle memory (``sys_walk_op_stream``,
+       ``sys_s5_gvma_stream``), 8,192 cycles at 1,800-cycle memory
+       (``sys_fence_spin``), 12,288 cycles for the parked-miss streams
+       against 250 to 400-cycle memory, and 20,480 cycles with four walk
+       contexts (``sys_park_stream_fence_all_c8s1w4d48``).
+       Each figure was set above the longest wait seen, so it describes the
+       workload and is not derived. Before the slice took pending miss
+       entries round robin, ``slice_pending_fair`` saw a miss wait for 638
+       walk requests of other entries under a slow walk side.
    * - Hold buffers on unit ports
      - The layout budgets launch inputs from the unit's earliest flop less
        25 ps and capture outputs at its latest flop plus 25 ps. Ports that

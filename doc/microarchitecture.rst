@@ -205,9 +205,12 @@ replays. The waiters of one fill replay one per cycle on their port, and an
 operation let go as soon as the fill was taken would mark the copies of the
 later replays stale and send them back to park. Unlike a miss entry, a waiting
 entry can pass the mark without fences: under the walk benchmark a lookup
-waited up to 12,414 cycles. An operation that arrives then is held for at most
-``StarveHoldCycles``, which the fence figures of the interface specification
-already allow.
+waited up to 12,414 cycles. An operation that arrives then is held until the
+lookup is answered.
+
+Both counts stop one short of the mark while the shootdown controller's
+``starve_hold`` output is high, and go on when it falls. This keeps the set of
+starving waiters fixed for the length of a hold (see "Shootdown controller").
 
 The waiting buffer holds the requests that are not answered in stage 2. A
 waiting request, a miss entry and a request-link register keep the
@@ -502,8 +505,12 @@ allocates or hits, and is never parked a second time. Entries therefore go
 to misses in the order in which the slice popped them, and a parked miss
 waits for at most seven misses ahead of it. A parked miss that could merge
 into an entry opened after it parked waits for its turn all the same. Hits
-keep flowing while misses are parked. The walk request register is loaded from the lowest entry that
-waits to walk (again), else straight from S4.
+keep flowing while misses are parked. The walk request register is loaded
+from the entries that wait to walk (again) round robin, starting after the
+entry it loaded last, else straight from S4. A pending entry is therefore
+loaded before any other entry is loaded twice, however long the walk scheduler refuses
+requests. Lowest entry first would let entries that free and allocate again
+pass a pending one without bound.
 
 Walk fills
 ~~~~~~~~~~
@@ -844,13 +851,23 @@ its fill, because the next operation then overlaps it on its way to the slice
 or the L1 and the receipt check drops it. The controller's starving input is
 therefore the OR of ``walk_starving`` and the ``starving`` output of every
 core front end, and it stays high until the L1 miss entry that waited too long
-has its fill and the waiting lookup that did is answered. While it is high,
-the controller holds the next operation until the flag drops or 4,096 cycles
-(``StarveHoldCycles``) have passed, so that stalled memory cannot block
-invalidations. During the hold the walk, the tag join, the slice install and
-the L1 fill complete without a drop. An uncached Sv48x4 walk at 80-cycle
-memory latency fits in that limit with margin. The count restarts with each
-operation, and a later operation is held again.
+has its fill and the waiting lookup that did is answered. While it is high
+and an operation waits, the controller holds that operation and raises its
+registered ``starve_hold`` output, which goes to every core front end. The
+hold has no time limit and ends, with the start of the operation, in the
+first cycle in which the starving input is low. During the hold the walk, the
+tag join, the slice install and the L1 fill complete without a drop.
+
+A hold must not last for ever. While ``starve_hold`` is high, a miss entry or
+a waiting entry whose count is one short of the mark does not advance, so
+nothing in the front ends becomes starving during a hold and its set of
+starving waiters only shrinks. Only operations restart walks, so a walk
+becomes starving during a hold only if the operation before the hold marked
+it, and it then completes within the walk bound. The held waiters reach the
+mark two cycles after the operation starts, and their flag reaches the
+controller four cycles after the start, while the operation is still running,
+so the next operation is held for them. At least one operation therefore
+starts between two holds.
 
 Operations that mark no walk never raise ``walk_starving``. They only delay
 the steps of the walks in flight, and the overdue rule of the step grant
@@ -862,34 +879,53 @@ entries and gives it to the next parked miss that allocates, and the front
 end stays starving in between if that age is at the mark. A miss whose
 fills keep being refused therefore still reaches the mark.
 
-The lookup bound of the interface specification (Fences) follows from the
-waiting entry's own count, which starts at the miss and runs until the
-answer, whatever happens to the miss entries it waits for or on. Every
-lookup that misses therefore reaches the mark 8,192 cycles after its
-acceptance, and from then on the controller's starving input stays high
-until the lookup is answered. Three cases follow:
+The bounds of the interface specification (Fences) follow from the waiting
+entry's own count, which starts at the miss in stage 2 and runs until the
+answer, whatever happens to the miss entries it waits for or on, and from the
+quiet time Q. Every waiter in the set of a hold was accepted before the hold
+began, and so was the last completion, so each is answered within Q of the
+hold's start. A hold therefore lasts at most Q cycles plus the flag delay.
+Take a lookup accepted in cycle a. Its count is one short of the mark in
+cycle a + 8,191 at the earliest. Two cases follow:
 
-- An operation that is running at the mark finishes within
-  T\ :sub:`op`. Its start cleared the hold count, so the next operation is
-  held for the full 4,096 cycles.
-- An operation that is waiting at the mark may have spent part of its hold
-  on an earlier starving lookup and can start at any time within 4,096
-  cycles. It can restart the lookup's walk, drop its fill on the way or make
-  its fill copy stale. Each of these sends the lookup back at most to the
-  waiting buffer. The next operation is again held for the full 4,096
-  cycles.
-- Without an operation waiting, the count does not advance, and the first
-  4,096 cycles after the mark are free of operations.
+- No hold is published then. The lookup reaches the mark, and its flag
+  reaches the controller within four cycles. An operation that is running
+  finishes within T\ :sub:`op`, and one that starts before the flag arrives
+  is the only one, because the flag is faster than an operation. The next
+  operation is held until the lookup is answered, within Q of the last
+  completion, so within 8,192 + T\ :sub:`op` + Q cycles of a.
+- A hold is published. The count waits one short of the mark until the hold
+  ends, within Q, and the held operation starts and runs for at most
+  T\ :sub:`op`. The lookup then reaches the mark, and the next operation is
+  held until the lookup is answered, within Q of that completion, so within
+  8,192 + 2 x Q + T\ :sub:`op` cycles of a.
 
-By the second condition of the bound, the lookup is answered within the
-first full hold, so within 8,192 + 4,096 + T\ :sub:`op` + 4,096 cycles of
-its acceptance. The 64 cycles added to this cover the registered flags, the
-broadcast and the replay. When the queue ahead of a lookup takes longer than
-a hold to clear, an operation at the end of each hold can send the lookup
-back again, and no bound follows. The slice adds to this, because it loads
-its walk request from the pending miss entry of lowest index, so a pending
-entry can be passed by later misses in lower entries for as long as the
-walk scheduler refuses requests.
+In both cases at most one operation starts after the mark. The 64 cycles
+added to the second case cover the registered flags, the broadcast and the
+replay. An operation waits for at most one hold of Q + 64 cycles and runs for
+T\ :sub:`op`, which gives the fence bound for k operations ahead.
+
+When a new waiter reaches the mark during every hold, it is held one short of
+the mark until that hold ends, one operation starts, and the new waiter
+begins the next hold. Holds and operations then alternate, each hold ends
+within Q + 64 cycles, and every waiter is answered within the hold that it
+begins or the one after. No cap is needed, because the set of a hold is fixed
+when it begins and Q bounds it. A cap shorter than Q lets an operation undo
+a lookup whose queue takes longer than the cap to clear, which the earlier
+4,096-cycle cap did when every core missed into one slice against slow
+memory.
+
+Q is finite at every queue depth and memory latency because every queue on
+the path of a miss serves its waiters in turn and every stage completes
+within a bound when no operation arrives. The park candidate of a TLB and
+each request-link register take their misses round robin, the slice places
+parked misses in the order it popped them (see the formal proofs, "Parked
+misses"), its walk request register takes pending entries round robin, the
+walk scheduler grants by age, and each walk, the tag join and the fill
+complete within the proved walk and slice bounds. The formal proofs give Q
+at their small size as ``QuietBound`` (see "Chain from a lookup to its
+answer"). At the default size Q is not proved. The system tests check the
+quiet time that their figures assume.
 
 Epochs
 ~~~~~~

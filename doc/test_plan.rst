@@ -321,6 +321,13 @@ L2 slice
        take a miss entry before it, and at most seven misses may take one
        between its pop and its own, as the interface specification's rule
        for misses that find every miss entry busy gives
+   * - ``slice_pending_fair``, ``slice_pending_fair_2cores``
+     - misses to fresh pages from every core keep every miss entry busy
+       while the walk side takes a request in about 4, 10 or 20 percent of
+       cycles and answers in two. Between the pop of a miss and its own walk
+       request at most 24 other walk requests may leave: those of the eight
+       entries held at its pop, of up to eight parked misses ahead of it,
+       and one of each other entry while its own is pending
    * - ``slice_credit``
      - link credits exhausted, fill links and the walk port stalled
    * - ``slice_link_space``
@@ -497,8 +504,11 @@ targets acknowledge after random delays.
      - a barrier completes after its own core's operations, never broadcasts
        and does not wait for another core
    * - ``shootdown_starve``, ``shootdown_starve_c2s4q1``
-     - the starvation guard holds the next operation, releases it, and gives
-       up at the cycle limit, with a barrier and a reset during a hold
+     - the starvation guard holds the next operation while the starving
+       input is high, for 10,000 cycles and more without a limit, publishes
+       the hold, starts the operation within five cycles of the release and
+       holds the next one again, with a barrier and a reset during a hold.
+       No operation may start while the input is high
    * - ``shootdown_reset``, ``shootdown_reset_c1s1``
      - reset at chosen points of an operation, nothing leaving the block in
        reset, a fence in the first cycle after it
@@ -767,8 +777,9 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        page, back to back, while a third core walks other pages of the same
        VMID under Sv48x4 with 80-cycle memory. Every walk must be answered
        while the stream runs, each within the interface specification's bound
-       for a lookup under a stream of fences (20,640 cycles). The unmapped
-       pages then fault (S5)
+       for a lookup under single-page operations at a quiet time of 4,096
+       cycles (16,496 cycles), and the starving rules below must hold. The
+       unmapped pages then fault (S5)
    * - ``sys_terapage_vs``, ``sys_terapage_vs_c2s2w4d16``
      - two pieces 297 GiB apart of a VS-stage 512 GiB leaf, single-stage Sv48
        and two-stage Sv48 over Sv48x4, then the leaf remapped, an SFENCE.VMA
@@ -818,9 +829,12 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        as it takes commands for 2 MiB regions whose summaries change, while
        every core keeps two uncached Sv48 over Sv48x4 walks in flight, each
        new one started beside an older one. Every walk and every lookup must
-       be answered within 21,344 cycles, every fence acknowledged once and in
-       order and within 4,096 cycles beyond the operations that completed
-       while it waited (48 cycles for each fence, 400 for each command),
+       be answered within 16,848 cycles (the bound with commands at a quiet
+       time of 4,096 cycles), every fence acknowledged once and in order and
+       within 4,160 cycles of hold for each operation that completed while it
+       waited, its own included, beyond the time of those operations (48
+       cycles for each fence, 400 for each command), the starving rules below
+       must hold,
        every response accepted by the tracker, and the changed pages must
        read as they are after a full flush. The bound is the interface
        specification's bound for a lookup under a stream of operations that
@@ -833,13 +847,20 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        park, and 12 watched target loads (4 with fences) are placed one at a
        time at the head of a port. Every lookup must match the model, the events must
        show no miss in another slice and at least eight busy walk contexts,
-       and each target must be answered within 20,640 cycles of its
-       acceptance. The interface specification bounds a parked slice miss
-       only by the misses that may take a miss entry before it, which the
-       ports do not show, so its bound for a lookup under a stream of
-       single-page fences stands in. ``sys_park_stream_fences`` adds back-to-back
-       single-page SFENCE.VMA from the last core, the case that bound is
-       stated for
+       and every lookup must be answered within the interface specification's
+       bound at a quiet time of 12,288 cycles (32,880 cycles), with the
+       starving rules below. ``sys_park_stream_fences`` adds back-to-back
+       single-page SFENCE.VMA from the last core, ``sys_park_stream_fence_all``
+       from every core, and ``sys_park_stream_fence_asid`` SFENCE.VMA of the
+       whole ASID from every core (33,232 cycles, because such a fence
+       sweeps every set). ``sys_park_stream_fence_all_c8s1w4d48`` runs the
+       single-page stream with one slice and four walk contexts at a quiet
+       time of 20,480 cycles (49,264 cycles)
+   * - ``sys_fence_spin``
+     - one core keeps reading one page on one port while every core fences
+       that page back to back, against 1,800-cycle memory. Every lookup
+       must be answered within the bound at a quiet time of 8,192 cycles
+       (24,688 cycles), with the starving rules below
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -850,6 +871,12 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
      - walks over a 16 GiB guest footprint under Sv48x4 with 2 MiB G-stage
        pages and tables in one 64 MiB range, against one fill every 20
        cycles, and the all-4 KiB reading reported beside it (R10)
+
+The stream tests check the starving rules of the interface specification on
+every lookup. At most one operation may start after a lookup has waited
+8,192 cycles, and no lookup may wait longer after the last operation than
+the quiet time that the test's bound assumes, because the bound holds only
+under that quiet time.
 
 The benchmarks print each figure with ``MET`` or ``MISSED``. The figures of
 the last run are listed in ``doc/known_issues.rst``.
