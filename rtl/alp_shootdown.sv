@@ -331,6 +331,9 @@ module alp_shootdown
   alp_shootdown_hold_published :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o == $past(hold));
 
+  alp_shootdown_hold_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |-> waiting);
+
   alp_shootdown_command_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
