@@ -92,40 +92,40 @@ module alp_shootdown
   // verilator lint_on UNUSEDSIGNAL
 
   // Fence queue heads
-  logic                         head_valid      [Cfg.NumCores];
-  fence_req_t                   head            [Cfg.NumCores];
-  logic                         queue_pop       [Cfg.NumCores];
-  logic                         barrier         [Cfg.NumCores];
+  logic                        head_valid      [Cfg.NumCores];
+  fence_req_t                  head            [Cfg.NumCores];
+  logic                        queue_pop       [Cfg.NumCores];
+  logic                        barrier         [Cfg.NumCores];
 
   // Command register
-  logic                         command_open_q;
-  logic                         command_valid_q;
-  ppn_t                         command_first_q;
-  ppn_t                         command_last_q;
+  logic                        command_open_q;
+  logic                        command_valid_q;
+  ppn_t                        command_first_q;
+  ppn_t                        command_last_q;
 
   // Arbitration
-  logic        [   Sources-1:0] request;
-  logic        [   Sources-1:0] upper_request;
-  logic        [   Sources-1:0] pick_from;
-  source_t                      pointer_q;
-  source_t                      grant;
-  logic                         start;
-  inv_t                         next_operation;
+  logic       [   Sources-1:0] request;
+  logic       [   Sources-1:0] upper_request;
+  logic       [   Sources-1:0] pick_from;
+  source_t                     pointer_q;
+  source_t                     grant;
+  logic                        start;
+  inv_t                        next_operation;
 
   // Operation in progress
-  logic                         running_q;
-  source_t                      source_q;
-  inv_t                         operation_q;
-  logic        [AckTargets-1:0] acked_q;
-  logic                         complete;
-  epoch_t                       epoch_q;
-  logic                         start_q;
-  logic                         done_q;
+  logic                        running_q;
+  source_t                     source_q;
+  inv_t                        operation_q;
+  logic       [AckTargets-1:0] acked_q;
+  logic                        complete;
+  epoch_t                      epoch_q;
+  logic                        start_q;
+  logic                        done_q;
 
   // Starvation guard
-  logic                         waiting;
-  logic                         hold;
-  logic                         hold_q;
+  logic                        waiting;
+  logic                        hold;
+  logic                        hold_q;
 
   // Per-core fence queues
   for (genvar core = 0; core < Cfg.NumCores; core++) begin : gen_queue
