@@ -49,13 +49,17 @@ module alp_shootdown_hold_props (
 `else
   // An operation starts only while nothing starves
   alp_shootdown_start_not_starving :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !running_i ##1 running_i |-> !$past(starving_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !running_i ##1 running_i |-> !$past(
+      starving_i
+  ));
 
   // A hold is published only for a waiting operation and a starving waiter
   alp_shootdown_hold_founded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_i |-> $past(starving_i) && !$past(running_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> $past(
+      starving_i
+  ) && !$past(
+      running_i
+  ));
 
   // A hold ends only with the start of its operation, in the first cycle nothing starves
   alp_shootdown_hold_ends_in_start :

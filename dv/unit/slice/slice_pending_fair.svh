@@ -59,14 +59,19 @@ task automatic test_pending_fair();
     walk_ready_rate = 1000;
     drain($sformatf("pending_fair at walk ready rate %0d", rates[index]));
     fair_armed = 1'b0;
-    $display("pending_fair: ready rate %0d, %0d walks, %0d misses walked, at most %0d walks ahead of one",
-             rates[index], fair_walks, fair_misses, fair_worst);
+    $display(
+        "pending_fair: ready rate %0d, %0d walks, %0d misses walked, at most %0d walks ahead of one",
+        rates[index], fair_walks, fair_misses, fair_worst);
     if (fair_misses < 10 * Cfg.SliceMissEntries) begin
       fail($sformatf("only %0d misses walked at ready rate %0d", fair_misses, rates[index]));
     end
     if (fair_worst > FairWalksAhead) begin
-      fail($sformatf("a miss saw %0d walk requests before its own at ready rate %0d, at most %0d",
-                     fair_worst, rates[index], FairWalksAhead));
+      fail($sformatf(
+           "a miss saw %0d walk requests before its own at ready rate %0d, at most %0d",
+           fair_worst,
+           rates[index],
+           FairWalksAhead
+           ));
     end
   end
 endtask
