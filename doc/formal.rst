@@ -395,7 +395,10 @@ the operation is still presented.
        operation leaves. An operation leaves only after every target has
        acknowledged it. The controller completes an operation, pops a fence
        that is not a barrier and reports a command only after every target
-       has acknowledged.
+       has acknowledged. No operation starts while the starving input is
+       high, a published hold has an operation waiting, and a hold ends only
+       with the start of its operation, in the first cycle in which the
+       input is low.
      - unbounded
    * - ``shootdown-order``
      - Every fence accepted from a core is broadcast once, in the order the

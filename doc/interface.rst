@@ -772,9 +772,10 @@ flight and one that first waits for a free miss entry of its TLB.
 A workload whose quiet time is 4,096 cycles gives a lookup bound of 16,496
 cycles under single-page fences and 16,848 cycles once tag-policy commands
 are mixed in. When every core misses into one slice, Q can be far longer, so
-the lookup bound and the hold grow with it. With four walk contexts and 250
-to 400-cycle memory, for example, a lookup waits about 20,000 cycles even
-without operations.
+the lookup bound and the hold grow with it. Against 250 to 400-cycle memory a
+lookup waited 10,843 cycles without operations (``sys_park_stream``), and
+15,468 cycles after the last operation with four walk contexts
+(``sys_park_stream_fence_all_c8s1w4d48``).
 
 Memory port
 -----------

@@ -340,7 +340,7 @@ Weaknesses
        figures assume against the longest wait after the last operation that
        they see: 4,096 cycles at 80-cycle memory (``sys_walk_op_stream``,
        ``sys_s5_gvma_stream``), 8,192 cycles at 1,800-cycle memory
-       (``sys_fence_spin``), 12,288 cycles for the parked-miss streams
+       (``sys_fence_spin``), 16,384 cycles for the parked-miss streams
        against 250 to 400-cycle memory, and 20,480 cycles with four walk
        contexts (``sys_park_stream_fence_all_c8s1w4d48``).
        Each figure was set above the longest wait seen, so it describes the

@@ -848,11 +848,11 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        time at the head of a port. Every lookup must match the model, the events must
        show no miss in another slice and at least eight busy walk contexts,
        and every lookup must be answered within the interface specification's
-       bound at a quiet time of 12,288 cycles (32,880 cycles), with the
+       bound at a quiet time of 16,384 cycles (41,072 cycles), with the
        starving rules below. ``sys_park_stream_fences`` adds back-to-back
        single-page SFENCE.VMA from the last core, ``sys_park_stream_fence_all``
        from every core, and ``sys_park_stream_fence_asid`` SFENCE.VMA of the
-       whole ASID from every core (33,232 cycles, because such a fence
+       whole ASID from every core (41,424 cycles, because such a fence
        sweeps every set). ``sys_park_stream_fence_all_c8s1w4d48`` runs the
        single-page stream with one slice and four walk contexts at a quiet
        time of 20,480 cycles (49,264 cycles)

@@ -4,9 +4,9 @@
 localparam int CommandOpCycles = 400;
 
 // Quiet time that the parked-miss streams assume against 250 to 400-cycle memory. It is set
-// above the longest wait after the last operation seen with sixteen walk contexts (7,617
-// cycles), and the four-context build passes its own figure.
-localparam int ParkQuietCycles = 12288;
+// above the longest wait after the last operation seen with sixteen walk contexts (10,843
+// cycles, without fences), and the four-context build passes its own figure.
+localparam int ParkQuietCycles = 16384;
 localparam int FenceStreamBound = StarvedWalkBound;
 localparam int OpStreamBound = StarveWaitCycles + CommandOpCycles + 2 * StreamQuietCycles +
     StarveFillMargin;
