@@ -1098,6 +1098,37 @@
     expect_true(answered > raised, "starving raised before the parked miss is answered");
     repeat (4) tick();
     expect_true(!starving, "starving dropped once the parked miss is answered");
+
+    // Hold a miss one short of its mark while the controller publishes a hold
+    $display("tb_l1:   a miss that reaches its mark during a hold");
+    do_reset(2);
+    va = small_page(94);
+    slice_min_delay = StarveMark + 3000;
+    slice_max_delay = StarveMark + 3000;
+    issue(0, plain_job(CtxSv39, va, ACC_LOAD, PRIV_S));
+    wait_walk(vpn_t'(va >> 12));
+    sent = cycle;
+    raised = -1;
+    while (cycle - sent < StarveMark - 500) tick();
+    starve_hold = 1'b1;
+    while (cycle - sent < StarveMark + 1000) begin
+      if (starving && raised < 0) raised = cycle;
+      tick();
+    end
+    expect_true(raised < 0, "starving stays low while the hold is published");
+    starve_hold = 1'b0;
+    sent = cycle;
+    while (in_flight() != 0 && cycle - sent < 4000) begin
+      if (starving && raised < 0) raised = cycle;
+      tick();
+    end
+    answered = cycle;
+    $display("tb_l1:   hold released at %0d, starving from %0d, answered at %0d", sent, raised,
+             answered);
+    expect_true(raised >= sent && raised <= sent + 8, "starving raised as the hold falls");
+    expect_true(answered > raised, "starving raised before the held miss is answered");
+    repeat (4) tick();
+    expect_true(!starving, "starving dropped once the held miss is answered");
     slice_normal();
     drain("starving");
     report("starving", errors);
