@@ -231,15 +231,20 @@ L1 entry without ``+TEST`` runs in one simulation: ``l1_seed1``, ``l1_seed2``,
        the VMID stale, restarting it before its first read returns, so no
        walk of the guest ever completes.
      - hang
-     - After a walk has restarted four times, or an L1 miss entry has
-       waited 8,192 cycles, the shootdown controller holds its next
-       operation until that walk has filled and the L1 miss entry has its
-       fill, or until a cycle limit expires so that stalled memory cannot
-       block invalidations.
-     - ``shootdown_starve``, ``shootdown_starve_c2s4q1`` (hold, release, the
-       cycle limit, a barrier and a reset during a hold, with the flag driven
-       by the testbench), ``walk_starving`` (the walk scheduler's flag after
-       four restarts), ``l1_starving`` (the miss-entry flag), and at the top
+     - After a walk has restarted four times, or an L1 miss entry or a
+       waiting lookup has waited 8,192 cycles, the shootdown controller
+       holds its next operation until every waiter that was starving when
+       the hold began is answered. The hold has no cycle limit, and a waiter
+       that would reach the mark during a hold stays one short of it, so
+       holds end and alternate with operations. An earlier 4,096-cycle limit
+       let an operation undo a lookup whose queue took longer to clear.
+     - ``shootdown_starve``, ``shootdown_starve_c2s4q1`` (hold, release, a
+       hold past 10,000 cycles, a barrier and a reset during a hold, with the
+       flag driven by the testbench), ``walk_starving`` (the walk scheduler's
+       flag after four restarts), ``l1_starving`` (the miss-entry flag, and a
+       miss held one short of the mark during a hold), ``shootdown-channel``
+       (the hold rules), ``slice_pending_fair`` (walk requests taken from
+       pending miss entries round robin), and at the top
        level ``sys_s5_gvma_stream`` (two cores
        stream single-page HFENCE.GVMA operations while a third core walks in
        the same VMID). The proofs ``walk_bound-progress_inv`` and

@@ -332,6 +332,13 @@ Weaknesses
        pass the mark without fences (12,414 cycles seen), and a fence sent
        then waits for it. The mark is above the longest miss wait seen under
        the walk benchmark, not derived from a worst case.
+   * - Stalled memory holds invalidations
+     - A hold has no time limit, so while a waiter starves, memory that
+       stops answering keeps the next operation waiting until it answers.
+       The earlier 4,096-cycle limit let operations go on in that case, but
+       it also let an operation undo a lookup whose queue took longer than
+       the limit to clear, which left that lookup without a bound. Memory
+       must answer every access for any of the bounds to hold.
    * - Quiet time not proved at the default size
      - The lookup and fence bounds of the interface specification rest on
        the quiet time Q. The formal proofs give it only at their small size,
