@@ -149,7 +149,7 @@ Targets
    * - Target
      - Status
    * - L2 hits: 3.5 fills per cycle, median latency 8 cycles or less
-     - Met: 3.65 fills per cycle while all eight cores send misses and a
+     - Met: 3.63 fills per cycle while all eight cores send misses and a
        median of 6 cycles (``top_bench_l2hit`` in ``make test``).
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
      - Met with ASIDs and VMIDs shared across cores: one fill every 17.8
@@ -157,9 +157,9 @@ Targets
        per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
        walk-cache entry matches only the core that walked it, eight copies
        of the upper levels do not fit, and the same guest gives one fill
-       every 27.2 cycles (missed, reported). The strictest reading, 4 KiB
+       every 27.5 cycles (missed, reported). The strictest reading, 4 KiB
        pages in both stages with page tables spread over the footprint,
-       gives one fill every 64.6 cycles (missed, reported). It was 63.4
+       gives one fill every 64.1 cycles (missed, reported). It was 63.4
        before parked slice misses were retried in pop order, because a
        parked miss that could merge into an entry opened after it parked now
        waits for a free entry in order. The per-read
@@ -170,7 +170,7 @@ Targets
      - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA within 12 cycles under
        the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Met: finished within 325 cycles while slice lookups kept 0.65 of
+     - Met: finished within 325 cycles while slice lookups kept 0.66 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
      - Met in synthesis, by the synthesis tool's layout estimate: +25
