@@ -1182,15 +1182,15 @@ the top-level clock tree must meet between neighbouring units.
        latency 8 cycles or less
      - 5 cycles unloaded (receive buffer, S1, S2, S3 into the fill-link
        register, L1 fill buffer), and a 6-cycle loop per miss entry
-     - 3.65 fills per cycle while every core sends misses, median 6 cycles,
+     - 3.63 fills per cycle while every core sends misses, median 6 cycles,
        5 cycles unloaded (``top_bench_l2hit``)
    * - walks
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
      - one fill every 17.8 cycles with IDs shared across cores, 3.99 reads
-       per walk. With per-core IDs 27.2 cycles, and with 4 KiB pages in both
-       stages and spread tables 64.6 cycles, both reported as misses
+       per walk. With per-core IDs 27.5 cycles, and with 4 KiB pages in both
+       stages and spread tables 64.1 cycles, both reported as misses
        (``sys_bench_walks``)
    * - single-page global shootdown
      - acknowledged within 48 cycles
@@ -1202,6 +1202,6 @@ the top-level clock tree must meet between neighbouring units.
      - within 400 cycles, lookups keeping half their peak rate
      - 128 set reads per slice in parallel, paced as described under
        Slices
-     - 325 cycles with slice lookups at 0.65 of their workload rate under
+     - 325 cycles with slice lookups at 0.66 of their workload rate under
        the L2-hit workload (``sys_bench_tag_policy``), and 320 cycles with
        0.600 lookups per cycle in one slice (``slice_throughput``)
