@@ -46,7 +46,10 @@ Features and checks not yet built
        slice, but the slice tasks' walk time does not include them), a refused
        walk request (which the slice harness takes within two cycles, while
        ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
-       result port.
+       result port. Because the slice takes pending entries round robin, a
+       refused request delays a pending entry by at most one load of each
+       other entry, which ``alp_l2_miss_pending_fair`` asserts in simulation
+       and no proof covers.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
