@@ -422,8 +422,8 @@ The hold rules of ``shootdown-channel`` rest on three helper invariants of the
 harness: a published hold has an operation waiting and none running, each
 fence queue holds its count between its read and write pointers, and the
 source of the running operation still requests it. A copy of the controller
-that starts an operation while the starving input is high fails the task
-(BMC to 12 cycles finds the trace).
+that starts an operation while the starving input is high fails the task,
+and a BMC run to 12 cycles finds the trace.
 
 ``shootdown-order`` keeps a shadow queue of the fences of each core. Its
 induction ties every shadow entry to the place that holds the fence in the
