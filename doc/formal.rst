@@ -1509,13 +1509,26 @@ These helper invariants are proved with it:
        most ``C`` + ``N``, and by nothing while invalidations are off
    * - ``helper_refusal``
      - a request is refused only while every busy context took its walk
-       before the refusal began, and never in the cycle after reset
+       before the refusal began, and never in the cycle after reset. With
+       two slices, a request that the round robin passed over is next, the
+       intake is full, and every busy context took its walk before the pass
    * - ``helper_grant_split``
      - (``walk_bound-grant_inv`` only) the wait of a ready context is its
        lost grants plus its cycles without credits plus its operation
        cycles, the operation cycles are at most four for each of the
        others plus the current operation's run, which matches the drain
        registers, and the scheduler's lost-grant count matches
+   * - ``helper_grant_stall``
+     - (stall tasks only) the wait of a ready context is its lost grants
+       plus its cycles without credits, it has lost at most one grant, no
+       two contexts have both lost one, and the scheduler's lost-grant
+       count matches. The result pops since its wait began, the results
+       queued and the steps in flight add up to at most four plus its lost
+       grants. Its cycles without credits are at most ``S`` + 1 for each
+       of those pops plus the cycles the head result has been refused, and
+       at most ``S`` + 1 for each lost grant plus ``S`` + 1. The refused
+       cycles of the result and memory-request heads are within ``S`` and
+       ``M`` and are counted only while the queue offers
 
 One result per walk
 ~~~~~~~~~~~~~~~~~~~
@@ -1539,12 +1552,31 @@ slice. ``refusal_in_bound`` shows that it is taken within the longest walk
 plus one cycle (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15). A
 request is refused only while the intake register is full and every
 context is busy, so it waits for the first context to free, and age
-priority among the contexts does not enter the figure. With ``W`` contexts
-and ``S`` slices the same argument gives at most ``S`` x (``B`` + 1)
-cycles, where ``B`` is the longest context hold, because the intake round
-robin serves at most ``S`` - 1 other slices first. That general figure is
-reasoning only. The proof has one slice and two contexts, and ``B`` is
-proved only for two contexts.
+priority among the contexts does not enter the figure. One slice and two
+contexts are the formal size of the chain in "Chain from a lookup to its
+answer", so this is the bound that the chain needs.
+
+With several slices the intake round robin can also pass a refused request
+over for another slice. ``walk_bound-progress_slices`` runs the proof of
+``walk_bound-progress`` with two slices and two contexts, and proves that a
+refused request is taken within 2 x (``B`` + 1) cycles (2,278 at ``N`` =
+2), where ``B`` + 1 = 1,139 is the bound above. Until the round robin
+passes it over, the request waits as with one slice, for a context that was
+busy before the refusal began. Once passed over it is next in the round
+robin, and no context can take a walk before it is taken, because a context
+takes the intake's walk only in a cycle in which the intake is open. Its
+wait from the pass is therefore bounded by the hold of a context that was
+busy at the pass. ``helper_refusal`` states both phases, with the refused
+count at the pass. The task is a k-induction of depth 3 and took 168 s of
+CPU time and 244 s of wall time beside one other proof at a load average
+near 20.
+
+With ``W`` contexts and ``S`` slices the same argument gives at most ``S`` x
+(``B`` + 1) cycles, where ``B`` is the longest context hold, because a
+refused request can be passed over at most ``S`` - 1 times. That general
+figure is reasoning only. ``B`` is proved for two contexts, with ready
+ports and with ports that stall (see "Walk bounds with stalled ports"), and
+not for more.
 
 Walks under invalidations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1641,6 +1673,199 @@ cannot, because a context that is ready to step has no access queued. For
 the result queue the proof shows it, but the reason was not worked out by
 hand. With the bound set to 0 the base case fails, so the task can fail.
 
+Walk bounds with stalled ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``walk_bound-progress_stall`` (``N`` = 2) and ``walk_bound-latency_stall``
+(``N`` = 15) prove every property of ``walk_bound-progress`` with both
+ports stalling and invalidations off. The result port may refuse an offered
+result for up to ``S`` cycles and the memory-request port an offered access
+for up to ``M`` cycles, as often as it likes. Both figures are parameters of
+the harness (``ReadyStall``, ``MemReadyStall``) and of the property module
+(``ALP_WALK_RESULT_STALL``, ``ALP_WALK_MEM_STALL``), and the tasks run at
+``S`` = ``M`` = 6. Both are k-inductions of depth 3 (smtbmc with
+Bitwuzla).
+
+The stalls reach the walk bound in two ways. A step is granted only while
+the result queue has room for the outcome of every step in the pipeline, so
+a stalled result port that fills the queue holds the grant back. A ready
+context then waits at most ``G`` = 2 x ``S`` + 3 cycles. It loses at most
+one grant to the other context, after which it is overdue. Each other cycle
+of its wait lacks credits, which needs three or more results queued, so the
+head leaves within ``S`` + 1 cycles. Every pop since the wait began was
+paid for by a result of a step of the other context that was in flight when
+the wait began or was granted since, so such cycles number at most
+(``L`` + 1) x (``S`` + 1), where ``L`` is the lost grants.
+
+The memory queue never lacks a credit with two contexts, because a context
+has at most one access queued or owed and a context in the pipeline has
+none. An access queued behind the other context's access is taken within
+2 x ``M`` + 1 cycles instead of one.
+
+Each step then costs 4 + ``G`` cycles, and the memory queue adds 2 x ``M``
+cycles to a segment. With ``s`` steps between an answer and the next
+access (one, or three in a two-stage walk):
+
+* ``C`` = (4 + ``G``) x ``s`` + 1 + ``G`` + 2 x ``M``
+* ``D`` = ``C`` - (4 + ``G``) + 3 - 2 x ``M``
+* a walk ends within ``A`` x (``N`` + ``C``) + ``D`` cycles of its
+  allocation, as with ready ports.
+
+With ready ports ``G`` = 1 and ``M`` = 0, which gives the ``C`` and ``D``
+of the table in "Walk bound". A result waits in the result queue behind at
+most three others, so it leaves within 4 x (``S`` + 1) cycles of its push.
+With ``B`` = ``A`` x (``N`` + ``C``) + ``C`` for Sv48 over Sv48x4, the
+longest hold of a context, a request gets its result within 2 x (``B`` + 1)
++ 1 + 4 x (``S`` + 1) cycles of acceptance (``result_in_bound``), and a
+refused request is taken within ``B`` + 1 cycles (``refusal_in_bound``).
+The figures at ``S`` = ``M`` = 6 (``G`` = 15) are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 25 25
+
+   * - Regime
+     - ``C``
+     - ``D``
+     - Bound at ``N`` = 2
+     - Bound at ``N`` = 15
+   * - Bare
+     - 47
+     - 19
+     - 19
+     - 19
+   * - Sv39, or Sv39x4 alone
+     - 47
+     - 19
+     - 313
+     - 391
+   * - Sv48, or Sv48x4 alone
+     - 47
+     - 19
+     - 362
+     - 453
+   * - Sv39 over Sv39x4
+     - 85
+     - 57
+     - 3,885
+     - 4,457
+   * - Sv48 over Sv48x4
+     - 85
+     - 57
+     - 5,190
+     - 5,957
+   * - request to result
+     -
+     -
+     - 10,467
+     - 12,001
+   * - refused request taken
+     -
+     -
+     - 5,219
+     - 5,986
+
+The result port of the walk scheduler is the intake of the tag engine,
+which ``tag_engine-time`` and ``tag_engine-time_mem15`` show takes an
+offered result within 88 cycles at ``N`` = 2 and 114 cycles at ``N`` = 15
+while the slice holds its fills for up to 30 cycles (see "Tag engine time
+and pass-through"). ``walk_bound-progress_stall_tag``
+and ``walk_bound-latency_stall_tag`` run the same proofs at those figures,
+with ``M`` = 6. Then ``G`` is 179 and 231 cycles, ``C`` is 375 and 479 cycles
+for one step (741 and 949 for three), and the bounds are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Regime
+     - ``N`` = 2, ``S`` = 88
+     - ``N`` = 15, ``S`` = 114
+   * - Bare
+     - 183
+     - 235
+   * - Sv39, or Sv39x4 alone
+     - 2,445
+     - 3,199
+   * - Sv48, or Sv48x4 alone
+     - 2,822
+     - 3,693
+   * - Sv39 over Sv39x4
+     - 33,241
+     - 43,121
+   * - Sv48 over Sv48x4
+     - 44,386
+     - 57,581
+   * - request to result
+     - 89,515
+     - 116,113
+   * - refused request taken
+     - 44,579
+     - 57,826
+
+The stall tasks widen the time counters of the property module to 18 bits,
+because the request bound at these figures no longer fits in 16.
+
+The induction adds ``helper_grant_stall`` to the invariants above, and
+``helper_result_holders`` then covers every queued result: its wait so far
+plus the refused cycles still possible ahead of it fits in the request
+bound. The helper forms are written for two contexts with invalidations
+off. The grant wait figure depends on the context count, and no stall task
+runs with invalidations on.
+
+The simulation forms run in the walk unit testbench at two contexts and one
+slice with ``S`` = ``M`` = 6 and ``N`` = 64 (``formal_sva_walk_stall_random``,
+``formal_sva_walk_stall_two_stage`` and ``formal_sva_walk_stall_ad`` in
+``formal/sim/tests.list``), and at two slices in
+``formal_sva_walk_stall_slices``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Check
+   * - ``alp_walk_bound_stall_grant``
+     - a ready context has waited at most ``G`` cycles for its grant
+   * - ``alp_walk_bound_stall_segment``
+     - a segment stays within ``C`` and the last one within ``D``
+   * - ``alp_walk_bound_stall_walk``
+     - a result is pushed within ``A`` x (``N`` + ``C``) + ``D`` cycles of
+       the allocation
+   * - ``alp_walk_bound_stall_result``
+     - a request gets its result within the request bound
+   * - ``alp_walk_bound_stall_refusal``
+     - a refused request has waited at most the number of slices times
+       ``B`` + 1 cycles
+
+The testbench does not keep the rules of the proof in every cycle. Its
+result port is ready at random (80% or 40% of cycles), and memory answers
+after up to 90 cycles. Each check therefore counts only while every rule
+has held since the scheduler last held nothing (no stall beyond ``S`` or
+``M``, no answer later than ``N``, at most one refused compare a walk, no
+operation), and the run prints how many walks and results were checked and
+skipped. In ``formal_sva_walk_stall_random`` 578 of 789 walks and results
+were checked, in ``formal_sva_walk_stall_slices`` 600 of 827, and all of
+them in the other two tests. The longest checked refusal was 170 cycles at
+one slice and 165 at two. The memory port never
+refused an access at two contexts, the result queue held at most two
+results, and the longest checked grant wait was one cycle. A full result
+queue and a stalled memory-request port are therefore checked only by the
+proofs. The cover task ``walk_bound-cover_stall`` (BMC from reset with the
+stall settings and the narrowed requests of ``walk_bound-cover``) shows that
+the proofs do not rule out the first: the result queue is full at step 15,
+and a ready context has waited three cycles for its grant at step 19. No
+cover shows the memory-request port stalling. It took
+1,303 s of wall time and 726 s of CPU time, most of it in writing the two
+traces, and is not part of ``make formal``. Each check was seen to fail in ``formal_sva_walk_stall_random`` on a
+scratch copy of the property module with a tighter figure: the grant check
+with ``G`` = 0, the segment check with a segment limit of 4 cycles, the walk
+check without the access term of the bound, and the result check with
+4 x (``S`` + 1) alone as the bound. The refusal check failed in
+``formal_sva_walk_stall_slices`` with a bound of 100 cycles. Two slices with
+stalled ports are checked only in simulation, against the figure of "One
+result per walk".
+
 Grant wait under operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1716,7 +1941,8 @@ Environment
 ~~~~~~~~~~~
 
 The harness ``formal/alp_walk_sched_fv.sv`` runs two contexts with two
-entries in each walk cache. Any regime, any table root and any PTE can
+entries in each walk cache, and one slice (two in
+``walk_bound-progress_slices``). Any regime, any table root and any PTE can
 come (valid or not, leaf or pointer, A and D set or clear, with or without
 an access fault), so every path of a walk is taken, including the
 AtomicCompare updates with Svadu on and the faults with it off. Both
@@ -1740,7 +1966,8 @@ environment:
    * - ports
      - the result and memory-request ports are always ready, except in
        ``walk_bound-stall_inv``, where each may stall for up to two cycles
-       at a time
+       at a time, and in the stall tasks, where the result port may stall
+       for up to ``S`` cycles and the memory-request port for up to ``M``
    * - invalidations
      - off, except in the ``_inv`` tasks, where the channel presents one
        operation at a time with a stable payload and holds it at least
@@ -1798,9 +2025,35 @@ Results
      - unbounded
      - 187 s
      - 291 s
+   * - ``walk_bound-progress_stall`` (``N`` = 2, ``S`` = ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 140 s
+     - 192 s
+   * - ``walk_bound-latency_stall`` (``N`` = 15, ``S`` = ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 187 s
+     - 266 s
+   * - ``walk_bound-progress_stall_tag`` (``N`` = 2, ``S`` = 88, ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 200 s
+     - 222 s
+   * - ``walk_bound-latency_stall_tag`` (``N`` = 15, ``S`` = 114, ``M`` = 6)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 193 s
+     - 216 s
+   * - ``walk_bound-progress_slices`` (``N`` = 2, two slices)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 168 s
+     - 244 s
 
 The times were measured with one other proof running beside each on a
-shared machine at a load average of 20 to 30. Earlier runs of the first two,
+shared machine at a load average of 20 to 30 (the stall tasks at 15 to
+25). Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
@@ -1852,6 +2105,20 @@ a scratch copy of the RTL:
        invariant fails and not ``refusal_in_bound``. No single-line fault
        was found that lengthens the wait without first breaking the walk
        holders or the walk bounds
+   * - age order alone for the step grant, with stalled ports
+     - ``walk_bound-progress_stall`` and ``walk_bound-latency_stall_tag``
+       fail in the induction on ``helper_grant_stall`` (their base case, 3
+       cycles from reset, passes)
+   * - the intake round robin always starts at the first slice
+     - ``walk_bound-progress_slices`` fails in the induction on
+       ``helper_refusal`` (its base case passes)
+   * - the memory queue drops its head when it is offered and refused
+     - ``walk_bound-progress_stall``, ``walk_bound-latency_stall`` and
+       ``walk_bound-progress_stall_tag`` fail in the induction on
+       ``helper_memory_queue``, ``helper_access_budget`` and
+       ``helper_grant_stall``, and BMC from reset with the same settings
+       finds ``helper_memory_queue`` and ``helper_access_budget`` failing
+       at step 10
 
 Single walks
 ~~~~~~~~~~~~
@@ -1998,6 +2265,14 @@ cleared, ``walk_store-dirty_inv`` fails in the induction at
 ``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
 copy, because without invalidations no walk restarts.
 
+``walk_store-dirty_stall`` runs the same proof in the environment of
+``walk_bound-progress_stall``, with the result port stalling for up to six
+cycles and the memory-request port for up to six. The result queue can then
+hold four results, so ``helper_store_queue`` checks every queued result and
+not only the head. It is a k-induction of depth 3 and took 184 s of CPU
+time and 258 s of wall time beside one other proof at a load average near
+20.
+
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
 after the leaf decode). ``walk_store-dirty`` then fails in the induction at
@@ -2006,7 +2281,8 @@ reset at step 14 (the same check, made as the result is pushed). The
 simulation form ``alp_walk_store_result_ready`` fails with the same copy in
 ``formal_sva_walk_store_ad``, ``formal_sva_walk_store_random`` and
 ``formal_sva_top_store_random``. The top-level A/D race test does not reach
-the fault.
+the fault. ``walk_store-dirty_stall`` fails on that copy in the induction
+at ``helper_store_facts``.
 
 Tag engine time and pass-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2225,7 +2501,10 @@ The harness ``alp_l2_slice_fv`` runs one slice with four sets, two miss
 entries and two superpage entries. It follows a watched pair of misses (any
 cores, any L1 miss entries, different from each other). Each request-link
 buffer holds one miss, and an L1 sends a miss entry again only after its
-fill. The walk side takes a walk request within two cycles and answers it
+fill. The walk side refuses a walk request in a cycle only if it has
+refused it in at most ``R`` cycles before (``WalkRefusal``), which is how
+``refusal_in_bound`` counts a refusal. ``R`` is 0 unless a task sets it, so
+that every request is taken within two cycles. It answers each request
 once, with a result for the page and context that was walked, with D set in
 both stages and with any size, permissions, fault and low physical page
 bits. It presents the result within ``W`` + 2 cycles of taking the request,
@@ -2329,22 +2608,42 @@ not drawn.
      - ``slice-link`` with fill links that hold an offered fill for up to 6
        cycles. The miss is popped within 34 cycles.
      - k-induction (Bitwuzla), k = 35, unbounded, 442 to 810 s
+   * - ``slice-bound_refuse2``, ``slice-bound_refuse15``
+     - The bounds of ``slice-bound_walk2`` and ``slice-bound_walk15`` with a
+       walk side that also refuses a request for up to ``R`` = 1,139 or
+       1,906 cycles (see "Stalled fill links and walk time").
+     - k-induction (Bitwuzla), unbounded, 75 s and 68 s
+   * - ``slice-retry_walk2``, ``slice-retry_walk15``, ``slice-retry_refuse2``,
+       ``slice-retry_refuse15``
+     - ``retry_pop_in_time`` with fill links that hold an offered fill for up
+       to 6 cycles, a walk time of 2,279 or 3,813 cycles, and no refusals
+       or refusals of up to 1,139 or 1,906 cycles. The head is popped within
+       26 cycles of its offer.
+     - k-induction (Bitwuzla), k = 27, unbounded, 375 to 419 s
+   * - ``slice-park_walk2``, ``slice-park_walk15``, ``slice-park_refuse2``,
+       ``slice-park_refuse15``
+     - ``slice-park`` in the same four settings, with ``retry_pop_in_time``
+       taken from the matching ``slice-retry`` task (see "Parked misses").
+     - k-induction (Bitwuzla), k = 9, unbounded, 123 to 174 s
 
-All slice tasks of ``make formal`` were run again on the present design,
-with the parked queue in its present form, two at a time at a load average
-of 13 to 24 on eight cores. Their wall times were 52 s (``slice-safety``),
-46 s (``slice-merge``), 55 s (``slice-bound``), 68 s (``slice-dirty``, before
-its privilege and SUM were freed), 39 s
-(``slice-link``), 131 s (``slice-park``), 64 s (``slice-merge_inv``), 74 s
-(``slice-bound_inv``), 73 s (``slice-link_inv``), 114 s
-(``slice-bound_stall``), 71 s (``slice-bound_walk2``), 68 s
-(``slice-bound_walk15``) and 442 s (``slice-link_stall``). The times in the
-table above were taken at higher loads. ``slice-whole`` and the cover tasks
-were not run again.
+All slice tasks of ``make formal`` were run again on the present design
+and harness, two at a time at a load average of 20 to 40 on eight cores.
+Their wall times were 55 s (``slice-safety``), 57 s (``slice-merge``), 89 s
+(``slice-bound``), 81 s (``slice-dirty``, before its privilege and SUM
+were freed), 62 s (``slice-link``), 109 s
+(``slice-park``), 78 s (``slice-merge_inv``), 120 s (``slice-bound_inv``),
+115 s (``slice-link_inv``), 82 s (``slice-bound_stall``), 77 s
+(``slice-bound_walk2``), 69 s (``slice-bound_walk15``) and 469 s
+(``slice-link_stall``). The times of the refusal, retry and parked-queue
+tasks are those of the table above. ``slice-whole`` and the cover tasks were
+not run again.
 
 The proofs use k-induction with k = 4, except ``slice-link`` and
-``slice-link_inv``, which need k = 17, and ``slice-park``, which needs
-k = 9, because their wait counters have no helper invariant. The two link
+``slice-link_inv``, which need k = 17, the ``slice-park`` tasks, which need
+k = 9, and the ``slice-retry`` tasks, which need k = 27, because their wait
+counters have no helper invariant. The ``slice-park`` tasks that take the
+retry wait as an assumption still fail at k = 4, in the induction at
+``order_helper_ahead``, and pass at k = 9. The two link
 tasks leave out the invariants of the watched misses and the unparked-miss
 bounds, which the pop bound does not need. With them the base case of
 ``slice-link_inv`` did not reach 17 cycles within 900 s, neither with
@@ -2447,6 +2746,18 @@ can fail:
        induction at ``hold_steps_in_time`` (the base cases of the first
        three, 4 cycles deep, pass). With links that are always ready the
        fault has no effect.
+   * - a pending walk is loaded only into an empty walk register, one cycle
+       after the request ahead of it was taken
+     - ``slice-bound_refuse2`` fails in the induction at
+       ``entry_steps_in_time`` (its base case, 4 cycles deep, passes)
+   * - a parked miss is offered for a retry only while the fill queue of
+       its core is empty
+     - ``slice-retry_walk2`` fails in the induction at
+       ``retry_pop_in_time`` (its base case, 27 cycles deep, passes)
+   * - the harness bound of every miss is cut by one head wait, to 37,271
+       cycles at ``R`` = 1,139
+     - ``slice-park_refuse2`` fails in the induction at
+       ``order_fill_in_time``
 
 Parked misses
 ~~~~~~~~~~~~~
@@ -2502,10 +2813,47 @@ entry held for it, merges, allocates or hits, and never parks again.
 The bound of 463 cycles is 3 + 8 x 52 + 44: three cycles to reach the ring,
 at most one head wait of 52 cycles for each of the seven misses ahead of it
 and for itself, and the 44 cycles of an unparked miss, counted from its
-retry. The walk side enters only through the entry bound E of
-``slice-bound``, 40 cycles with the harness answering every walk within two
-cycles, so the bound reads 3 + 8 x (E + 12) + E + 4 cycles. This form is
-derived from the proof and is not proved for other walk latencies.
+retry. A head wait is the entry bound E of ``slice-bound`` (40 cycles),
+three cycles for a retry that was in S2 to S4 when the head became the
+head, and the retry wait of 8 cycles plus one. The harness writes these
+bounds as functions of the fill-link stall ``S``, the walk time ``W`` and the
+walk refusal ``R`` of "Slice fills". A stalled link holds a retry back while
+the fill queue of its core drains, so the retry wait becomes 8 + 3 x ``S``
+cycles and a head wait E + 12 + 3 x ``S``. Every miss, parked or not, is
+then filled within 3 + 8 x (E + 12 + 3 x ``S``) + E + 4 + ``S`` cycles of
+its pop, which is 445 + 9 x ``W`` + 79 x ``S`` + 18 x ``R`` with the entry bound
+E = 38 + ``W`` + 6 x ``S`` + 2 x ``R``. The points at which this is proved are
+listed in "Stalled fill links and walk time".
+
+The retry wait counter has no helper invariant, so an induction that
+contains it must run past its bound. With stalled links that is k = 27,
+and the base case of the whole parked-queue proof at that depth was still
+at step 15 after 14 minutes, at a load average near 30. The tasks with
+stalled links therefore split the proof. The ``slice-retry`` tasks prove
+``retry_pop_in_time`` alone at k = 27, leaving out the watched-miss
+invariants as the link tasks do, and the ``slice-park`` task of the same
+setting takes it as an assumption and proves the rest at k = 9. Both tasks
+read the same harness with the same parameters, so the assumption is an
+invariant of the same model, proved in the other task.
+
+While a miss is parked, a new miss on a request link waits for a place in
+the ring, and retries go ahead of it. A link that finds the ring full waits
+for the next head retry, which frees a place within one head wait and
+three cycles. That place goes to the other link, however, whenever the
+waiting link's own core cannot take a lookup in that cycle (its fill queue
+is full or the walk fill is sending to it), and the wait starts again.
+Such cycles come only from fills to the other misses of the core in the
+slice, of which there are at most seven, so the wait is bounded, but by
+many head waits, and this bound is reasoning only. The task
+``slice-link_any`` states the pop bound in every cycle, parked or not, as
+4,095 cycles at ``S`` = 0, ``W`` = 2 and ``R`` = 0 (``LinkAnyBound``). The
+link wait counter has no helper invariant and the bound is far deeper than
+a k-induction can reach, so the task runs ABC ``pdr`` and takes every
+property that the other slice tasks prove at the same parameters as an
+assumption. It did not finish within 45 minutes at a load average near 30,
+so it is not part of ``make formal``, and no proof bounds the pop of a
+request link while a miss is parked or retried. This leaves step 3 of
+"Chain from a lookup to its answer" open for parked misses.
 
 The cover task ``slice-overtake`` asks for a parked miss that is parked
 again after a miss popped later than it has taken an entry. It is not
@@ -2550,9 +2898,10 @@ Stalled fill links and walk time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The bounds of ``slice-bound`` grow with the time that the walk side takes to
-answer and with stalls on the fill links. The harness takes both as
-parameters (``W`` and ``S`` in "Slice fills"), and the bounds and the helper
-invariants that carry them are written as functions of the two:
+answer, with the time for which it refuses a request, and with stalls on
+the fill links. The harness takes all three as parameters (``W``, ``R`` and
+``S`` in "Slice fills"), and the bounds and the helper invariants that carry
+them are written as functions of them:
 
 .. list-table::
    :header-rows: 1
@@ -2566,62 +2915,141 @@ invariants that carry them are written as functions of the two:
      - the walk fill places its answer only in an empty fill queue, and a
        queue of three fills drains in 3 x (``S`` + 1) cycles
    * - miss entry, allocation to free (``entry_in_time``)
-     - 38 + ``W`` + 6 x ``S``
+     - 38 + ``W`` + 6 x ``S`` + 2 x ``R``
      - the walk, the wait for the walk fill while it holds the other
-       entry's result, and the entry's own hold
+       entry's result, and the entry's own hold. A request can wait in
+       the walk register behind the other entry's refused request and then
+       be refused itself.
    * - miss that is never parked, pop to fill (``unparked_fill_in_time``)
-     - 42 + ``W`` + 7 x ``S``
+     - 42 + ``W`` + 7 x ``S`` + 2 x ``R``
      - three cycles to S4, the entry bound, and up to ``S`` cycles for the
        link to take the fill
+   * - offered head of the parked queue, offer to retry
+       (``retry_pop_in_time``)
+     - 8 + 3 x ``S``
+     - the walk fill's install slots, and the drain of the fill queue of
+       the head's core
+   * - every miss, pop to fill (``order_fill_in_time``)
+     - 445 + 9 x ``W`` + 79 x ``S`` + 18 x ``R``
+     - see "Parked misses"
 
-At ``W`` = 2 and ``S`` = 0 these are the 12, 40 and 44 cycles of
-``slice-bound``. The helper invariants that change count the cycles left
-before a queued fill leaves as ``S`` + 1 for each fill ahead of it and its
-own, less the cycles for which the link has already held the head back.
-This applies to the drain of a core's queue while the walk fill waits to
-send to it, and to the place of a watched hit in its queue. The step bounds
-of a miss entry grow by ``W``. A k-induction proves a bound only at the
+At ``W`` = 2, ``S`` = 0 and ``R`` = 0 these are the 12, 40, 44, 8 and 463
+cycles of ``slice-bound`` and ``slice-park``. The helper invariants that
+change count the cycles left before a queued fill leaves as ``S`` + 1 for
+each fill ahead of it and its own, less the cycles for which the link has
+already held the head back. This applies to the drain of a core's queue
+while the walk fill waits to send to it, and to the place of a watched hit
+in its queue, first sent or retried. The step bounds of a miss entry grow by
+``W`` and 2 x ``R``. With ``R`` above 0 the age of a pending entry is less
+than the refusal count of the request ahead of it in the walk register, and
+the age of a request in the walk register is at most 6 + ``R`` plus its own
+refusal count. A k-induction proves a bound only at the
 parameters it runs with, so the formulas are proved at the points below and
 not for other values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 8 26 12 24
+   :widths: 22 7 9 9 25 10 18
 
    * - Task
      - ``S``
      - ``W``
+     - ``R``
      - Hold, entry and fill bounds
      - Depth
      - Time
    * - ``slice-bound``
      - 0
      - 2
+     - 0
      - 12, 40, 44
      - k = 4
      - see "Slice fills"
    * - ``slice-bound_stall``
      - 6
      - 2
+     - 0
      - 30, 76, 86
      - k = 4
      - 113 s
    * - ``slice-bound_walk2``
      - 6
      - 2,279
+     - 0
      - 30, 2,353, 2,363
      - k = 4
      - 168 s
    * - ``slice-bound_walk15``
      - 6
      - 3,813
+     - 0
      - 30, 3,887, 3,897
      - k = 4
      - 148 s
+   * - ``slice-bound_refuse2``
+     - 6
+     - 2,279
+     - 1,139
+     - 30, 4,631, 4,641
+     - k = 4
+     - 75 s
+   * - ``slice-bound_refuse15``
+     - 6
+     - 3,813
+     - 1,906
+     - 30, 7,699, 7,709
+     - k = 4
+     - 68 s
+
+The parked-queue bounds are proved at these points, each by a
+``slice-retry`` task and a ``slice-park`` task of the same suffix:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 7 9 9 25 28
+
+   * - Tasks
+     - ``S``
+     - ``W``
+     - ``R``
+     - Retry, head and every-miss bounds
+     - Time (retry, park)
+   * - ``slice-park``
+     - 0
+     - 2
+     - 0
+     - 8, 52, 463
+     - see "Slice fills"
+   * - ``_walk2``
+     - 6
+     - 2,279
+     - 0
+     - 26, 2,383, 21,430
+     - 419 s, 174 s
+   * - ``_walk15``
+     - 6
+     - 3,813
+     - 0
+     - 26, 3,917, 35,236
+     - 401 s, 140 s
+   * - ``_refuse2``
+     - 6
+     - 2,279
+     - 1,139
+     - 26, 4,661, 41,932
+     - 383 s, 129 s
+   * - ``_refuse15``
+     - 6
+     - 3,813
+     - 1,906
+     - 26, 7,729, 69,544
+     - 375 s, 123 s
 
 The times are wall times with one other proof beside each, at a load
-average of 35 to 43 on eight cores. The cover task ``slice-stall_reach``
-(``S`` = 6, Yices, 24 cycles, 53 s, not part of ``make formal``) reaches a
+average of 35 to 43 on eight cores for the tasks without refusals or a
+parked queue and of 6 to 40 for the others. The cover task
+``slice-stall_reach`` (``S`` = 6, Yices, 24 cycles, 53 s, not part of
+``make formal``) reaches a
 watched miss whose fill the link took after holding it back for all six
 cycles, at step 19, so the stall rule leaves such runs in the proofs.
 
@@ -2638,18 +3066,19 @@ step is reasoning. Neither harness contains the link buffer.
 ``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
 scheduler pushes the result of a request within 2,279 cycles of taking it at
 ``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
-``slice-bound_walk2`` and ``slice-bound_walk15``. Three parts of the walk
-side are not discharged by them. The tag engine lies between the push and
-the slice's result port. ``tag_engine-time`` bounds the time that it takes
-an offered result and the time from its intake to the result port (see "Tag
-engine time and pass-through"), but the two cycles in ``W`` + 2 cover it only
-if it takes no longer, and the walk proofs, which keep their result port
-ready, do not bound the wait of a result in the walk scheduler's result
-queue while the engine refuses. The slice harness takes a walk
-request within two cycles, while ``refusal_in_bound`` allows a refusal of up
-to 1,139 cycles (``N`` = 2) or 1,906 cycles (``N`` = 15). The walk proofs
-assume a result port that is always ready, and the slice takes one result at
-a time.
+``slice-bound_walk2`` and ``slice-bound_walk15``. ``refusal_in_bound``
+proves that a refused request has been refused in at most 1,139 cycles
+before (``N`` = 2) or 1,906 cycles (``N`` = 15), the same count as the
+``R`` of the slice harness, and these are the ``R`` of the ``_refuse2`` and
+``_refuse15`` tasks. The tag engine lies between the push and the slice's
+result port. ``tag_engine-time`` bounds the time that it takes an offered
+result and the time from its intake to the result port (see "Tag engine
+time and pass-through"), but the two cycles in ``W`` + 2 cover it only if
+it takes no longer. The wait of a result in the walk scheduler's result
+queue while the engine refuses is bounded by other walk tasks
+(``walk_bound-progress_stall_tag`` and ``walk_bound-latency_stall_tag``, see
+"Walk bounds with stalled ports"), whose longer walk times these tasks do
+not take. The slice takes one result at a time.
 
 A stalled link keeps its fill queue full, and a full queue holds the
 lookups of its core in S1, so the pop bound of a request link grows by the
@@ -2711,41 +3140,45 @@ discharges it, or says that none does.
      - ``slice-link`` gives ``P`` = 16
      - only in cycles where no miss is parked or retried, with fill links
        always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
-       that hold an offered fill for up to 6 cycles.
-       ``slice-park`` proves that a parked miss offered for a retry is
-       popped within 8 cycles, but while a miss is parked nothing bounds
-       the pop. With invalidations on, ``slice-link_inv`` proves the
-       same form counted only while no operation is on the channel.
+       that hold an offered fill for up to 6 cycles. ``slice-park`` and the
+       ``slice-retry`` tasks prove that a parked miss offered for a retry
+       is popped within 8 + 3 x ``S`` cycles, but while a miss is parked
+       nothing bounds the pop of a new miss (see "Parked misses"). With
+       invalidations on, ``slice-link_inv`` proves the same form counted
+       only while no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
-     - ``slice-bound`` gives ``F`` = 44 cycles from the pop. With fill
-       links that hold an offered fill for up to ``S`` cycles and a walk
-       side that presents its result within ``W`` + 2 cycles,
-       ``slice-bound_stall``, ``slice-bound_walk2`` and
-       ``slice-bound_walk15`` give ``F`` = 42 + ``W`` + 7 x ``S`` (2,363
-       cycles at ``S`` = 6 and ``W`` = 2,279, 3,897 at ``W`` = 3,813).
-       ``slice-park`` proves ``F`` = 463 cycles from the pop for every
-       miss, parked or not, which is 3 + 8 x (E + 12) + E + 4 with the
-       entry bound E = 40 (see "Parked misses").
-     - The figures of ``slice-bound`` and its stall and walk variants are
-       for a miss that is never parked. ``S`` = 6 is the front end's
-       held-fill bound plus one, by reasoning (see "Stalled fill links and
-       walk time"). ``W`` is the walk scheduler's bound of step 7, to which
-       the tag engine adds up to 151 cycles from its intake at ``N`` = 2
-       and 177 at ``N`` = 15 and refuses an offered result for up to 88 or
-       114 cycles (``tag_engine-time``), which these tasks do not yet
-       include, and a refused walk request (the harness takes every request
-       within two cycles) and the always-ready result port of the walk
-       proofs are not discharged. The bound of
-       ``slice-park`` holds only with fill links that are always ready and
-       a walk side that answers within ``W`` + 2 = 4 cycles. With
-       invalidations on, and with ``S`` = 0 and ``W`` = 2,
-       ``slice-bound_inv`` proves the figures of a miss that is never
-       parked counted from the latest of the pop, the completion of the
-       last operation and the last re-walk of the miss's entry (84 cycles
-       from the later of the pop and the completion, derived). A parked
-       miss has no proved bound with invalidations on.
+     - For every miss, parked or not, ``F`` = 445 + 9 x ``W`` + 79 x ``S`` +
+       18 x ``R`` cycles from the pop, with fill links that hold an offered
+       fill for up to ``S`` cycles and a walk side that presents its result
+       within ``W`` + 2 cycles and refuses a request for up to ``R`` cycles
+       (see "Parked misses"). ``slice-park`` gives 463 at ``S`` = 0,
+       ``W`` = 2 and ``R`` = 0. At ``S`` = 6 the ``slice-retry`` and
+       ``slice-park`` tasks give 41,932 cycles at ``W`` = 2,279 and ``R`` =
+       1,139 and 69,544 at ``W`` = 3,813 and ``R`` = 1,906, and 21,430 and
+       35,236 with ``R`` = 0. For a miss that is never parked the figure is
+       42 + ``W`` + 7 x ``S`` + 2 x ``R`` (``slice-bound`` and its stall,
+       walk and refusal variants), 4,641 cycles at ``N`` = 2 and 7,709 at
+       ``N`` = 15.
+     - ``S`` = 6 is the front end's held-fill bound plus one, by reasoning
+       (see "Stalled fill links and walk time"). ``W`` is the walk
+       scheduler's bound of step 7, and ``R`` its ``refusal_in_bound``
+       (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15), which the same
+       proofs show under the environment of step 7 and which counts a
+       refusal as the slice harness does. The tag engine adds up
+       to 151 cycles from its intake at ``N`` = 2 and 177 at ``N`` = 15, and
+       refuses an offered result for up to 88 or 114 cycles
+       (``tag_engine-time``). The walk proofs bound a result's wait under
+       those refusals with a longer ``W``
+       (``walk_bound-progress_stall_tag``,
+       ``walk_bound-latency_stall_tag``), but these tasks were run with the
+       ``W`` of ready ports. With invalidations on, and with ``S`` = 0, ``W`` = 2 and
+       ``R`` = 0, ``slice-bound_inv`` proves the figures of a miss that is
+       never parked counted from the latest of the pop, the completion of
+       the last operation and the last re-walk of the miss's entry (84
+       cycles from the later of the pop and the completion, derived). A
+       parked miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -2764,36 +3197,57 @@ discharges it, or says that none does.
        access fault, which ``tag_engine-passthrough`` proves without bound.
    * - 7
      - Every walk request gets exactly one result, within 2,279 cycles of
-       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15.
-     - ``walk_bound-progress``, ``walk_bound-latency``, without bound
+       acceptance at ``N`` = 2 and 3,813 at ``N`` = 15 with ready ports,
+       and 2 x (``B`` + 1) + 1 + 4 x (``S`` + 1) cycles with a result
+       port that stalls for up to ``S`` cycles and a memory-request port
+       that stalls for up to ``M`` = 6 (see "Walk bounds with stalled
+       ports"). That is 10,467 and 12,001 cycles at ``S`` = 6, and 89,515
+       and 116,113 cycles at the tag engine's refusal bounds of 88 and 114
+       cycles.
+     - ``walk_bound-progress``, ``walk_bound-latency``, and with stalled
+       ports ``walk_bound-progress_stall``, ``walk_bound-latency_stall``,
+       ``walk_bound-progress_stall_tag`` and
+       ``walk_bound-latency_stall_tag``, without bound
      - the memory port answers within ``N`` = 15 cycles, which
        ``mem_port-bound`` proves when the AXI subordinate and the check port
-       answer within one or two cycles and every ready is asserted. Memory
-       refuses at most one compare a walk, the result and memory-request
-       ports are always ready, and invalidations are off (not discharged).
+       answer within one or two cycles and every ready is asserted. The
+       result port stall ``S`` is the tag engine's refusal bound, which
+       ``tag_engine-time`` and ``tag_engine-time_mem15`` prove with
+       invalidations off. The memory-request stall ``M`` = 6 is assumed of
+       the memory port and not proved there. Memory refuses at most one
+       compare a walk, which is a rule on software and no proof discharges.
+       Invalidations are off. With invalidations on and ready ports,
+       ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` prove at
+       most one result and the walk bound counted from the later of the
+       allocation and the last acknowledgment, but not the bound from
+       acceptance.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
        regime uses, for the privilege and SUM of the request.
-     - ``walk_store-dirty``, and ``walk_store-dirty_inv`` with
-       invalidations on, without bound
+     - ``walk_store-dirty``, ``walk_store-dirty_inv`` with invalidations
+       on, and ``walk_store-dirty_stall`` with stalled ports, without
+       bound
      - the environment of step 7, whose helper invariants are proved
        again in the same run
 
-Step 4 covers parked misses as well, with ``F`` = 463, but only with fill
-links that never stall and a walk side that answers in ``W`` + 2 = 4
-cycles. Step 3 holds only while no miss is parked, and step 2 was run with
-``F`` = 44 only. The chain therefore closes for a lookup whose misses are
-never parked in the slice. Steps 3 and 4 hold with fill links that stall
-for up to 6 cycles, and step 4 takes the walk time as a parameter. With
-``W`` from step 7 they give ``P`` = 34 and ``F`` = 2,363 cycles at ``N`` =
-2, or 3,897 at ``N`` = 15. Step 4 counts every cycle from the pop, so its
-figure also bounds the cycles in which the front end's fill buffer is free,
-which is what step 2 counts. Three assumptions of the slice's walk side stay
-open: the tag engine's time, which ``tag_engine-time`` bounds but ``W``
-does not yet include, a refused walk request, and the result port that the
-walk proofs keep ready. The front-end bound has not been run at these values of
-``P`` and ``F``.
+Step 4 covers parked misses with stalled links, long walks and refused
+walk requests, but step 3 holds only while no miss is parked, and step 2 was
+run with ``F`` = 44 only. The chain therefore closes for a lookup whose
+misses are never parked in the slice. Steps 3 and 4 hold with fill links
+that stall for up to 6 cycles, and step 4 takes the walk time and the
+refusal time as parameters. With ``W`` and ``R`` from the walk scheduler they
+give ``P`` = 34 and ``F`` = 4,641 cycles at ``N`` = 2, or 7,709 at ``N`` = 15,
+for a miss that is never parked. Step 4 counts every cycle from the pop, so
+its figure also bounds the cycles in which the front end's fill buffer is
+free, which is what step 2 counts. Two assumptions of the slice's walk side
+stay open: the tag engine's time, which ``tag_engine-time`` bounds but
+``W`` does not yet include, and the wait of a result in the walk
+scheduler's result queue while the tag engine refuses it. The walk proofs
+bound that wait at the tag engine's refusal bounds of 88 cycles (``N`` = 2)
+and 114 cycles (``N`` = 15), which gives the longer ``W`` of step 7, but
+the slice tasks were run with the ``W`` of ready ports.
+The front-end bound has not been run at these values of ``P`` and ``F``.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4).
 The fill epoch rule of step 2a is proved on the slice with fill links that
@@ -2953,6 +3407,9 @@ a define sets them.
      - the result port presents a result in every cycle in which a walk
        that was taken ``ALP_SLICE_WALK_LATENCY`` + 2 or more cycles ago
        (``W`` + 2) has not had its result presented
+   * - ``alp_l2_slice_walk_refusal``
+     - a walk request is refused in a cycle only if it was refused in at
+       most ``ALP_SLICE_WALK_REFUSAL`` cycles before (``R``)
    * - ``alp_l2_slice_unparked_fill_in_time``
      - a popped miss that is never parked is filled within
        ``ALP_SLICE_UNPARKED_BOUND`` cycles of the later of its pop and the
@@ -2975,6 +3432,18 @@ fails on ``alp_l2_slice_fill_stall`` with ``ALP_SLICE_FILL_STALL`` set to 2,
 and the top-level random test fails on ``alp_l2_slice_walk_answer`` and
 ``alp_l2_slice_unparked_fill_in_time`` with the walk time set to 20 and the
 fill bound to 30 cycles.
+
+``formal_sva_slice_refuse_random`` and ``formal_sva_slice_refuse_credit``
+check the refusal rule with ``R`` = 1,139 in the slice random and credit
+tests, whose walk side refuses requests at random and, in the credit test,
+takes only one in twenty. ``formal_sva_slice_refuse_park``,
+``formal_sva_slice_refuse_park_order`` and
+``formal_sva_slice_refuse_park_starve`` run the park tests, which keep every
+rule of ``slice-park_refuse2``, with that task's figures: ``S`` = 6, ``W`` =
+2,279, ``R`` = 1,139, an entry bound of 4,631 cycles, 4,641 for a miss that
+is never parked, a retry wait of 26, a head wait of 4,661 and 41,932 cycles
+for every miss (``alp_l2_slice_fill_in_time``). The refusal check fails in
+the random test with ``ALP_SLICE_WALK_REFUSAL`` set to 0.
 
 Both file lists of the walk scheduler also bind the walk progress module,
 which the walk unit tests (random, invalidation, two-stage and A/D) and the
@@ -3033,21 +3502,23 @@ a context lost up to 96 grants in one wait.
 Not covered by the response and walk proofs
 -------------------------------------------
 
-* The walk bounds allow one refused compare per walk and assume that the
-  result and memory-request ports are always ready. With invalidations on
-  they count from the acknowledgment of the last operation, so they bound
-  nothing while operations keep arriving.
+* The walk bounds allow one refused compare per walk. With stalled result
+  and memory-request ports they are proved at ``S`` = ``M`` = 6, and at
+  ``S`` = 88 and 114 with ``M`` = 6, with invalidations off only. With invalidations on they count from the
+  acknowledgment of the last operation, so they bound nothing while
+  operations keep arriving.
 * The grant bounds hold for two contexts. Counted from the last
   acknowledgment the wait is one cycle, with the ports ready
   (``walk_bound-progress``) or stalled for up to two cycles
   (``walk_bound-stall_inv``). Counted in every cycle under operations at
   the highest rate it is 9 cycles, proved without depth limit with the
   ports ready (``walk_bound-grant_inv``) and to a depth of 20 cycles with
-  stalled ports (``walk_sched-safety``). The figures for more contexts are
-  reasoning, checked in simulation. The other walk bounds are not proved
-  with stalled ports.
-* The wait of a refused walk request is proved for one slice and two
-  contexts only.
+  stalled ports (``walk_sched-safety``). With invalidations off and the
+  result port stalling for up to ``S`` cycles it is 2 x ``S`` + 3 cycles
+  (``walk_bound-progress_stall``). The figures for more contexts are
+  reasoning, checked in simulation.
+* The wait of a refused walk request is proved for one and two slices at
+  two contexts, and with stalled ports for one slice.
 * The walk bounds are proved at ``N`` = 2 and ``N`` = 15. The formula
   ``A`` x (``N`` + ``C``) + ``D`` is not proved for other latencies.
 * The front-end bound takes the slice's pop and fill bounds as parameters.

@@ -32,24 +32,30 @@ Features and checks not yet built
        miss, parked or not, is filled within 463 cycles, both with a walk
        side that answers in two cycles and fill links that never stall.
        ``slice-link`` proves that the head of a request link is popped within
-       16 cycles while no miss is parked or retried. ``slice-bound_stall``,
-       ``slice-bound_walk2`` and ``slice-bound_walk15`` prove 42 + W + 7 x S
-       cycles for a miss that is never parked, with fill links that stall
-       for up to S = 6 cycles and a walk time W of 2, 2,279 or 3,813 cycles,
-       and ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
+       16 cycles while no miss is parked or retried. With fill links that
+       stall for up to S = 6 cycles, a walk time W and walk requests refused
+       for up to R cycles, the stall, walk and refusal variants of
+       ``slice-bound`` prove 42 + W + 7 x S + 2 x R cycles for a miss that is
+       never parked, and the ``slice-retry`` and ``slice-park`` variants
+       445 + 9 x W + 79 x S + 18 x R for every miss (41,932 cycles at W =
+       2,279 and R = 1,139, 69,544 at W = 3,813 and R = 1,906).
+       ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
        front-end bound takes these as parameters and was run at P = 1, F = 8
        and P = 16, F = 44 only. The chain is still open in these places: the
-       pop while a miss is parked, the parked bound with stalled links or
-       long walks, S = 6 (which follows from the front end's held-fill bound
-       by reasoning only), the tag engine's time (``tag_engine-time`` bounds
-       its refusal of an offered result and its time from intake to the
-       slice, but the slice tasks' walk time does not include them), a refused
-       walk request (which the slice harness takes within two cycles, while
-       ``refusal_in_bound`` allows 1,139), and the walk proofs' always-ready
-       result port. Because the slice takes pending entries round robin, a
-       refused request delays a pending entry by at most one load of each
-       other entry, which ``alp_l2_miss_pending_fair`` asserts in simulation
-       and no proof covers.
+       pop while a miss is parked (bounded by reasoning only, by many head
+       waits, see "Parked misses" in the formal proofs document), S = 6
+       (which follows from the front end's held-fill bound by reasoning
+       only), the tag engine's time (``tag_engine-time`` bounds its refusal
+       of an offered result and its time from intake to the slice, but the
+       slice tasks' walk time does not include them), and the wait of a walk
+       result while the tag engine refuses it. The walk proofs bound that
+       wait for refusals of up to 88 cycles at N = 2 and 114 at N = 15, the
+       figures of ``tag_engine-time`` and ``tag_engine-time_mem15``
+       (``walk_bound-progress_stall_tag``, ``walk_bound-latency_stall_tag``),
+       but the slice tasks' walk time does not include it. The slice takes
+       pending entries round robin, so a pending entry waits for at most one
+       load of each other entry, which ``alp_l2_miss_pending_fair`` asserts
+       in simulation and no proof covers at eight entries.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
@@ -72,15 +78,25 @@ Features and checks not yet built
        exercised only in simulation.
    * - Walk bounds at other memory latencies and with stalled ports
      - The whole-walk bounds are proved at memory latencies of 2 and 15
-       cycles, with the result and memory-request ports always ready. With
-       ready stalls only the step grant bound is proved without a depth
-       limit, and counted from the last acknowledgment
+       cycles, with ready ports and, with invalidations off, with a result
+       port that stalls for up to 6 cycles and a memory-request port that
+       stalls for up to 6 (``walk_bound-progress_stall``,
+       ``walk_bound-latency_stall``), and at the tag engine's refusal
+       bounds of 88 and 114 cycles (``walk_bound-progress_stall_tag``,
+       ``walk_bound-latency_stall_tag``). Those proofs are written for two
+       contexts, and no proof shows that the memory port keeps to the
+       stall of 6 cycles. In the walk unit tests at two contexts the
+       result queue never filled and the memory port never stalled, so the
+       simulation forms do not reach those cases. With invalidations on and
+       stalled ports only the step grant bound is proved without a depth
+       limit, counted from the last acknowledgment
        (``walk_bound-stall_inv``). Counted in every cycle under operations at
        the highest rate, the 9-cycle grant bound is proved without a depth
        limit with ready ports (``walk_bound-grant_inv``), and with stalled
        ports to 20 cycles only (``walk_sched-safety``). The wait of a
-       refused walk request for a free context is proved for one slice and
-       two contexts only.
+       refused walk request for a free context is proved for one and two
+       slices at two contexts (``walk_bound-progress_slices``), and the
+       figure for more contexts or slices is reasoning.
    * - Bounded proofs
      - The slice receipt check is proved through eight later operations,
        beyond which the drop of a too-old item is read from the RTL.
