@@ -508,9 +508,9 @@ into an entry opened after it parked waits for its turn all the same. Hits
 keep flowing while misses are parked. The walk request register is loaded
 from the entries that wait to walk (again) round robin, starting after the
 entry it loaded last, else straight from S4. A pending entry is therefore
-loaded before any other entry is loaded twice, however long the walk scheduler refuses
-requests. Lowest entry first would let entries that free and allocate again
-pass a pending one without bound.
+loaded before any other entry is loaded twice, however long the walk
+scheduler refuses requests. Lowest entry first would let entries that free
+and allocate again pass a pending one without bound.
 
 Walk fills
 ~~~~~~~~~~
