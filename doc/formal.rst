@@ -395,7 +395,10 @@ the operation is still presented.
        operation leaves. An operation leaves only after every target has
        acknowledged it. The controller completes an operation, pops a fence
        that is not a barrier and reports a command only after every target
-       has acknowledged.
+       has acknowledged. No operation starts while the starving input is
+       high, a published hold has an operation waiting, and a hold ends only
+       with the start of its operation, in the first cycle in which the
+       input is low.
      - unbounded
    * - ``shootdown-order``
      - Every fence accepted from a core is broadcast once, in the order the
@@ -414,6 +417,13 @@ the operation is still presented.
        control (``alp_l2_inv``) and the walk scheduler acknowledge once per
        operation, after its first cycle and while it is presented.
      - unbounded
+
+The hold rules of ``shootdown-channel`` rest on three helper invariants of the
+harness: a published hold has an operation waiting and none running, each
+fence queue holds its count between its read and write pointers, and the
+source of the running operation still requests it. A copy of the controller
+that starts an operation while the starving input is high fails the task,
+and a BMC run to 12 cycles finds the trace.
 
 ``shootdown-order`` keeps a shadow queue of the fences of each core. Its
 induction ties every shadow entry to the place that holds the fence in the

@@ -55,7 +55,10 @@ Features and checks not yet built
        114 at N = 15, the figures of ``tag_engine-time`` and
        ``tag_engine-time_mem15`` (``walk_bound-progress_stall_tag``,
        ``walk_bound-latency_stall_tag``), but the slice tasks' walk time does
-       not include it.
+       not include it. The slice takes pending entries round robin, so a
+       pending entry waits for at most one load of each other entry, which
+       ``alp_l2_miss_pending_fair`` asserts in simulation and no proof covers
+       at eight entries.
    * - Front-end bound for every slice figure
      - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
        not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),
@@ -164,18 +167,6 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
-   * - ``sys_park_stream_fence_all_c8s1w4d48``
-     - More misses queue ahead of a waiting lookup than four walk contexts
-       clear in one hold, which is outside the conditions of the lookup
-       bound (see the weakness below). A lookup was answered after 22,304
-       cycles against 16,496.
-   * - ``sys_park_stream_fence_asid``
-     - Every core misses into one slice against 250 to 400-cycle memory
-       while every core sends fences of the whole ASID, each of which drops
-       the fills in transit and sends their lookups back. The queue ahead of
-       a lookup takes longer than one hold to clear, which is outside the
-       conditions of the lookup bound. A lookup was answered after 18,086
-       cycles against 16,848.
 
 Targets
 -------
@@ -186,7 +177,7 @@ Targets
    * - Target
      - Status
    * - L2 hits: 3.5 fills per cycle, median latency 8 cycles or less
-     - Met: 3.65 fills per cycle while all eight cores send misses and a
+     - Met: 3.63 fills per cycle while all eight cores send misses and a
        median of 6 cycles (``top_bench_l2hit`` in ``make test``).
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
      - Met with ASIDs and VMIDs shared across cores: one fill every 17.8
@@ -194,9 +185,9 @@ Targets
        per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
        walk-cache entry matches only the core that walked it, eight copies
        of the upper levels do not fit, and the same guest gives one fill
-       every 27.2 cycles (missed, reported). The strictest reading, 4 KiB
+       every 27.5 cycles (missed, reported). The strictest reading, 4 KiB
        pages in both stages with page tables spread over the footprint,
-       gives one fill every 64.6 cycles (missed, reported). It was 63.4
+       gives one fill every 64.1 cycles (missed, reported). It was 63.4
        before parked slice misses were retried in pop order, because a
        parked miss that could merge into an entry opened after it parked now
        waits for a free entry in order. The per-read
@@ -207,7 +198,7 @@ Targets
      - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA within 12 cycles under
        the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Met: finished within 325 cycles while slice lookups kept 0.65 of
+     - Met: finished within 325 cycles while slice lookups kept 0.66 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
      - Met in synthesis, by the synthesis tool's layout estimate: +25
@@ -380,42 +371,37 @@ Weaknesses
        The reset checks skip that edge, and the slice and shootdown
        testbenches pulse their first reset.
    * - Fences wait behind a starving miss
-     - An L1 miss entry, or a waiting lookup, that has waited 8,192 cycles
-       holds the next shootdown operation until its fill arrives or, for a
-       lookup, until it is answered, so a fence can wait up to 4,096 cycles
-       beyond the operations ahead of it. The interface specification gives
-       both figures. Under the walk benchmark a waiting lookup can pass the
-       mark without fences (12,414 cycles seen). ``sys_park_stream_fences``,
-       ``sys_park_stream_fence_all`` and ``sys_fence_spin`` assert the
-       16,496-cycle lookup bound under a stream of single-page fences, and
-       ``sys_walk_op_stream`` the 16,848-cycle bound under fences and
-       tag-policy commands. ``sys_s5_gvma_stream`` still asserts the earlier
-       and looser 20,640 cycles. ``l1_starving`` checks the flag for a miss
-       entry and for a lookup parked behind busy miss entries. The mark is
-       above the longest miss wait seen under the walk benchmark, not derived
-       from a worst case.
-   * - Fence-stream bound for lookups that wait for a miss entry
-     - The lookup bound of the interface specification is derived from each
-       waiting lookup's own count, and holds only while whatever a lookup
-       still waits for after the mark completes within one 4,096-cycle hold.
-       Beyond that no bound is derived, with or without operations, so a
-       lookup behind a longer queue has no bound. It can be sent back to the
-       waiting buffer by the operation at the end of every hold, and the slice
-       takes walk requests from its pending miss entries lowest entry first,
-       which lets later misses pass a pending entry for as long as the walk
-       scheduler refuses requests (found by reading the RTL, not seen in a
-       test). ``sys_park_stream_fence_all_c8s1w4d48`` (every core missing into
-       one slice, four walk contexts, 250 to 400-cycle memory, fences from
-       every core) fails with a lookup answered after 22,304 cycles, and
-       ``sys_park_stream_fence_asid`` (the default build, with fences of the
-       whole ASID from every core) with 18,086 cycles. The four-walker
-       workload without fences (``park_stream`` at that size, seed 3, eight
-       targets) gave 20,154 cycles, so the queue sets that wait. Until waiting
-       lookups were kept starving through their replay, the operation let go
-       when a starving lookup's fill was taken made the copies of its later
-       replays stale, and ``sys_fence_spin`` answered its first lookup only
-       after the 60,000-cycle fence stream had ended, 64,379 cycles after
-       acceptance. It now takes at most 10,949 cycles.
+     - An L1 miss entry, a waiting lookup or a walk that is starving holds
+       the next shootdown operation until every waiter that was starving
+       when the hold began is answered, without a time limit. A fence can
+       therefore wait up to the quiet time of the workload, plus 64 cycles,
+       for each operation ahead of it and for its own, as the interface
+       specification states. Under the walk benchmark a waiting lookup can
+       pass the mark without fences (12,414 cycles seen), and a fence sent
+       then waits for it. The mark is above the longest miss wait seen under
+       the walk benchmark, not derived from a worst case.
+   * - Stalled memory holds invalidations
+     - A hold has no time limit, so while a waiter starves, memory that
+       stops answering keeps the next operation waiting until it answers.
+       The earlier 4,096-cycle limit let operations go on in that case, but
+       it also let an operation undo a lookup whose queue took longer than
+       the limit to clear, which left that lookup without a bound. Memory
+       must answer every access for any of the bounds to hold.
+   * - Quiet time not proved at the default size
+     - The lookup and fence bounds of the interface specification rest on
+       the quiet time Q. The formal proofs give it only at their small size,
+       and not for a miss that is parked in the slice, so at the default size
+       it is argued, not proved. The system tests check the Q that their
+       figures assume against the longest wait after the last operation that
+       they see: 4,096 cycles at 80-cycle memory (``sys_walk_op_stream``,
+       ``sys_s5_gvma_stream``), 8,192 cycles at 1,800-cycle memory
+       (``sys_fence_spin``), 16,384 cycles for the parked-miss streams
+       against 250 to 400-cycle memory, and 20,480 cycles with four walk
+       contexts (``sys_park_stream_fence_all_c8s1w4d48``).
+       Each figure was set above the longest wait seen, so it describes the
+       workload and is not derived. Before the slice took pending miss
+       entries round robin, ``slice_pending_fair`` saw a miss wait for 638
+       walk requests of other entries under a slow walk side.
    * - Hold buffers on unit ports
      - The layout budgets launch inputs from the unit's earliest flop less
        25 ps and capture outputs at its latest flop plus 25 ps. Ports that
