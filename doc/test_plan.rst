@@ -861,6 +861,22 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        that page back to back, against 1,800-cycle memory. Every lookup
        must be answered within the bound at a quiet time of 8,192 cycles
        (24,688 cycles), with the starving rules below
+   * - ``sys_shared_adue``, ``sys_shared_adue_c2s1w4d16``
+     - with ``CTRL.SHARED_IDS`` set, two cores load one page whose A bit is
+       clear, one under Svade and one under Svadu. The Svade load must take
+       its page fault and the Svadu load its translation, with A set exactly
+       once, in both orders
+   * - ``sys_shared_pbmte``, ``sys_shared_pbmte_c2s1w4d16``,
+       ``sys_shared_pbmte_guest``
+     - with ``CTRL.SHARED_IDS`` set, loads of an NC page from cores with
+       ``menvcfg.PBMTE`` (and, in the guest test, ``henvcfg.PBMTE``) set and
+       clear, together and after the slice holds the page. Each load must
+       see the memory type of its own enables
+   * - ``sys_superpage_over_leaf``, ``sys_superpage_over_leaf_c2s1w4d16``
+     - a page-table change without a fence turns a region of cached 4 KiB
+       pieces into one 2 MiB leaf, and fetches then meet both entries in the
+       slice. Every answer must be exactly the old or the new translation,
+       never a mix of two entries
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
