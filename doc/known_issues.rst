@@ -212,8 +212,10 @@ Targets
        slow corner and hold at the fast corner after routing, with the least
        setup slack +167 ps (tag engine) and the least hold slack +3.6 ps
        (crossbar). The whole top at the smallest tested configuration, laid
-       out as one block, meets setup by +392 ps and hold by +16 ps, and its
-       paths between units by at least +513 ps and +20.7 ps. Whole-top
+       out as one block, meets setup by +377 ps and hold by +15 ps, and its
+       paths between units by at least +422 ps and +21.2 ps. The layouts
+       were made on the RTL before the latest changes to the slice miss key,
+       the starving hold and the per-core and per-slice arrays. Whole-top
        synthesis was not run again on the current RTL.
 
 Deviations from the ISA
