@@ -22,10 +22,16 @@ Features and checks not yet built
        synthesis estimate, and each unit's layout assumes the 25 ps
        inter-unit skew allowance that the README states.
    * - Routed small top not proved equivalent
-     - ``make equiv`` on the routed ``alp_gls_top`` gave no answer after
-       3,073 s (11.8 GB), because the checker found no relation between the
-       registers without a named reset. ``make equiv`` therefore fails as a
-       whole. The nine routed units are proved.
+     - ``make equiv`` on the routed ``alp_gls_top`` (346,830 instances) gave
+       no answer in three runs: after 3,073 s with no reset named, after
+       5,404 s with ``rst_ni`` held low for two cycles (about 8 GB), and after
+       2,692 s with the reset and registers that it leaves unset taken as
+       any value after it. Each time the checker found no relation between
+       the registers of the two designs. ``make equiv`` therefore fails as a
+       whole. The nine routed units are proved, and the small top's netlist
+       passes the gate-level tests of ``make gls`` after synthesis only. The
+       next step is to prove the small top unit by unit against the routed
+       netlist's hierarchy, which the layout flattens.
    * - Proof chain from a lookup to its answer
      - ``slice-bound`` proves that a slice miss that is never parked is
        filled within 44 cycles of its pop, and ``slice-park`` that every
