@@ -125,7 +125,7 @@ Features and checks not yet built
        ``mem_port-responses`` proves without bound at four AXI IDs and a
        check queue of four.
    * - Cover points reached only in unit tests
-     - ``make coverage`` measured 97.9% of lines and 97.3% of branches and
+     - ``make coverage`` measured 98.0% of lines and 97.3% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
        VS-stage address and a Bare address beyond the physical range, are
        hit only by the walk unit tests, because the L1 answers such a lookup
@@ -264,20 +264,20 @@ Weaknesses
        and the walk scheduler by 12% in cells, and the slice by 19% before
        its RAM macros, all before clock gating.
    * - CI run time
-     - ``.ci/run`` took 30 minutes 33 seconds on an otherwise idle
+     - ``.ci/run`` took 51 minutes 26 seconds on an otherwise idle
        eight-core machine with 23 GB, against an aim of half an hour
-       (missed by 33 seconds). ``make ci`` runs lint, elab, mutants, test,
-       coverage and formal in one make over ``JOBS`` slots (the core count
-       by default). Each proof takes a slot, the longest first, and the
-       test, ISA image, mutant and coverage runners take one slot for every
-       job they run from make's job server. The 56 proofs end well before
-       the rest, and the coverage builds set the run time: the system
-       testbench build took 1,104 s and the top-level one 766 s. After the
-       system testbench grew with the operation-stream and parked-miss
-       tests, three large coverage builds at once needed more than the
-       machine's memory and a run made no progress in its builds for over
-       half an hour, so the coverage runner now starts no more builds at
-       once than memory holds at 10 GB each (two on such a machine).
+       (missed). ``make ci`` runs lint, elab, mutants, test, coverage and
+       formal in one make over ``JOBS`` slots (the core count by default).
+       Each proof takes a slot, the longest first, and the test, ISA image,
+       mutant and coverage runners take one slot for every job they run from
+       make's job server. The coverage builds set the run time: the system
+       testbench build took 2,206 s and the top-level one 1,814 s, about
+       twice as long as in the run before, because the 84 proofs (56 before)
+       now hold most slots for the first 43 minutes. The coverage runner
+       starts no more builds at once than memory holds at 10 GB each (two on
+       such a machine), because three large builds at once needed more than
+       the machine's memory. No attempt to bring the run back under the aim
+       was made after the new proofs joined it.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
