@@ -18,6 +18,9 @@ park_walk2 park_walk15 park_refuse2 park_refuse15: park park_split
 retry_walk2 retry_walk15 retry_refuse2 retry_refuse15: retry
 link_any
 stall_reach
+bound_tag2 bound_tag15: bound
+retry_tag2 retry_tag15: retry
+park_tag2 park_tag15: park park_split
 
 [options]
 safety: mode prove
@@ -87,6 +90,10 @@ walk_side = {"walk2": " -G FillStall=6 -G WalkLatency=2279",
              "walk15": " -G FillStall=6 -G WalkLatency=3813",
              "refuse2": " -G FillStall=6 -G WalkLatency=2279 -G WalkRefusal=1139",
              "refuse15": " -G FillStall=6 -G WalkLatency=3813 -G WalkRefusal=1906"}
+# Walk side of the walk scheduler and the tag engine, whose refusals stall the walk results
+walk_side["tag2"] = " -G FillStall=6 -G WalkLatency=89664 -G WalkRefusal=44579"
+walk_side["tag15"] = " -G FillStall=6 -G WalkLatency=116288 -G WalkRefusal=57826"
+if task.startswith("bound_tag"): chain = walk_side[task.split("_")[1]]
 if task.startswith(("park_", "retry_", "bound_refuse")): chain = walk_side[task.split("_")[1]]
 output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
 --pycode-end--
