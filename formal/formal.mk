@@ -64,6 +64,10 @@ FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
 FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
 
+# Slice bounds at the walk time and refusals of the walk scheduler with the tag engine
+FORMAL_PROOFS += slice-bound_tag2 slice-bound_tag15 slice-retry_tag2 slice-retry_tag15
+FORMAL_PROOFS += slice-park_tag2 slice-park_tag15
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
@@ -77,6 +81,7 @@ FORMAL_LONGEST := slice-link_stall core_front-link_walk15 core_front-matched_wal
   walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
+FORMAL_LONGEST := slice-retry_tag15 slice-retry_tag2 $(FORMAL_LONGEST)
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
   $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
 
