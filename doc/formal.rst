@@ -3179,6 +3179,20 @@ not for other values.
      - 30, 7,699, 7,709
      - k = 4
      - 68 s
+   * - ``slice-bound_tag2``
+     - 6
+     - 89,664
+     - 44,579
+     - 30, 178,896, 178,906
+     - k = 4
+     - 69 s
+   * - ``slice-bound_tag15``
+     - 6
+     - 116,288
+     - 57,826
+     - 30, 232,014, 232,024
+     - k = 4
+     - 93 s
 
 The parked-queue bounds are proved at these points, each by a
 ``slice-retry`` task and a ``slice-park`` task of the same suffix:
@@ -3223,10 +3237,25 @@ The parked-queue bounds are proved at these points, each by a
      - 1,906
      - 26, 7,729, 69,544
      - 375 s, 123 s
+   * - ``_tag2``
+     - 6
+     - 89,664
+     - 44,579
+     - 26, 178,926, 1,610,317
+     - 367 s, 214 s
+   * - ``_tag15``
+     - 6
+     - 116,288
+     - 57,826
+     - 26, 232,044, 2,088,379
+     - 482 s, 152 s
 
 The times are wall times with one other proof beside each, at a load
 average of 35 to 43 on eight cores for the tasks without refusals or a
-parked queue and of 6 to 40 for the others. The cover task
+parked queue and of 6 to 40 for the others. The ``_tag`` tasks ran one at a
+time at a load average of 3 to 38. Each ``slice-retry`` task among them
+needs about 1.7 GB while its base case and induction run together, and the
+others under 0.6 GB. The cover task
 ``slice-stall_reach`` (``S`` = 6, Yices, 24 cycles, 53 s, not part of
 ``make formal``) reaches a
 watched miss whose fill the link took after holding it back for all six
@@ -3244,22 +3273,78 @@ credit for at most ``S`` = 6 cycles in a row (see "Held fills"), so the two
 harnesses meet at the credit. With invalidations on the front end proves
 ``S`` = 8.
 
-``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
-scheduler pushes the result of a request within 2,279 cycles of taking it at
-``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
-``slice-bound_walk2`` and ``slice-bound_walk15``. ``refusal_in_bound``
-proves that a refused request has been refused in at most 1,139 cycles
-before (``N`` = 2) or 1,906 cycles (``N`` = 15), the same count as the
-``R`` of the slice harness, and these are the ``R`` of the ``_refuse2`` and
-``_refuse15`` tasks. The tag engine lies between the push and the slice's
-result port. ``tag_engine-time`` bounds the time that it takes an offered
-result and the time from its intake to the result port (see "Tag engine
-time and pass-through"), but the two cycles in ``W`` + 2 cover it only if
-it takes no longer. The wait of a result in the walk scheduler's result
-queue while the engine refuses is bounded by other walk tasks
-(``walk_bound-progress_stall_tag`` and ``walk_bound-latency_stall_tag``, see
-"Walk bounds with stalled ports"), whose longer walk times these tasks do
-not take. The slice takes one result at a time.
+The slice's walk side is the walk scheduler followed by the tag engine. The
+slice's walk request port is the request port of the scheduler, and its
+result port is the result port of the engine, so ``W`` + 2 runs from the
+cycle in which the scheduler takes a request to the first cycle in which the
+engine offers its result, and ``R`` counts the cycles in which the scheduler
+refuses the request. The slice takes one result at a time. The pieces come
+from these proofs, all with invalidations off:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 11 11 42
+
+   * - Piece
+     - ``N`` = 2
+     - ``N`` = 15
+     - Proved by
+   * - request taken by the scheduler to its result taken by the engine
+     - 89,515
+     - 116,113
+     - ``result_in_bound`` of ``walk_bound-progress_stall_tag`` and
+       ``walk_bound-latency_stall_tag``, with a result port that refuses an
+       offered result for up to the engine's refusal bound
+   * - result taken by the engine to its first offer to the slice
+     - 151
+     - 177
+     - ``context_in_time`` of ``tag_engine-time`` and
+       ``tag_engine-time_mem15``. A result that needs no table read is
+       offered within 125 cycles (``bypass_in_time``).
+   * - refusal of an offered result by the engine
+     - 88
+     - 114
+     - ``refusal_in_time`` of the same two tag engine tasks
+   * - refused cycles of a walk request before it is taken
+     - 44,579
+     - 57,826
+     - ``refusal_in_bound`` of the two walk tasks, with the result port
+       stalled as in the first row
+
+The first two pieces meet at the engine's intake, which is one handshake at
+the top level, so they add. ``W`` + 2 is 89,515 + 151 cycles at ``N`` = 2
+and 116,113 + 177 at ``N`` = 15, which gives ``W`` = 89,664 and 116,288.
+``R`` is the last row, ``B`` + 1 for Sv48 over Sv48x4 at one slice, which
+the walk tasks count as the slice harness counts a refusal. The tasks
+``slice-bound_tag2`` and ``slice-bound_tag15`` and the ``slice-retry`` and
+``slice-park`` tasks with the suffixes ``_tag2`` and ``_tag15`` run the slice
+at these figures with ``S`` = 6. The ``_walk`` and ``_refuse`` tasks take
+``W`` and ``R`` from the scheduler with a result port that is always ready
+(2,279 and 3,813 cycles, 1,139 and 1,906 cycles, from ``walk_bound-progress``
+and ``walk_bound-latency``), so they leave out the tag engine.
+
+These figures rest on a loop of assumptions. The tag engine tasks assume
+that the slice holds an offered fill for at most ``H`` = 30 cycles, which
+``hold_in_time`` proves in the slice tasks at ``S`` = 6. The walk tasks
+assume the engine's refusal bound, and the slice tasks assume the walk
+side's ``W`` and ``R``. Because each assumption bounds a wait that has
+already begun, the loop can be closed by induction over cycles, but that
+step is reasoning and is not proved. Every piece is proved at two walk
+contexts, two tag contexts and one slice. With more slices the refusal
+bound grows with the slice count (see "Walk bounds with stalled ports"),
+and the memory-request stall of 6 cycles that the walk tasks assume is not
+proved on the memory port (step 7 of "Chain from a lookup to its answer").
+
+The ``_tag`` tasks prove the properties of the ``_refuse`` tasks at other
+values, and they were checked against two changes in scratch copies. With
+the RTL fault in which a pending walk is loaded only into an empty walk
+register, ``slice-bound_tag2`` fails in the induction at
+``entry_steps_in_time`` and ``helper_entry_step`` (its base case, 4 cycles
+deep, passes). With the harness bound of every miss cut by one head wait,
+to 1,856,335 cycles, ``slice-park_tag15`` fails in the induction at
+``order_fill_in_time`` (its base case, 9 cycles deep, passes). Cut by one
+cycle, to 2,088,378, it still passes, so the figure of 2,088,379 cycles is
+not the least bound.
 
 A stalled link keeps its fill queue full, and a full queue holds the
 lookups of its core in S1, so the pop bound of a request link grows by the
@@ -3342,31 +3427,31 @@ discharges it, or says that none does.
        fill for up to ``S`` cycles and a walk side that presents its result
        within ``W`` + 2 cycles and refuses a request for up to ``R`` cycles
        (see "Parked misses"). ``slice-park`` gives 463 at ``S`` = 0,
-       ``W`` = 2 and ``R`` = 0. At ``S`` = 6 the ``slice-retry`` and
-       ``slice-park`` tasks give 41,932 cycles at ``W`` = 2,279 and ``R`` =
-       1,139 and 69,544 at ``W`` = 3,813 and ``R`` = 1,906, and 21,430 and
-       35,236 with ``R`` = 0. For a miss that is never parked the figure is
-       42 + ``W`` + 7 x ``S`` + 2 x ``R`` (``slice-bound`` and its stall,
-       walk and refusal variants), 4,641 cycles at ``N`` = 2 and 7,709 at
-       ``N`` = 15.
+       ``W`` = 2 and ``R`` = 0. At ``S`` = 6 and the walk side's figures,
+       the ``slice-retry`` and ``slice-park`` tasks ending in ``_tag2`` and
+       ``_tag15`` give 1,610,317 cycles at ``N`` = 2 and 2,088,379 at ``N``
+       = 15. For a miss that is never parked the figure is 42 + ``W`` + 7 x
+       ``S`` + 2 x ``R``, which ``slice-bound_tag2`` and
+       ``slice-bound_tag15`` give as 178,906 and 232,024 cycles.
      - ``S`` = 6 is the front end's held-fill bound plus one, by reasoning
-       (see "Stalled fill links and walk time"). ``W`` is the walk
-       scheduler's bound of step 7, and ``R`` its ``refusal_in_bound``
-       (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15), which the same
-       proofs show under the environment of step 7 and which counts a
-       refusal as the slice harness does. The tag engine adds up
-       to 151 cycles from its intake at ``N`` = 2 and 177 at ``N`` = 15, and
-       refuses an offered result for up to 88 or 114 cycles
-       (``tag_engine-time``). The walk proofs bound a result's wait under
-       those refusals with a longer ``W``
-       (``walk_bound-progress_stall_tag``,
-       ``walk_bound-latency_stall_tag``), but these tasks were run with the
-       ``W`` of ready ports. With invalidations on, and with ``S`` = 0, ``W`` = 2 and
-       ``R`` = 0, ``slice-bound_inv`` proves the figures of a miss that is
-       never parked counted from the latest of the pop, the completion of
-       the last operation and the last re-walk of the miss's entry (84
-       cycles from the later of the pop and the completion, derived). A
-       parked miss has no proved bound with invalidations on.
+       (see "Stalled fill links and walk time"). ``W`` includes the tag
+       engine. It is the walk scheduler's request bound of step 7 with a
+       result port that the tag engine refuses for up to 88 cycles at
+       ``N`` = 2 and 114 at ``N`` = 15 (89,515 and 116,113 cycles), plus the
+       tag engine's time from its intake to its offer to the slice (151
+       and 177 cycles, ``tag_engine-time`` and ``tag_engine-time_mem15``),
+       less two. That gives ``W`` = 89,664 and 116,288. ``R`` is the
+       scheduler's ``refusal_in_bound`` under the same stalled result port
+       (44,579 and 57,826 cycles at one slice), which counts a refusal as
+       the slice harness does. The tag engine tasks in turn assume that
+       the slice holds an offered fill for at most 30 cycles, which the
+       same slice tasks prove, and the closing of this loop is reasoning.
+       With invalidations on, and with ``S`` = 0, ``W`` = 2 and ``R`` = 0,
+       ``slice-bound_inv`` proves the figures of a miss that is never
+       parked counted from the latest of the pop, the completion of the
+       last operation and the last re-walk of the miss's entry (84 cycles
+       from the later of the pop and the completion, derived). A parked
+       miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -3424,23 +3509,24 @@ walk requests, but step 3 holds only while no miss is parked, and step 2 was
 run with ``F`` up to 3,897 only. The chain therefore closes for a lookup whose
 misses are never parked in the slice. Steps 3 and 4 hold with fill links
 that stall for up to 6 cycles, and step 4 takes the walk time and the
-refusal time as parameters. With ``W`` and ``R`` from the walk scheduler they
-give ``P`` = 34 and ``F`` = 4,641 cycles at ``N`` = 2, or 7,709 at ``N`` = 15,
-for a miss that is never parked. Step 4 counts every cycle from the pop, so
-its figure also bounds the cycles in which the front end's fill buffer is
-free, which is what step 2 counts. Two assumptions of the slice's walk side
-stay open: the tag engine's time, which ``tag_engine-time`` bounds but
-``W`` does not yet include, and the wait of a result in the walk
-scheduler's result queue while the tag engine refuses it. The walk proofs
-bound that wait at the tag engine's refusal bounds of 88 cycles (``N`` = 2)
-and 114 cycles (``N`` = 15), which gives the longer ``W`` of step 7, but
-the slice tasks were run with the ``W`` of ready ports.
+refusal time as parameters. With the ``W`` and ``R`` of the walk side, the
+walk scheduler followed by the tag engine, they give ``P`` = 34 and ``F`` =
+178,906 cycles at ``N`` = 2, or 232,024 at ``N`` = 15, for a miss that is
+never parked. ``slice-link_stall`` proves ``P`` with a walk side that
+answers within four cycles and never refuses, and that the pop bound does
+not grow with ``W`` and ``R`` is not proved. Step 4 counts every cycle from
+the pop, so its figure also bounds the cycles in which the front end's fill
+buffer is free, which is what step 2 counts. The walk side's figures rest on
+the loop of assumptions between the slice, the tag engine and the walk
+scheduler, which is closed by reasoning (see "Stalled fill links and walk
+time").
 ``core_front-link_walk2`` and ``core_front-link_walk15`` run the front-end
 bound at ``P`` = 34 and ``F`` = 2,363 or 3,897 over the two-place fill link,
 the form that joins a slice with stalling links (see below), and prove that
 the front end leaves the link without a credit for at most the 6 cycles
 that the slice tasks allow. The front-end bound has not been run at the
-refusal figures (``F`` = 4,641 or 7,709) nor at the figures of parked misses.
+figures of the full walk side (``F`` = 178,906 or 232,024) nor at the
+figures of parked misses.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4).
 The fill epoch rule of step 2a is proved on the slice with fill links that
