@@ -3253,9 +3253,10 @@ The parked-queue bounds are proved at these points, each by a
 The times are wall times with one other proof beside each, at a load
 average of 35 to 43 on eight cores for the tasks without refusals or a
 parked queue and of 6 to 40 for the others. The ``_tag`` tasks ran one at a
-time at a load average of 3 to 38. Each ``slice-retry`` task among them
-needs about 1.7 GB while its base case and induction run together, and the
-others under 0.6 GB. The cover task
+time at a load average of 3 to 38. ``slice-retry_tag15`` took 1.7 GB
+while its base case and induction ran together, one process of
+``slice-retry_tag2`` took 1.1 GB, and the other four tasks stayed under
+0.6 GB. The cover task
 ``slice-stall_reach`` (``S`` = 6, Yices, 24 cycles, 53 s, not part of
 ``make formal``) reaches a
 watched miss whose fill the link took after holding it back for all six
