@@ -53,15 +53,15 @@ Features and checks not yet built
        slice. The chain is still open in these places: the pop while a miss
        is parked (bounded by reasoning only, by many head waits, see "Parked
        misses" in the formal proofs document), the front-end bound at the
-       figures of parked misses, the tag engine's time (``tag_engine-time``
-       bounds its refusal of an offered result and its time from intake to
-       the slice, but the slice tasks' walk time does not include them), and
-       the wait of a walk result while the tag engine refuses it. The walk
-       proofs bound that wait for refusals of up to 88 cycles at N = 2 and
-       114 at N = 15, the figures of ``tag_engine-time`` and
-       ``tag_engine-time_mem15`` (``walk_bound-progress_stall_tag``,
-       ``walk_bound-latency_stall_tag``), but the slice tasks' walk time does
-       not include it. The slice takes pending entries round robin, so a
+       figures of parked misses and of the full walk side, the pop bound of
+       a request link at long walk times and refusals (``slice-link_stall``
+       runs with W = 2 and R = 0), and the loop of assumptions between the
+       slice, the tag engine and the walk scheduler, which is closed by
+       reasoning. The slice tasks ending in ``_tag2`` and ``_tag15`` take the
+       walk side as the walk scheduler followed by the tag engine (W =
+       89,664 and R = 44,579 at N = 2, W = 116,288 and R = 57,826 at N =
+       15) and give 178,906 or 232,024 cycles for a miss that is never
+       parked and 1,610,317 or 2,088,379 for every miss. The slice takes pending entries round robin, so a
        pending entry waits for at most one load of each other entry, which
        ``alp_l2_miss_pending_fair`` asserts in simulation and no proof covers
        at eight entries.
