@@ -20,13 +20,16 @@ include $(TOP_DIR)/formal/formal.mk
 
 all: lint elab test
 
-# Run every check in one make over a budget of JOBS slots. Each proof takes one slot, and the
-# test, mutant and coverage runners take one slot per job from make's job server, so the
-# proofs fill the cores that the simulations leave idle and nothing is oversubscribed. The
-# runners are named first so that they start at once, and the longest proofs start with them.
-# The runners read the job server through its named pipe, which needs GNU make 4.4.
+# Run every check in one make over JOBS job slots. Each proof takes one slot, and the test,
+# mutant and coverage runners take one slot per job from make's job server. The coverage builds
+# hold the longest chain of the run, so they run beside the slots, as many at once as memory
+# holds, and the proofs run at a lower CPU priority, so that the builds take the cores they need
+# first and the proofs the rest. The runners read the job server through its named pipe, which
+# needs GNU make 4.4. CI_CHECKS picks the checks for a shorter run.
+CI_CHECKS ?= coverage lint elab mutants test formal
+
 ci:
-	$(MAKE) -k -j$(JOBS) --jobserver-style=fifo lint elab mutants test coverage formal
+	$(MAKE) -k -j$(JOBS) --jobserver-style=fifo FORMAL_NICE="nice -n 10" $(CI_CHECKS)
 
 lint: lint-verilator lint-slang
 
@@ -64,9 +67,13 @@ test:
 	  fi; \
 	  exit $$status
 
+COVERAGE_LIST ?= $(TOP_DIR)/dv/coverage/coverage.list
+COVERAGE_ARGS ?=
+
 coverage:
 	@echo "coverage: line, branch and cover-point coverage of the RTL under Verilator"
-	cd $(TOP_DIR) && python3 dv/coverage/run.py --build $(BUILD_DIR)/coverage --jobs $(JOBS)
+	cd $(TOP_DIR) && python3 dv/coverage/run.py --list $(COVERAGE_LIST) --build $(BUILD_DIR)/coverage \
+	  --jobs $(JOBS) $(COVERAGE_ARGS)
 
 mutants:
 	@echo "mutants: deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy"

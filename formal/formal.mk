@@ -68,17 +68,31 @@ FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_b
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
 
-# Start the longest proofs first, so that the last ones to finish are short. A name that is
-# not in the list above is skipped.
-FORMAL_LONGEST := slice-link_stall core_front-link_walk15 core_front-matched_walk15 \
-  core_front-link_walk2 core_front-matched_walk2 slice-retry_refuse15 slice-retry_walk15 \
-  slice-retry_refuse2 slice-retry_walk2 slice-link l2_way-clear slice-link_inv slice-bound_inv \
-  slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv walk_bound-progress_slices \
-  walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall slice-dirty core_front-bound \
-  core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
-  walk_bound-latency
+# Start the longest proofs first and the shortest last, so that the last ones to finish are
+# short. Both lists are in the order of the CPU time that each proof took in the last full
+# run. A proof in neither list, such as a new one, runs between them, and a name that is not
+# in FORMAL_PROOFS is skipped.
+FORMAL_LONGEST := slice-link_stall slice-retry_walk2 walk_bound-grant_inv slice-retry_walk15 \
+  slice-retry_refuse15 slice-retry_refuse2 walk_bound-stall_inv core_front-matched_walk15 \
+  core_front-link_walk15 core_front-matched_walk2 walk_bound-progress_stall_tag \
+  walk_bound-latency_stall_tag core_front-link_walk2 walk_store-dirty_stall walk_bound-progress_slices \
+  walk_bound-latency_stall walk_sched-safety walk_bound-progress_stall walk_store-dirty \
+  walk_bound-progress core_front-matched_inv core_front-matched core_front-bound slice-park_refuse2 \
+  core_front-bound_inv walk_bound-latency slice-park l2_way-clear slice-park_refuse15 slice-link_inv \
+  core_front-link_inv slice-park_walk15 slice-bound_inv l1_front-merge slice-park_walk2 \
+  slice-merge_inv slice_epoch-fill_stall slice_epoch-fill l1_cam-clear slice-dirty core_front-link \
+  walk_bound-latency_inv walk_store-dirty_inv walk_sched-sv39x4 slice-bound_walk15 slice-bound \
+  walk_bound-progress_inv slice-bound_walk2 slice-bound_stall walk_sched-sv48x4 walk_sched-sv48 \
+  slice-bound_refuse15 walk_sched-sv39 slice-merge slice-bound_refuse2 slice-link slice-safety
+FORMAL_SHORTEST := l1_epoch-receipt l1_front-glue l2_way-after l2_way-receipt resp-safety \
+  mem_port-bound tag_engine-stale shootdown-order shootdown-walk_ack mem_port-responses \
+  walk_inv-closed mem_port-ids tag_engine-passthrough tag_engine-time_inv15 tag_engine-time_inv \
+  l2_super-clear tag_engine-time_hold12 tag_engine-time tag_engine-time_mem15 walk_cache-g_leaf \
+  tag_engine-clear walk_cache-vs_nonleaf walk_cache-g_nonleaf shootdown-channel tag_cache-clear \
+  shootdown-slice_ack shootdown-l1_ack
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
-  $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
+  $(filter-out $(FORMAL_LONGEST) $(FORMAL_SHORTEST),$(FORMAL_PROOFS)) \
+  $(foreach proof,$(FORMAL_SHORTEST),$(filter $(proof),$(FORMAL_PROOFS)))
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-open-,$(FORMAL_OPEN))
 
@@ -86,8 +100,9 @@ formal: $(addprefix formal-open-,$(FORMAL_OPEN)) $(addprefix formal-,$(FORMAL_OR
 	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed, $(words $(FORMAL_OPEN)) open"
 
 # Run one proof into its log and print its summary. A short TMPDIR keeps the proof engine
-# from stalling on its temporary files.
-FORMAL_RUN = cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* \
+# from stalling on its temporary files. FORMAL_NICE can lower the CPU priority of the proofs.
+FORMAL_NICE ?=
+FORMAL_RUN = cd $(FORMAL_DIR) && TMPDIR=/tmp $(FORMAL_NICE) sby -f -d $(FORMAL_BUILD)/$* \
   $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1
 FORMAL_SUMMARY = grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | \
   sed 's/^SBY [0-9:]* //'

@@ -5,9 +5,11 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 TOP_DIR = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -15,6 +17,7 @@ sys.path.insert(0, os.path.join(TOP_DIR, "dv"))
 from job_slots import JobSlots  # noqa: E402
 
 SLOTS = JobSlots()
+MEMORY = None
 SECTIONS = ["Builds", "Runs", "Lines and branches", "Total", "Cover points", "Exclusions"]
 
 
@@ -44,13 +47,16 @@ def build_name(test):
     return "-".join(parts)
 
 
-def run_logged(command, log, timeout, cwd, slots=1):
-    """Run a command into a log in that many job slots, return its status (124 on a time-out)."""
-    # Keep the compiler's own make out of the job server, because the slots are taken here
+def run_logged(command, log, timeout, cwd, slot=True, append=False):
+    """Run a command into a log, in a job slot unless told not to, return its status.
+
+    A time-out returns 124.
+    """
+    # Keep the compiler's own make out of the job server, because the builds run beside it
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
-    tokens = [SLOTS.take() for _ in range(slots)]
+    token = SLOTS.take() if slot else None
     try:
-        with open(log, "w") as handle:
+        with open(log, "a" if append else "w") as handle:
             handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
             handle.flush()
             try:
@@ -60,7 +66,7 @@ def run_logged(command, log, timeout, cwd, slots=1):
                 handle.write(f"time-out after {timeout} s\n")
                 return 124
     finally:
-        for token in tokens:
+        if slot:
             SLOTS.give(token)
 
 
@@ -73,22 +79,73 @@ def memory_gb():
     raise RuntimeError("no MemTotal in /proc/meminfo")
 
 
-def build(name, test, args):
-    """Verilate and compile one testbench with coverage."""
+class MemoryPool:
+    """Memory in GB that the builds share, handed out in the order it was asked for."""
+
+    def __init__(self, total):
+        self.free = total
+        self.queue = []
+        self.condition = threading.Condition()
+
+    def take(self, least, most, step):
+        """Wait until least GB are free, then take up to most GB in steps of step GB."""
+        ticket = object()
+        with self.condition:
+            self.queue.append(ticket)
+            self.condition.wait_for(lambda: self.queue[0] is ticket and self.free >= least)
+            self.queue.pop(0)
+            taken = least + step * int(min(most - least, self.free - least) // step)
+            self.free -= taken
+            self.condition.notify_all()
+            return taken
+
+    def give(self, amount):
+        with self.condition:
+            self.free += amount
+            self.condition.notify_all()
+
+
+def verilate(name, test, args):
+    """Translate one testbench to C++ with coverage."""
     folder = os.path.join(args.build, "obj", name)
-    os.makedirs(folder, exist_ok=True)
-    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-               "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
+               "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", test["top"], "-Mdir", folder, "-o", "sim",
-               "--output-split", "20000", "-j", str(args.build_jobs),
+               "--output-split", "20000", "--output-groups", str(args.groups),
                "-CFLAGS", "-O0", "-CFLAGS", "-w",
                os.path.join(TOP_DIR, "dv/coverage/coverage.vlt"),
                "-f", os.path.join(TOP_DIR, test["filelist"])]
     command += test["defines"]
+    memory = MEMORY.take(args.verilate_memory, args.verilate_memory, 1)
+    try:
+        return run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
+                          args.build_timeout, TOP_DIR, slot=False)
+    finally:
+        MEMORY.give(memory)
+
+
+def compile_build(name, test, args):
+    """Compile the C++ of one testbench with as many jobs as memory allows when it starts."""
+    folder = os.path.join(args.build, "obj", name)
+    memory = MEMORY.take(args.compile_memory, args.build_jobs * args.compile_memory,
+                         args.compile_memory)
+    jobs = round(memory / args.compile_memory)
+    log = os.path.join(args.build, "logs", f"build-{name}.log")
+    try:
+        with open(log, "a") as handle:
+            handle.write(f"coverage: compiling with {jobs} jobs\n")
+        return run_logged(["make", "-C", folder, "-f", f"V{test['top']}.mk", "-j", str(jobs)],
+                          log, args.build_timeout, TOP_DIR, slot=False, append=True)
+    finally:
+        MEMORY.give(memory)
+
+
+def timed(step, *arguments):
+    """Run one build step, return its status and wall time."""
     start = time.time()
-    status = run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
-                        args.build_timeout, TOP_DIR, args.build_jobs)
-    return name, status, time.time() - start
+    return step(*arguments), time.time() - start
 
 
 def run(test, args):
@@ -178,10 +235,16 @@ def main():
     parser.add_argument("--list", default=os.path.join(TOP_DIR, "dv/coverage/coverage.list"))
     parser.add_argument("--build", default=os.path.join(TOP_DIR, "build/coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--build-jobs", type=int, default=0,
-                        help="compile jobs of one build, by default a quarter of --jobs")
-    parser.add_argument("--build-memory", type=float, default=10.0,
-                        help="memory in GB that one build may need at its peak")
+    parser.add_argument("--build-jobs", type=int, default=4,
+                        help="most compile jobs of one build")
+    parser.add_argument("--groups", type=int, default=8,
+                        help="compile units of each kind (fast and slow) that the C++ is grouped into")
+    parser.add_argument("--verilate-memory", type=float, default=4.0,
+                        help="memory in GB that the translation of one testbench may need")
+    parser.add_argument("--compile-memory", type=float, default=3.5,
+                        help="memory in GB that one compile job may need")
+    parser.add_argument("--slot-memory", type=float, default=0.75,
+                        help="memory in GB kept for each job slot beside the builds")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--target", type=float, default=90.0,
@@ -190,8 +253,6 @@ def main():
                         help="add to the coverage data of earlier runs instead of starting afresh")
     args = parser.parse_args()
     os.chdir(TOP_DIR)
-    if args.build_jobs <= 0:
-        args.build_jobs = max(1, args.jobs // 4)
 
     for folder in ("logs", "data", "obj"):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
@@ -202,41 +263,73 @@ def main():
     builds = {}
     for test in tests:
         builds.setdefault(build_name(test), test)
-    report = []
+    report = ["Builds", f"  {'build':40} {'result':10} {'translate':>8} {'compile':>8}"]
     failed = []
-
-    # Build every testbench in list order, so the list names the largest first
-    print(f"coverage: {len(builds)} builds, {len(tests)} runs", flush=True)
-    workers = max(1, args.jobs // args.build_jobs)
-    # Hold the builds to what memory allows. A large testbench peaks near 10 GB in the
-    # Verilator process and its compile jobs together, and three at once thrash 23 GB.
-    workers = min(workers, max(1, int(memory_gb() // args.build_memory)))
-    print(f"coverage: up to {workers} builds at once", flush=True)
-    report.append("Builds")
     built = set()
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = [pool.submit(build, name, test, args) for name, test in builds.items()]
-        for future in concurrent.futures.as_completed(futures):
-            name, status, seconds = future.result()
-            verdict = "built" if status == 0 else f"FAILED (status {status})"
-            print(f"coverage: build {name} {verdict} in {seconds:.0f} s", flush=True)
-            report.append(f"  {name:40} {verdict:10} {seconds:6.0f} s")
-            if status == 0:
-                built.add(name)
-            else:
-                failed.append(f"build {name}")
 
-    # Run every test of a finished build
+    # Translate in list order, so the list names the largest testbenches first. The builds run
+    # beside the job slots and share the memory that the jobs in the slots leave.
+    global MEMORY
+    budget = memory_gb() - args.jobs * args.slot_memory
+    if budget < max(args.verilate_memory, args.compile_memory):
+        print(f"coverage: FAIL, {budget:.1f} GB left for the builds, too little for one step")
+        return 1
+    MEMORY = MemoryPool(budget)
+    translations = max(1, int(budget // args.verilate_memory))
+    print(f"coverage: {len(builds)} builds and {len(tests)} runs, builds in {budget:.1f} GB, "
+          f"C++ in {args.groups} units of each kind", flush=True)
+
+    def record_build(name, status, times):
+        verdict = "built" if status == 0 else f"FAILED (status {status})"
+        print(f"coverage: build {name} {verdict}, translated in {times[0]:.0f} s, "
+              f"compiled in {times[1]:.0f} s", flush=True)
+        report.append(f"  {name:40} {verdict:10} {times[0]:6.0f} s {times[1]:6.0f} s")
+        if status == 0:
+            built.add(name)
+        else:
+            failed.append(f"build {name}")
+
+    def record_run(result):
+        name, passed, status, seconds = result
+        verdict = "PASS" if passed else f"FAIL (status {status})"
+        print(f"coverage: {verdict} {name} ({seconds:.0f} s)", flush=True)
+        runs.append(f"  {name:40} {verdict:10} {seconds:6.0f} s")
+        if not passed:
+            failed.append(f"run {name}")
+
+    # Translate, compile and run each build as soon as the step before it has finished
+    runs = []
+    translate_pool = concurrent.futures.ThreadPoolExecutor(translations)
+    compile_pool = concurrent.futures.ThreadPoolExecutor(max(1, len(builds)))
+    run_pool = concurrent.futures.ThreadPoolExecutor(args.jobs)
+    pending = {}
+    times = {}
+    for name, test in builds.items():
+        pending[translate_pool.submit(timed, verilate, name, test, args)] = ("translate", name)
+    while pending:
+        done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for future in done:
+            step, name = pending.pop(future)
+            if step == "run":
+                record_run(future.result())
+                continue
+            status, seconds = future.result()
+            times.setdefault(name, []).append(seconds)
+            if step == "translate" and status == 0:
+                pending[compile_pool.submit(timed, compile_build, name, builds[name], args)] = \
+                    ("compile", name)
+                continue
+            if status == 0 and not os.path.exists(os.path.join(args.build, "obj", name, "sim")):
+                status = 1
+            record_build(name, status, times[name] + [0.0] * (2 - len(times[name])))
+            if status == 0:
+                for test in tests:
+                    if build_name(test) == name:
+                        pending[run_pool.submit(run, test, args)] = ("run", test["name"])
+    for pool in (translate_pool, compile_pool, run_pool):
+        pool.shutdown()
     report.append("Runs")
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run, test, args) for test in tests if build_name(test) in built]
-        for future in concurrent.futures.as_completed(futures):
-            name, passed, status, seconds = future.result()
-            verdict = "PASS" if passed else f"FAIL (status {status})"
-            print(f"coverage: {verdict} {name} ({seconds:.0f} s)", flush=True)
-            report.append(f"  {name:40} {verdict:10} {seconds:6.0f} s")
-            if not passed:
-                failed.append(f"run {name}")
+    report += runs
     for test in tests:
         if build_name(test) not in built:
             failed.append(f"run {test['name']} (no build)")
