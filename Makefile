@@ -20,12 +20,12 @@ include $(TOP_DIR)/formal/formal.mk
 
 all: lint elab test
 
-# Run every check in one make over JOBS job slots. Each proof takes one slot, and the test,
-# mutant and coverage runners take one slot per job from make's job server. The coverage builds
-# hold the longest chain of the run, so they run beside the slots, as many at once as memory
-# holds, and the proofs run at a lower CPU priority, so that the builds take the cores they need
-# first and the proofs the rest. The runners read the job server through its named pipe, which
-# needs GNU make 4.4. CI_CHECKS picks the checks for a shorter run.
+# Run every check in one make over JOBS job slots. Each proof takes one slot, and the test and
+# mutant runners take one slot per job from make's job server, which they read through its
+# named pipe (GNU make 4.4). The coverage holds the longest chain of the run, so its builds and
+# runs take no slot and are held to memory and JOBS by the coverage runner, and the proofs run
+# at a lower CPU priority. The coverage then takes the cores it needs first and the proofs the
+# rest. CI_CHECKS picks the checks for a shorter run.
 CI_CHECKS ?= coverage lint elab mutants test formal
 
 ci:

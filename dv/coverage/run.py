@@ -13,10 +13,6 @@ import threading
 import time
 
 TOP_DIR = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-sys.path.insert(0, os.path.join(TOP_DIR, "dv"))
-from job_slots import JobSlots  # noqa: E402
-
-SLOTS = JobSlots()
 MEMORY = None
 SECTIONS = ["Builds", "Runs", "Lines and branches", "Total", "Cover points", "Exclusions"]
 
@@ -47,27 +43,19 @@ def build_name(test):
     return "-".join(parts)
 
 
-def run_logged(command, log, timeout, cwd, slot=True, append=False):
-    """Run a command into a log, in a job slot unless told not to, return its status.
-
-    A time-out returns 124.
-    """
-    # Keep the compiler's own make out of the job server, because the builds run beside it
+def run_logged(command, log, timeout, cwd, append=False):
+    """Run a command into a log, return its status (124 on a time-out)."""
+    # Keep the compiler's own make out of make's job server, because the coverage runs beside it
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
-    token = SLOTS.take() if slot else None
-    try:
-        with open(log, "a" if append else "w") as handle:
-            handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
-            handle.flush()
-            try:
-                return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
-                                      env=env, timeout=timeout).returncode
-            except subprocess.TimeoutExpired:
-                handle.write(f"time-out after {timeout} s\n")
-                return 124
-    finally:
-        if slot:
-            SLOTS.give(token)
+    with open(log, "a" if append else "w") as handle:
+        handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        handle.flush()
+        try:
+            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                  env=env, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"time-out after {timeout} s\n")
+            return 124
 
 
 def memory_gb():
@@ -121,7 +109,7 @@ def verilate(name, test, args):
     memory = MEMORY.take(args.verilate_memory, args.verilate_memory, 1)
     try:
         return run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
-                          args.build_timeout, TOP_DIR, slot=False)
+                          args.build_timeout, TOP_DIR)
     finally:
         MEMORY.give(memory)
 
@@ -137,7 +125,7 @@ def compile_build(name, test, args):
         with open(log, "a") as handle:
             handle.write(f"coverage: compiling with {jobs} jobs\n")
         return run_logged(["make", "-C", folder, "-f", f"V{test['top']}.mk", "-j", str(jobs)],
-                          log, args.build_timeout, TOP_DIR, slot=False, append=True)
+                          log, args.build_timeout, TOP_DIR, append=True)
     finally:
         MEMORY.give(memory)
 
@@ -156,8 +144,12 @@ def run(test, args):
     log = os.path.join(args.build, "logs", f"{name}.log")
     command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"]
     command += test["plusargs"]
+    memory = MEMORY.take(args.run_memory, args.run_memory, 1)
     start = time.time()
-    status = run_logged(command, log, args.run_timeout, TOP_DIR)
+    try:
+        status = run_logged(command, log, args.run_timeout, TOP_DIR)
+    finally:
+        MEMORY.give(memory)
     with open(log) as handle:
         lines = handle.read().splitlines()
     passed = (status == 0 and any(line.startswith("PASS") for line in lines)
@@ -243,8 +235,10 @@ def main():
                         help="memory in GB that the translation of one testbench may need")
     parser.add_argument("--compile-memory", type=float, default=3.5,
                         help="memory in GB that one compile job may need")
+    parser.add_argument("--run-memory", type=float, default=1.0,
+                        help="memory in GB that one run may need")
     parser.add_argument("--slot-memory", type=float, default=0.75,
-                        help="memory in GB kept for each job slot beside the builds")
+                        help="memory in GB kept for each job slot of make, beside the coverage")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--target", type=float, default=90.0,
@@ -267,11 +261,12 @@ def main():
     failed = []
     built = set()
 
-    # Translate in list order, so the list names the largest testbenches first. The builds run
-    # beside the job slots and share the memory that the jobs in the slots leave.
+    # Translate in list order, so the list names the largest testbenches first. The builds and
+    # runs take no slot of make's job server and share the memory that the jobs in the slots
+    # leave, with at most --jobs runs at once.
     global MEMORY
     budget = memory_gb() - args.jobs * args.slot_memory
-    if budget < max(args.verilate_memory, args.compile_memory):
+    if budget < max(args.verilate_memory, args.compile_memory, args.run_memory):
         print(f"coverage: FAIL, {budget:.1f} GB left for the builds, too little for one step")
         return 1
     MEMORY = MemoryPool(budget)
