@@ -264,20 +264,32 @@ Weaknesses
        and the walk scheduler by 12% in cells, and the slice by 19% before
        its RAM macros, all before clock gating.
    * - CI run time
-     - ``.ci/run`` took 51 minutes 26 seconds on an otherwise idle
-       eight-core machine with 23 GB, against an aim of half an hour
-       (missed). ``make ci`` runs lint, elab, mutants, test, coverage and
-       formal in one make over ``JOBS`` slots (the core count by default).
-       Each proof takes a slot, the longest first, and the test, ISA image,
-       mutant and coverage runners take one slot for every job they run from
-       make's job server. The coverage builds set the run time: the system
-       testbench build took 2,206 s and the top-level one 1,814 s, about
-       twice as long as in the run before, because the 84 proofs (56 before)
-       now hold most slots for the first 43 minutes. The coverage runner
-       starts no more builds at once than memory holds at 10 GB each (two on
-       such a machine), because three large builds at once needed more than
-       the machine's memory. No attempt to bring the run back under the aim
-       was made after the new proofs joined it.
+     - The aim is half an hour for ``.ci/run`` on an eight-core machine with
+       23 GB. The last full run took 51 minutes 26 seconds. In it the
+       system and top-level coverage builds waited 21 and 15 minutes for job
+       slots, because make gave every freed slot to its next proof first,
+       then took 938 s and 926 s each, and the coverage runs started only
+       after the last build, at 45 minutes. Since then the coverage runner
+       translates and compiles each build in two steps, in eight compile units
+       of each kind, runs the tests of a build as soon as it is compiled, and
+       takes no job slot. Its builds and runs are held to the memory that the
+       slots leave and to ``JOBS`` runs, and ``make ci`` runs the proofs at
+       nice 10. The proofs start in the order of their CPU time in the last
+       run, and new ones before the short ones. No proof, test or mutant was
+       taken out. The work of the last run adds up to about 17,500 CPU
+       seconds: 8,840 in the proofs, about 5,150 in the coverage builds
+       (975 translating and 4,180 compiling), 1,900 in the coverage runs and
+       about 1,600 in the tests, ISA images, mutants, lint and elaboration.
+       That is 36.5 minutes on eight busy cores, so the aim cannot be met by
+       scheduling alone and is expected to stay missed. The longest chain,
+       the system build and its longest run, is about 29 minutes with its
+       compile on a single job. About 38 minutes is expected, and the 10 to
+       20 proofs that are being added will add 2 to 4 minutes. The time of
+       the changed run is measured at the release run by ``.ci/run``. The
+       memory held for a compile job (3.5 GB) is the peak of the last run,
+       with four times larger compile units, and was not measured for the
+       smaller ones, so it may hold back compile jobs that memory would
+       allow.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped

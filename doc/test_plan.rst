@@ -1513,15 +1513,19 @@ run and writes ``build/coverage/report.txt``.
 
 To keep the builds short, every test of the top-level and system testbenches
 runs in a process of its own, so the C++ of each test is a function of its
-own, and the C++ is compiled at ``-O0`` in split files. Each build compiles
-with a quarter of ``JOBS`` (at least one), as many builds run at once as
-``JOBS`` allows and the machine's memory holds at 10 GB a build
-(``--build-memory``), and then up to ``JOBS`` runs.
+own, and the C++ is compiled at ``-O0`` in split files, grouped into eight
+compile units of each kind (``--groups``). Each build is translated by
+Verilator and then compiled in a second step, and the runs of a build start as
+soon as it is compiled. Builds and runs share the memory that make's job slots
+leave, at 4 GB a translation, 3.5 GB a compile job (``--build-jobs`` jobs at
+most, 4 by default) and 1 GB a run, with 0.75 GB kept for each slot, and at
+most ``JOBS`` runs go at once. They take no job slot of their own (see the
+README on ``make ci``).
 
 To measure part of the list, run ``python3 dv/coverage/run.py --list FILE
---build DIR --jobs N`` with a list of your own lines. ``--build-jobs`` sets
-the compile jobs of one build, and ``--keep`` adds the runs to the data
-already in ``DIR``.
+--build DIR --jobs N`` with a list of your own lines, or ``make coverage
+COVERAGE_LIST=FILE COVERAGE_ARGS=--target=0``. ``--keep`` adds the runs to
+the data already in ``DIR``.
 
 Only the files under ``rtl/`` count. A line is hit when any coverage point on
 it was reached, and the branches are Verilator's ``if``, ``else``, ``elsif``,
