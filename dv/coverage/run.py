@@ -68,20 +68,26 @@ def memory_gb():
 
 
 class MemoryPool:
-    """Memory in GB that the builds share, handed out in the order it was asked for."""
+    """Memory in GB that the builds and runs share.
+
+    Requests are served by rank and then in the order they came, so that a compile or a run
+    that waits goes ahead of a translation that came later.
+    """
 
     def __init__(self, total):
         self.free = total
         self.queue = []
+        self.count = 0
         self.condition = threading.Condition()
 
-    def take(self, least, most, step):
+    def take(self, least, most, step, rank=0):
         """Wait until least GB are free, then take up to most GB in steps of step GB."""
-        ticket = object()
         with self.condition:
+            self.count += 1
+            ticket = (rank, self.count)
             self.queue.append(ticket)
-            self.condition.wait_for(lambda: self.queue[0] is ticket and self.free >= least)
-            self.queue.pop(0)
+            self.condition.wait_for(lambda: min(self.queue) == ticket and self.free >= least)
+            self.queue.remove(ticket)
             taken = least + step * int(min(most - least, self.free - least) // step)
             self.free -= taken
             self.condition.notify_all()
@@ -106,7 +112,7 @@ def verilate(name, test, args):
                os.path.join(TOP_DIR, "dv/coverage/coverage.vlt"),
                "-f", os.path.join(TOP_DIR, test["filelist"])]
     command += test["defines"]
-    memory = MEMORY.take(args.verilate_memory, args.verilate_memory, 1)
+    memory = MEMORY.take(args.verilate_memory, args.verilate_memory, 1, rank=1)
     try:
         return run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
                           args.build_timeout, TOP_DIR)
