@@ -281,15 +281,18 @@ Weaknesses
        (975 translating and 4,180 compiling), 1,900 in the coverage runs and
        about 1,600 in the tests, ISA images, mutants, lint and elaboration.
        That is 36.5 minutes on eight busy cores, so the aim cannot be met by
-       scheduling alone and is expected to stay missed. The longest chain,
-       the system build and its longest run, is about 29 minutes with its
-       compile on a single job. About 38 minutes is expected, and the 10 to
+       scheduling alone and is expected to stay missed. The coverage runner
+       keeps 1.25 GB for each job slot, because a deep slice proof passed
+       1 GB, and holds 4 GB for a translation, 3.5 GB for a compile job and
+       1 GB for a run, which leaves 13.5 GB for the coverage. From the step
+       times of the last run, the coverage is then estimated to end after
+       about 33 minutes, within the work of the whole run, so about 38
+       minutes are expected in all, and the 10 to
        20 proofs that are being added will add 2 to 4 minutes. The time of
        the changed run is measured at the release run by ``.ci/run``. The
-       memory held for a compile job (3.5 GB) is the peak of the last run,
-       with four times larger compile units, and was not measured for the
-       smaller ones, so it may hold back compile jobs that memory would
-       allow.
+       3.5 GB of a compile job is the peak of the last run, whose compile
+       units were four times larger. It was not measured for the smaller
+       units and may hold back compile jobs that memory would allow.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped

@@ -1518,7 +1518,7 @@ compile units of each kind (``--groups``). Each build is translated by
 Verilator and then compiled in a second step, and the runs of a build start as
 soon as it is compiled. Builds and runs share the memory that make's job slots
 leave, at 4 GB a translation, 3.5 GB a compile job (``--build-jobs`` jobs at
-most, 4 by default) and 1 GB a run, with 0.75 GB kept for each slot, and at
+most, 4 by default) and 1 GB a run, with 1.25 GB kept for each slot, and at
 most ``JOBS`` runs go at once. They take no job slot of their own (see the
 README on ``make ci``).
 

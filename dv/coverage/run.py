@@ -243,7 +243,7 @@ def main():
                         help="memory in GB that one compile job may need")
     parser.add_argument("--run-memory", type=float, default=1.0,
                         help="memory in GB that one run may need")
-    parser.add_argument("--slot-memory", type=float, default=0.75,
+    parser.add_argument("--slot-memory", type=float, default=1.25,
                         help="memory in GB kept for each job slot of make, beside the coverage")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
