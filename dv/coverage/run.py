@@ -112,34 +112,34 @@ def verilate(name, test, args):
                os.path.join(TOP_DIR, "dv/coverage/coverage.vlt"),
                "-f", os.path.join(TOP_DIR, test["filelist"])]
     command += test["defines"]
+    asked = time.time()
     memory = MEMORY.take(args.verilate_memory, args.verilate_memory, 1, rank=1)
+    start = time.time()
     try:
-        return run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
-                          args.build_timeout, TOP_DIR)
+        status = run_logged(command, os.path.join(args.build, "logs", f"build-{name}.log"),
+                            args.build_timeout, TOP_DIR)
     finally:
         MEMORY.give(memory)
+    return status, time.time() - start, start - asked
 
 
 def compile_build(name, test, args):
     """Compile the C++ of one testbench with as many jobs as memory allows when it starts."""
     folder = os.path.join(args.build, "obj", name)
+    asked = time.time()
     memory = MEMORY.take(args.compile_memory, args.build_jobs * args.compile_memory,
                          args.compile_memory)
+    start = time.time()
     jobs = round(memory / args.compile_memory)
     log = os.path.join(args.build, "logs", f"build-{name}.log")
     try:
         with open(log, "a") as handle:
             handle.write(f"coverage: compiling with {jobs} jobs\n")
-        return run_logged(["make", "-C", folder, "-f", f"V{test['top']}.mk", "-j", str(jobs)],
-                          log, args.build_timeout, TOP_DIR, append=True)
+        status = run_logged(["make", "-C", folder, "-f", f"V{test['top']}.mk", "-j", str(jobs)],
+                            log, args.build_timeout, TOP_DIR, append=True)
     finally:
         MEMORY.give(memory)
-
-
-def timed(step, *arguments):
-    """Run one build step, return its status and wall time."""
-    start = time.time()
-    return step(*arguments), time.time() - start
+    return status, time.time() - start, start - asked
 
 
 def run(test, args):
@@ -263,7 +263,8 @@ def main():
     builds = {}
     for test in tests:
         builds.setdefault(build_name(test), test)
-    report = ["Builds", f"  {'build':40} {'result':10} {'translate':>8} {'compile':>8}"]
+    report = ["Builds", f"  {'build':40} {'result':10} {'translate':>8} {'compile':>8} "
+              f"{'waiting':>8}"]
     failed = []
     built = set()
 
@@ -280,11 +281,12 @@ def main():
     print(f"coverage: {len(builds)} builds and {len(tests)} runs, builds in {budget:.1f} GB, "
           f"C++ in {args.groups} units of each kind", flush=True)
 
-    def record_build(name, status, times):
+    def record_build(name, status, times, waited):
         verdict = "built" if status == 0 else f"FAILED (status {status})"
         print(f"coverage: build {name} {verdict}, translated in {times[0]:.0f} s, "
-              f"compiled in {times[1]:.0f} s", flush=True)
-        report.append(f"  {name:40} {verdict:10} {times[0]:6.0f} s {times[1]:6.0f} s")
+              f"compiled in {times[1]:.0f} s, {waited:.0f} s waiting for memory", flush=True)
+        report.append(f"  {name:40} {verdict:10} {times[0]:6.0f} s {times[1]:6.0f} s "
+                      f"{waited:6.0f} s")
         if status == 0:
             built.add(name)
         else:
@@ -305,8 +307,9 @@ def main():
     run_pool = concurrent.futures.ThreadPoolExecutor(args.jobs)
     pending = {}
     times = {}
+    waits = {}
     for name, test in builds.items():
-        pending[translate_pool.submit(timed, verilate, name, test, args)] = ("translate", name)
+        pending[translate_pool.submit(verilate, name, test, args)] = ("translate", name)
     while pending:
         done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
         for future in done:
@@ -314,15 +317,16 @@ def main():
             if step == "run":
                 record_run(future.result())
                 continue
-            status, seconds = future.result()
+            status, seconds, waited = future.result()
             times.setdefault(name, []).append(seconds)
+            waits[name] = waits.get(name, 0.0) + waited
             if step == "translate" and status == 0:
-                pending[compile_pool.submit(timed, compile_build, name, builds[name], args)] = \
+                pending[compile_pool.submit(compile_build, name, builds[name], args)] = \
                     ("compile", name)
                 continue
             if status == 0 and not os.path.exists(os.path.join(args.build, "obj", name, "sim")):
                 status = 1
-            record_build(name, status, times[name] + [0.0] * (2 - len(times[name])))
+            record_build(name, status, times[name] + [0.0] * (2 - len(times[name])), waits[name])
             if status == 0:
                 for test in tests:
                     if build_name(test) == name:
