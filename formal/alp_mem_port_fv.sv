@@ -19,7 +19,9 @@ module alp_mem_port_fv
     parameter int unsigned ReadyStall = 2,
     parameter int unsigned CheckLatency = 3,
     parameter int unsigned MemLatency = 4,
-    parameter int unsigned ResponseBound = 40
+    parameter int unsigned ResponseBound = 40,
+    parameter bit CheckWalkRefusal = 1'b0,
+    parameter int unsigned WalkRefusal = 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -146,8 +148,10 @@ module alp_mem_port_fv
 
   alp_mem_port_props #(
       .Cfg          (FvCfg),
-      .SourceWidth  (SourceWidth),
-      .ResponseBound(ResponseBound)
+      .SourceWidth     (SourceWidth),
+      .ResponseBound   (ResponseBound),
+      .CheckWalkRefusal(CheckWalkRefusal),
+      .WalkRefusal     (WalkRefusal)
   ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -489,6 +493,46 @@ module alp_mem_port_fv
         seq_t'(w_count_q - aw_count_q) == w_lead &&
         (!walk_held_q || !walk_busy_q[walk_held_req_q.src[SourceWidth-1:0]]) &&
         (!tag_held_q || !tag_busy_q[tag_held_req_q.src[SourceWidth-1:0]]);
+  end
+
+  // A B owed for an atomic whose W has gone is allowed, so its latency rule applies
+  logic b_owed_allowed;
+
+  always_comb begin
+    b_owed_allowed = 1'b1;
+    for (int unsigned id = 0; id < AxiIds; id++) begin
+      if (b_owed_q[id] && !(dut.w_valid_q && int'(dut.aw_q.id) == id) && !b_allowed[id]) begin
+        b_owed_allowed = 1'b0;
+      end
+    end
+  end
+
+  // Queued and issued requests keep the kinds their requesters send
+  logic kinds_kept;
+
+  always_comb begin
+    kinds_kept = 1'b1;
+    for (int unsigned offset = 0; offset < CheckDepth; offset++) begin
+      ptr_t position;
+      mem_kind_e kind;
+      position = dut.head_q + ptr_t'(offset);
+      kind = dut.queue_req_q[position[PtrWidth-2:0]].kind;
+      if (ptr_t'(offset) < ptr_t'(dut.tail_q - dut.head_q) &&
+          (dut.queue_tag_q[position[PtrWidth-2:0]] ? kind != MEM_TAG_READ :
+          (kind == MEM_TAG_READ || kind == 2'd3))) begin
+        kinds_kept = 1'b0;
+      end
+    end
+    for (int unsigned id = 0; id < AxiIds; id++) begin
+      if (dut.id_busy[id] && dut.id_tag_q[id] && dut.id_amo_q[id]) kinds_kept = 1'b0;
+    end
+  end
+
+  if (CheckWalkRefusal) begin : gen_refusal_helpers
+    helper_b_allowed :
+    assert property (@(posedge clk_i) !rst_ni || b_owed_allowed);
+    helper_kinds :
+    assert property (@(posedge clk_i) !rst_ni || kinds_kept);
   end
 
   helper_requests_held :

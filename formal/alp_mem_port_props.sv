@@ -11,7 +11,9 @@ module alp_mem_port_props
     parameter type axi_ar_t = alp_pkg::axi_ar_t,
     parameter type axi_r_t = alp_pkg::axi_r_t,
     parameter int unsigned SourceWidth = MemSrcIdWidth,
-    parameter int unsigned ResponseBound = 4096
+    parameter int unsigned ResponseBound = 4096,
+    parameter bit CheckWalkRefusal = 1'b0,
+    parameter int unsigned WalkRefusal = 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -151,6 +153,24 @@ module alp_mem_port_props
       !read_owed_q[axi_aw_i.id] && !write_owed_q[axi_aw_i.id]);
   assign ids_apart = !(ar_take && aw_take) || axi_ar_i.id != axi_aw_i.id;
 
+  // Count the cycles in a row that an offered walk request is refused
+  localparam int unsigned RefusedWidth = $clog2(WalkRefusal + 2);
+
+  logic                    walk_refused;
+  logic [RefusedWidth-1:0] walk_refused_q;
+  logic                    walk_refusal_ok;
+
+  assign walk_refused = walk_req_valid_i && !walk_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) walk_refused_q <= '0;
+    else if (!walk_refused) walk_refused_q <= '0;
+    else if (32'(walk_refused_q) <= WalkRefusal) walk_refused_q <= walk_refused_q + 1'b1;
+  end
+
+  assign walk_refusal_ok = !CheckWalkRefusal || !walk_refused ||
+      32'(walk_refused_q) < WalkRefusal;
+
 `ifdef FORMAL
   // One-expression forms for the property checker
   walk_rsp_expected :
@@ -171,6 +191,8 @@ module alp_mem_port_props
   assert property (@(posedge clk_i) !rst_ni || aw_id_free);
   ar_aw_ids_apart :
   assert property (@(posedge clk_i) !rst_ni || ids_apart);
+  walk_req_taken :
+  assert property (@(posedge clk_i) !rst_ni || walk_refusal_ok);
 `else
   for (genvar requester = 0; requester < Requesters; requester++) begin : gen_checks
     // One response per accepted request
@@ -201,6 +223,13 @@ module alp_mem_port_props
   alp_mem_port_ar_aw_ids_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_take && aw_take |-> axi_ar_i.id != axi_aw_i.id);
+
+  // A walk request refused for WalkRefusal cycles in a row is taken in the next
+  if (CheckWalkRefusal) begin : gen_walk_refusal
+    alp_mem_port_walk_req_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        walk_refused [* WalkRefusal] |=> !walk_req_valid_i || walk_req_ready_i);
+  end
 `endif
 
 endmodule

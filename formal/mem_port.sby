@@ -2,6 +2,7 @@
 ids
 responses
 bound
+refusal
 
 [options]
 ids: mode prove
@@ -9,23 +10,28 @@ responses: mode prove
 responses: depth 4
 bound: mode bmc
 bound: depth 25
+refusal: mode prove
+refusal: depth 10
 timeout 300
 
 [engines]
 ids: abc pdr
 responses: smtbmc bitwuzla
 bound: abc bmc3
+refusal: smtbmc bitwuzla
 
 [script]
 ids: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv
 responses: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv -G SourceWidth=1 -G AxiIds=2 -G CheckDepth=2 -G AmoSlots=1 -G ReadyStall=1 -G CheckLatency=1 -G MemLatency=1 -G ResponseBound=15
+refusal: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_mem_pool.sv alp_mem_port.sv alp_mem_port_props.sv alp_mem_port_fv.sv --top alp_mem_port_fv -G SourceWidth=1 -G AxiIds=2 -G CheckDepth=2 -G AmoSlots=1 -G ReadyStall=1 -G CheckLatency=1 -G MemLatency=1 -G ResponseBound=15 -G CheckWalkRefusal=1 -G WalkRefusal=6
 prep -top alp_mem_port_fv
 flatten
 memory_map
 opt -fast
 ids: chformal -remove alp_mem_port_fv/*helper_* alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*counted alp_mem_port_fv/*expected
 responses: chformal -remove alp_mem_port_fv/*in_time alp_mem_port_fv/*latency alp_mem_port_fv/*unused alp_mem_port_fv/*apart
+refusal: chformal -remove alp_mem_port_fv/*in_time alp_mem_port_fv/*unused alp_mem_port_fv/*apart
 bound: chformal -remove alp_mem_port_fv/*helper_* alp_mem_port_fv/*counted alp_mem_port_fv/*expected alp_mem_port_fv/*unused alp_mem_port_fv/*apart
 
 [files]
