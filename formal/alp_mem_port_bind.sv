@@ -1,6 +1,15 @@
 // Memory port property binding
+`ifdef ALP_MEM_PORT_WALK_REFUSAL
+`define ALP_MEM_PORT_CHECK_REFUSAL 1'b1
+`else
+`define ALP_MEM_PORT_CHECK_REFUSAL 1'b0
+`define ALP_MEM_PORT_WALK_REFUSAL 6
+`endif
+
 bind alp_mem_port alp_mem_port_props #(
-    .Cfg(Cfg)
+    .Cfg             (Cfg),
+    .CheckWalkRefusal(`ALP_MEM_PORT_CHECK_REFUSAL),
+    .WalkRefusal     (`ALP_MEM_PORT_WALK_REFUSAL)
 ) u_mem_port_props (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

@@ -224,6 +224,32 @@ module alp_mem_port_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_take && aw_take |-> axi_ar_i.id != axi_aw_i.id);
 
+  // Report the longest run of refusals seen
+  int unsigned walk_refused_run;
+  int unsigned walk_refused_most;
+  int unsigned walk_refused_runs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_refused_run  <= 0;
+      walk_refused_most <= 0;
+      walk_refused_runs <= 0;
+    end else if (walk_refused) begin
+      walk_refused_run <= walk_refused_run + 1;
+      if (walk_refused_run + 1 > walk_refused_most) walk_refused_most <= walk_refused_run + 1;
+      if (walk_refused_run == 0) walk_refused_runs <= walk_refused_runs + 1;
+    end else begin
+      walk_refused_run <= 0;
+    end
+  end
+
+  final begin
+    if (CheckWalkRefusal) begin
+      $display("%m: %0d walk request refusals, the longest %0d cycles against a bound of %0d",
+               walk_refused_runs, walk_refused_most, WalkRefusal);
+    end
+  end
+
   // A walk request refused for WalkRefusal cycles in a row is taken in the next
   if (CheckWalkRefusal) begin : gen_walk_refusal
     alp_mem_port_walk_req_taken :
