@@ -1550,6 +1550,99 @@ The concurrent forms run in ``formal_sva_mem_port`` (``make test``), where
 the file list ``formal/sim/mem_port_sva.f`` binds the property module into
 the memory port testbench at its full size.
 
+Walk request refusal
+~~~~~~~~~~~~~~~~~~~~
+
+The walk bounds with stalled ports assume that the memory port refuses an
+offered walk request for at most ``M`` = 6 cycles in a row (see "Walk
+bounds with stalled ports"). The port refuses a walk request while its check
+queue is full, and for one cycle when the tag-attribute engine asks too and
+has the preference, since the two requesters alternate under contention.
+``walk_req_taken`` counts the refused cycles in a row as the walk harness
+counts them and states that a request refused in ``M`` cycles is taken in
+the next. The property module checks it only when ``CheckWalkRefusal`` is
+set, with ``M`` given by ``WalkRefusal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 8 10
+
+   * - Task
+     - Port
+     - Environment
+     - ``M``
+     - Time
+   * - ``mem_port-refusal``
+     - the reduced port of ``mem_port-bound``: two sources per requester,
+       two AXI IDs, a check queue of two and one atomic slot
+     - that of ``mem_port-bound``: every ready low for at most one cycle in
+       a row, checks answered in order one or two cycles after they are
+       sent, R within two cycles of its address, and B by the later of two
+       cycles after its AW and one cycle after its W
+     - 6
+     - 9 s
+   * - ``mem_port-refusal_room``
+     - two sources per requester, four AXI IDs, a check queue of four and
+       two atomic slots
+     - that of ``mem_port-ids`` (readies low for up to two cycles, checks
+       answered within four cycles, R and B within five)
+     - 1
+     - 19 s
+
+Both are k-inductions (smtbmc with Bitwuzla), of depth 10 and 4, timed one
+at a time at a load average near 28 on eight cores. The figure of
+``mem_port-refusal`` is tight: with ``M`` = 5 the base case fails at step 9,
+where a tag read and a walk read fill the queue from reset, the check port
+stalls once and takes two cycles for each answer, and a waiting tag request
+takes the first place that frees. In ``mem_port-refusal_room`` the queue has
+a place for every source of both requesters, so it never fills while the
+walk scheduler has a source free, and only the alternation refuses a walk
+request. That argument does not depend on the check and memory latencies,
+but the task was run only with the rules of ``mem_port-ids``.
+
+The induction uses the helpers of ``mem_port-responses`` and two more, which
+the refusal tasks prove with the property:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_kinds``
+     - a queued request of the tag requester is a tag read and one of the
+       walk requester is a PTE read or an atomic, and no busy ID of the tag
+       requester holds an atomic
+   * - ``helper_b_allowed``
+     - a B that the subordinate owes for an atomic whose W has gone is
+       allowed, so its latency rule applies (``mem_port-refusal`` only,
+       since at two atomic slots it is not inductive at depth 4)
+
+Without ``helper_kinds`` the induction starts from a queue of tag atomics
+that wait for the one atomic slot, and without ``helper_b_allowed`` from an
+atomic whose B is never due.
+
+``mem_port-refusal`` was checked against a fault in a scratch copy of the
+RTL that gives the tag requester the preference after every accepted request.
+The base case fails at step 9, and ``mem_port-refusal_room`` run as BMC fails
+at step 4. ``formal_sva_mem_port_refusal`` fails on
+``alp_mem_port_walk_req_taken`` with refusals of up to 10 cycles.
+
+Outside these settings the figure grows. With four sources per requester in
+the environment of ``mem_port-ids``, BMC finds a refusal longer than 8 cycles
+at step 14. In the walk unit test at sixteen contexts (``walk_random``, seed
+1), whose memory answers after up to 40 cycles, one refusal of 37 cycles was
+seen. The walk bounds are proved at two contexts only.
+
+The concurrent form ``alp_mem_port_walk_req_taken`` runs in
+``formal_sva_mem_port_refusal`` and ``formal_sva_mem_port_refusal_seed2``.
+Their testbench (``formal/sim/tb_mem_port_refusal.sv``) drives the reduced
+port with the rules of ``mem_port-bound``, at random within them, for 40,000
+cycles. Each run answered about 7,660 requests of each requester and saw
+about 5,100 refused walk requests, the longest refused for 6 cycles. In the
+walk unit test at two contexts (``walk_random``, seed 1) the memory port
+refused no walk request, so the check is not run there.
+
 Walk bound
 ----------
 
@@ -3044,6 +3137,138 @@ parked waits for its turn like any other, which costs some walk throughput
 The task ``slice-whole`` checks the watched miss, parked or not, against a
 bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
 within ten minutes, so it is not part of ``make formal``.
+
+Pending pick
+~~~~~~~~~~~~
+
+A miss entry whose walk request cannot go straight to the walk register is
+marked pending, as is an entry that must walk again. The walk register takes
+pending entries round robin, starting after the entry it loaded last.
+``l2_miss-fair`` proves on the miss entry unit (``alp_l2_miss``) at its eight
+entries that a pending entry is loaded before an eighth load of another
+entry, so it waits for at most seven. The ``l2_miss-time`` tasks add the
+walk side's refusal rule of "Slice fills" (a walk request refused for at
+most ``R`` + 1 cycles in a row) and prove that an entry stays pending for at
+most 8 x (``R`` + 2) - 1 cycles. Both figures are tight. The register can
+hold the entry's own last request, refused once already, while the seven
+others are pending ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 30 14 14
+
+   * - Task
+     - ``R``
+     - Bound
+     - Engine
+     - Time
+   * - ``l2_miss-fair``
+     - free
+     - 7 loads of other entries
+     - k-induction, depth 2
+     - 2 s
+   * - ``l2_miss-fair_pdr``
+     - free
+     - 7 loads of other entries
+     - PDR
+     - 5 s
+   * - ``l2_miss-time``
+     - 0
+     - 15 cycles pending
+     - k-induction, depth 2
+     - 3 s
+   * - ``l2_miss-time_refuse2``
+     - 1,139
+     - 9,127 cycles pending
+     - k-induction, depth 2
+     - 16 s
+   * - ``l2_miss-time_refuse15``
+     - 1,906
+     - 15,263 cycles pending
+     - k-induction, depth 2
+     - 11 s
+
+The k-inductions use Bitwuzla. The times are wall times, one task at a time
+at a load average near 28 on eight cores. ``R`` = 1,139 and 1,906 are the
+walk scheduler's refusal bounds at ``N`` = 2 and ``N`` = 15.
+``l2_miss-fair_pdr`` runs ABC ``pdr`` without the helpers, as a check on
+them.
+
+The harness (``formal/alp_l2_miss_fv.sv``) drives the unit's inputs freely
+under the rules that the unit asserts of the slice: a merge names a valid
+open entry and never the entry freed in the same cycle, a close names an
+open entry, a free names a closed entry that is not pending, a re-walk
+names an open entry that is not pending, a retry always finds an entry held
+for it, and the parked ring stays within its eight slots. Only the fields
+of a miss that steer the entries are driven (core, miss ID and access), and
+the S3 compare inputs are tied off. The induction needs these invariants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_pointer``
+     - a pending entry has seen no more loads of other entries than seven
+       less the entries between the last loaded entry and it, and an entry
+       that is not pending has no count
+   * - ``helper_wait``
+     - a pending entry's wait so far, plus the refusals still allowed to the
+       walk register, plus ``R`` + 2 for each entry between the last loaded
+       entry and it, is at most 8 x (``R`` + 2) - 2. The walk register holds
+       a refused request whenever refusals are counted, and holds the
+       entry's own request only after refusing it at least once
+
+Tightness was shown by ABC ``pdr`` without the helpers on scratch copies of
+the property module: a bound of six loads fails at step 23, and at ``R`` =
+1 a wait one cycle shorter than the bound fails at step 41.
+
+The proofs were checked against the lowest-first pick that the unit used
+before, put into a scratch copy of the RTL. ``l2_miss-fair`` and
+``l2_miss-time`` fail at ``helper_pointer`` in the induction,
+``l2_miss-fair_pdr`` finds ``pending_fair`` failing at step 25, and PDR at
+``R`` = 1 finds ``pending_in_time`` failing at step 53.
+
+The file list ``formal/sim/l2_miss_sva.f`` binds the property module into
+the slice testbench. With ``ALP_L2_MISS_WALK_REFUSAL`` defined it also
+checks the cycle bound, and the slice link properties then check that the
+testbench keeps the refusal rule at the same ``R``. The results were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Test
+     - ``R``
+     - Pending loads
+     - Most other loads
+     - Longest wait
+   * - ``formal_sva_l2_miss_pending_fair``
+     - not checked
+     - 2,110
+     - 6
+     -
+   * - ``formal_sva_l2_miss_pending_fair_2cores``
+     - not checked
+     - 1,915
+     - 6
+     -
+   * - ``formal_sva_l2_miss_refuse_pending_fair``
+     - 1,139
+     - 2,110
+     - 6
+     - 341 cycles
+   * - ``formal_sva_l2_miss_refuse_random``
+     - 1,139
+     - 285
+     - 3
+     - 5 cycles
+
+With the lowest-first pick, ``formal_sva_l2_miss_refuse_pending_fair`` fails
+on ``alp_l2_miss_pending_fair_bound`` (a pending entry passed by up to eight
+loads), but the wait of 5,995 cycles stays within the bound of 9,127, so the
+simulation form of the cycle bound was not seen to fail.
 
 Bounds under invalidations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -61,10 +61,9 @@ Features and checks not yet built
        114 at N = 15, the figures of ``tag_engine-time`` and
        ``tag_engine-time_mem15`` (``walk_bound-progress_stall_tag``,
        ``walk_bound-latency_stall_tag``), but the slice tasks' walk time does
-       not include it. The slice takes pending entries round robin, so a
-       pending entry waits for at most one load of each other entry, which
-       ``alp_l2_miss_pending_fair`` asserts in simulation and no proof covers
-       at eight entries.
+       not include it. The round-robin pending pick is proved on the miss
+       entry unit alone (``l2_miss-fair``, ``l2_miss-time``), and its cycle
+       bound only at R = 0, 1,139 and 1,906.
    * - Front-end bound for every slice figure
      - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
        not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),
@@ -99,10 +98,15 @@ Features and checks not yet built
        ``walk_bound-latency_stall``), and at the tag engine's refusal
        bounds of 88 and 114 cycles (``walk_bound-progress_stall_tag``,
        ``walk_bound-latency_stall_tag``). Those proofs are written for two
-       contexts, and no proof shows that the memory port keeps to the
-       stall of 6 cycles. In the walk unit tests at two contexts the
-       result queue never filled and the memory port never stalled, so the
-       simulation forms do not reach those cases. With invalidations on and
+       contexts. The memory port is proved to keep to the stall of 6 cycles
+       only under the environment of ``mem_port-bound`` at its reduced port
+       (``mem_port-refusal``), and to refuse for at most one cycle while its
+       check queue has a place for every source (``mem_port-refusal_room``).
+       With four sources per requester and the slower answers of
+       ``mem_port-ids`` a refusal exceeds 8 cycles, and the walk unit test
+       at sixteen contexts saw one of 37 cycles. In the walk unit tests at
+       two contexts the result queue never filled and the memory port never
+       stalled, so the simulation forms do not reach those cases. With invalidations on and
        stalled ports only the step grant bound is proved without a depth
        limit, counted from the last acknowledgment
        (``walk_bound-stall_inv``). Counted in every cycle under operations at
