@@ -1588,17 +1588,29 @@ set, with ``M`` given by ``WalkRefusal``.
        answered within four cycles, R and B within five)
      - 1
      - 19 s
+   * - ``mem_port-refusal_full``
+     - the shipped sizes of 32 AXI IDs, a check queue of eight and four
+       atomic slots, with two sources per requester
+     - that of ``mem_port-ids``
+     - 1
+     - 194 to 233 s
 
-Both are k-inductions (smtbmc with Bitwuzla), of depth 10 and 4, timed one
-at a time at a load average near 28 on eight cores. The figure of
-``mem_port-refusal`` is tight: with ``M`` = 5 the base case fails at step 9,
-where a tag read and a walk read fill the queue from reset, the check port
-stalls once and takes two cycles for each answer, and a waiting tag request
-takes the first place that frees. In ``mem_port-refusal_room`` the queue has
-a place for every source of both requesters, so it never fills while the
-walk scheduler has a source free, and only the alternation refuses a walk
-request. That argument does not depend on the check and memory latencies,
-but the task was run only with the rules of ``mem_port-ids``.
+All three are k-inductions (smtbmc with Bitwuzla), of depth 10, 4 and 4,
+timed one at a time at a load average of 15 to 28 on eight cores.
+``mem_port-refusal_full`` has a limit of 900 s, the others 300 s.
+
+The figure of ``mem_port-refusal`` is tight. With ``M`` = 5 the base case
+fails at step 9, where a tag read and a walk read fill the queue from reset,
+the check port stalls once and takes two cycles for each answer, and a
+waiting tag request takes the first place that frees. In
+``mem_port-refusal_room`` the queue has a place for every source of both
+requesters, so it never fills while the walk scheduler has a source free,
+and only the alternation refuses a walk request. ``mem_port-refusal_full``
+shows the same of the port as the top level builds it, with the two walk
+contexts and two tag contexts of the walk proofs, so at that size the walk
+bounds' ``M`` = 6 holds with room to spare. That argument does not depend on
+the check and memory latencies, but the tasks were run only with the rules
+of ``mem_port-ids``.
 
 The induction uses the helpers of ``mem_port-responses`` and two more, which
 the refusal tasks prove with the property:
@@ -1616,7 +1628,7 @@ the refusal tasks prove with the property:
    * - ``helper_b_allowed``
      - a B that the subordinate owes for an atomic whose W has gone is
        allowed, so its latency rule applies (``mem_port-refusal`` only,
-       since at two atomic slots it is not inductive at depth 4)
+       since with two or more atomic slots it is not inductive at depth 4)
 
 Without ``helper_kinds`` the induction starts from a queue of tag atomics
 that wait for the one atomic slot, and without ``helper_b_allowed`` from an
@@ -1624,8 +1636,8 @@ atomic whose B is never due.
 
 ``mem_port-refusal`` was checked against a fault in a scratch copy of the
 RTL that gives the tag requester the preference after every accepted request.
-The base case fails at step 9, and ``mem_port-refusal_room`` run as BMC fails
-at step 4. ``formal_sva_mem_port_refusal`` fails on
+The base case fails at step 9, and ``mem_port-refusal_room`` and
+``mem_port-refusal_full`` run as BMC fail at step 4. ``formal_sva_mem_port_refusal`` fails on
 ``alp_mem_port_walk_req_taken`` with refusals of up to 10 cycles.
 
 Outside these settings the figure grows. With four sources per requester in

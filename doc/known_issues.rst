@@ -101,7 +101,8 @@ Features and checks not yet built
        contexts. The memory port is proved to keep to the stall of 6 cycles
        only under the environment of ``mem_port-bound`` at its reduced port
        (``mem_port-refusal``), and to refuse for at most one cycle while its
-       check queue has a place for every source (``mem_port-refusal_room``).
+       check queue has a place for every source, as at the shipped port
+       sizes with two walk and two tag contexts (``mem_port-refusal_full``).
        With four sources per requester and the slower answers of
        ``mem_port-ids`` a refusal exceeds 8 cycles, and the walk unit test
        at sixteen contexts saw one of 37 cycles. In the walk unit tests at
