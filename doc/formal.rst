@@ -1580,14 +1580,14 @@ set, with ``M`` given by ``WalkRefusal``.
        sent, R within two cycles of its address, and B by the later of two
        cycles after its AW and one cycle after its W
      - 6
-     - 9 s
+     - 9 to 16 s
    * - ``mem_port-refusal_room``
      - two sources per requester, four AXI IDs, a check queue of four and
        two atomic slots
      - that of ``mem_port-ids`` (readies low for up to two cycles, checks
        answered within four cycles, R and B within five)
      - 1
-     - 19 s
+     - 15 to 19 s
    * - ``mem_port-refusal_full``
      - the shipped sizes of 32 AXI IDs, a check queue of eight and four
        atomic slots, with two sources per requester
@@ -1596,7 +1596,7 @@ set, with ``M`` given by ``WalkRefusal``.
      - 194 to 233 s
 
 All three are k-inductions (smtbmc with Bitwuzla), of depth 10, 4 and 4,
-timed one at a time at a load average of 15 to 28 on eight cores.
+timed one at a time at load averages of 15 to 28 on eight cores.
 ``mem_port-refusal_full`` has a limit of 900 s, the others 300 s.
 
 The figure of ``mem_port-refusal`` is tight. With ``M`` = 5 the base case
@@ -3178,30 +3178,30 @@ others are pending ahead of it.
      - free
      - 7 loads of other entries
      - k-induction, depth 2
-     - 2 s
+     - 2 to 5 s
    * - ``l2_miss-fair_pdr``
      - free
      - 7 loads of other entries
      - PDR
-     - 5 s
+     - 5 to 9 s
    * - ``l2_miss-time``
      - 0
      - 15 cycles pending
      - k-induction, depth 2
-     - 3 s
+     - 3 to 5 s
    * - ``l2_miss-time_refuse2``
      - 1,139
      - 9,127 cycles pending
      - k-induction, depth 2
-     - 16 s
+     - 16 to 21 s
    * - ``l2_miss-time_refuse15``
      - 1,906
      - 15,263 cycles pending
      - k-induction, depth 2
-     - 11 s
+     - 11 to 30 s
 
-The k-inductions use Bitwuzla. The times are wall times, one task at a time
-at a load average near 28 on eight cores. ``R`` = 1,139 and 1,906 are the
+The k-inductions use Bitwuzla. The times are wall times of two runs, one
+task at a time at load averages near 28 and 21 on eight cores. ``R`` = 1,139 and 1,906 are the
 walk scheduler's refusal bounds at ``N`` = 2 and ``N`` = 15.
 ``l2_miss-fair_pdr`` runs ABC ``pdr`` without the helpers, as a check on
 them.
