@@ -67,6 +67,7 @@ FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_b
 # Slice pending pick at eight miss entries, and the memory port's refusal of a walk request
 FORMAL_PROOFS += l2_miss-fair l2_miss-fair_pdr l2_miss-time l2_miss-time_refuse2
 FORMAL_PROOFS += l2_miss-time_refuse15 mem_port-refusal mem_port-refusal_room mem_port-refusal_full
+FORMAL_PROOFS += mem_port-refusal_ids
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
