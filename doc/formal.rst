@@ -1594,13 +1594,22 @@ set, with ``M`` given by ``WalkRefusal``.
      - that of ``mem_port-ids``
      - 1
      - 194 to 233 s
+   * - ``mem_port-refusal_ids``
+     - the port of ``mem_port-ids``: four sources per requester, four AXI
+       IDs, a check queue of four and two atomic slots
+     - that of ``mem_port-ids``
+     - 9
+     - 402 to 614 s
 
-All three are k-inductions (smtbmc with Bitwuzla), of depth 10, 4 and 4,
-timed one at a time at load averages of 15 to 28 on eight cores.
-``mem_port-refusal_full`` has a limit of 900 s, the others 300 s.
+All four are k-inductions (smtbmc with Bitwuzla), of depth 10, 4, 4 and
+14, timed one or two at a time at load averages of 15 to 40 on eight
+cores.
+``mem_port-refusal_full`` and ``mem_port-refusal_ids`` have a limit of
+1,500 s, the others 300 s.
 
-The figure of ``mem_port-refusal`` is tight. With ``M`` = 5 the base case
-fails at step 9, where a tag read and a walk read fill the queue from reset,
+The figures of ``mem_port-refusal`` and ``mem_port-refusal_ids`` are
+tight: one cycle less fails at step 9 and at step 14 (BMC). With ``M`` = 5
+the base case of ``mem_port-refusal`` fails at step 9, where a tag read and a walk read fill the queue from reset,
 the check port stalls once and takes two cycles for each answer, and a
 waiting tag request takes the first place that frees. In
 ``mem_port-refusal_room`` the queue has a place for every source of both
@@ -1627,8 +1636,9 @@ the refusal tasks prove with the property:
        requester holds an atomic
    * - ``helper_b_allowed``
      - a B that the subordinate owes for an atomic whose W has gone is
-       allowed, so its latency rule applies (``mem_port-refusal`` only,
-       since with two or more atomic slots it is not inductive at depth 4)
+       allowed, so its latency rule applies (``mem_port-refusal`` and
+       ``mem_port-refusal_ids``, since with two or more atomic slots it is
+       not inductive at depth 4)
 
 Without ``helper_kinds`` the induction starts from a queue of tag atomics
 that wait for the one atomic slot, and without ``helper_b_allowed`` from an
@@ -1636,15 +1646,16 @@ atomic whose B is never due.
 
 ``mem_port-refusal`` was checked against a fault in a scratch copy of the
 RTL that gives the tag requester the preference after every accepted request.
-The base case fails at step 9, and ``mem_port-refusal_room`` and
-``mem_port-refusal_full`` run as BMC fail at step 4. ``formal_sva_mem_port_refusal`` fails on
+The base case fails at step 9, ``mem_port-refusal_room`` and
+``mem_port-refusal_full`` run as BMC fail at step 4, and
+``mem_port-refusal_ids`` at step 12. ``formal_sva_mem_port_refusal`` fails on
 ``alp_mem_port_walk_req_taken`` with refusals of up to 10 cycles.
 
-Outside these settings the figure grows. With four sources per requester in
-the environment of ``mem_port-ids``, BMC finds a refusal longer than 8 cycles
-at step 14. In the walk unit test at sixteen contexts (``walk_random``, seed
-1), whose memory answers after up to 40 cycles, one refusal of 37 cycles was
-seen. The walk bounds are proved at two contexts only.
+With more sources than queue places the figure grows with the check and
+memory latencies, as ``mem_port-refusal_ids`` shows. In the walk unit test
+at sixteen contexts (``walk_random``, seed 1), whose memory answers after up
+to 40 cycles, one refusal of 37 cycles was seen. The walk bounds are proved
+at two contexts only.
 
 The concurrent form ``alp_mem_port_walk_req_taken`` runs in
 ``formal_sva_mem_port_refusal`` and ``formal_sva_mem_port_refusal_seed2``.

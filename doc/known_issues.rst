@@ -104,8 +104,9 @@ Features and checks not yet built
        check queue has a place for every source, as at the shipped port
        sizes with two walk and two tag contexts (``mem_port-refusal_full``).
        With four sources per requester and the slower answers of
-       ``mem_port-ids`` a refusal exceeds 8 cycles, and the walk unit test
-       at sixteen contexts saw one of 37 cycles. In the walk unit tests at
+       ``mem_port-ids`` the figure is 9 cycles (``mem_port-refusal_ids``),
+       and the walk unit test at sixteen contexts saw a refusal of 37
+       cycles. In the walk unit tests at
        two contexts the result queue never filled and the memory port never
        stalled, so the simulation forms do not reach those cases. With invalidations on and
        stalled ports only the step grant bound is proved without a depth
