@@ -1603,15 +1603,14 @@ set, with ``M`` given by ``WalkRefusal``.
 
 All four are k-inductions (smtbmc with Bitwuzla), of depth 10, 4, 4 and
 14, timed one or two at a time at load averages of 15 to 40 on eight
-cores.
-``mem_port-refusal_full`` and ``mem_port-refusal_ids`` have a limit of
-1,500 s, the others 300 s.
+cores. ``mem_port-refusal_full`` and ``mem_port-refusal_ids`` have a limit
+of 1,500 s, the others 300 s.
 
-The figures of ``mem_port-refusal`` and ``mem_port-refusal_ids`` are
-tight: one cycle less fails at step 9 and at step 14 (BMC). With ``M`` = 5
-the base case of ``mem_port-refusal`` fails at step 9, where a tag read and a walk read fill the queue from reset,
-the check port stalls once and takes two cycles for each answer, and a
-waiting tag request takes the first place that frees. In
+The figures of ``mem_port-refusal`` and ``mem_port-refusal_ids`` are tight,
+because one cycle less fails from reset at step 9 and at step 14. In the
+first trace a tag read and a walk read fill the queue, the check port
+stalls once and takes two cycles for each answer, and a waiting tag request
+takes the first place that frees. In
 ``mem_port-refusal_room`` the queue has a place for every source of both
 requesters, so it never fills while the walk scheduler has a source free,
 and only the alternation refuses a walk request. ``mem_port-refusal_full``
@@ -1636,9 +1635,9 @@ the refusal tasks prove with the property:
        requester holds an atomic
    * - ``helper_b_allowed``
      - a B that the subordinate owes for an atomic whose W has gone is
-       allowed, so its latency rule applies (``mem_port-refusal`` and
-       ``mem_port-refusal_ids``, since with two or more atomic slots it is
-       not inductive at depth 4)
+       allowed, so its latency rule applies. It is left out of
+       ``mem_port-refusal_room`` and ``mem_port-refusal_full``, where with
+       two or more atomic slots it is not inductive at depth 4
 
 Without ``helper_kinds`` the induction starts from a queue of tag atomics
 that wait for the one atomic slot, and without ``helper_b_allowed`` from an
