@@ -3171,9 +3171,10 @@ entries that a pending entry is loaded before an eighth load of another
 entry, so it waits for at most seven. The ``l2_miss-time`` tasks add the
 walk side's refusal rule of "Slice fills" (a walk request refused for at
 most ``R`` + 1 cycles in a row) and prove that an entry stays pending for at
-most 8 x (``R`` + 2) - 1 cycles. Both figures are tight. The register can
-hold the entry's own last request, refused once already, while the seven
-others are pending ahead of it.
+most 8 x (``R`` + 2) - 1 cycles. The worst case has the register holding
+the entry's own last request, refused once already, while the seven others
+are pending ahead of it. The load figure is tight, and so is the cycle
+figure at ``R`` = 1, the only value at which that was checked.
 
 .. list-table::
    :header-rows: 1
@@ -3211,8 +3212,9 @@ others are pending ahead of it.
      - 11 to 30 s
 
 The k-inductions use Bitwuzla. The times are wall times of two runs, one
-task at a time at load averages near 28 and 21 on eight cores. ``R`` = 1,139 and 1,906 are the
-walk scheduler's refusal bounds at ``N`` = 2 and ``N`` = 15.
+task at a time at load averages near 28 and 21 on eight cores. ``R`` =
+1,139 and 1,906 are the walk scheduler's refusal bounds at ``N`` = 2 and
+``N`` = 15.
 ``l2_miss-fair_pdr`` runs ABC ``pdr`` without the helpers, as a check on
 them.
 
