@@ -68,6 +68,11 @@ FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_b
 FORMAL_PROOFS += slice-bound_tag2 slice-bound_tag15 slice-retry_tag2 slice-retry_tag15
 FORMAL_PROOFS += slice-park_tag2 slice-park_tag15
 
+# Slice pending pick at eight miss entries, and the memory port's refusal of a walk request
+FORMAL_PROOFS += l2_miss-fair l2_miss-fair_pdr l2_miss-time l2_miss-time_refuse2
+FORMAL_PROOFS += l2_miss-time_refuse15 mem_port-refusal mem_port-refusal_room mem_port-refusal_full
+FORMAL_PROOFS += mem_port-refusal_ids
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
@@ -88,7 +93,7 @@ FORMAL_LONGEST := slice-link_stall slice-retry_walk2 walk_bound-grant_inv slice-
   walk_bound-latency_inv walk_store-dirty_inv walk_sched-sv39x4 slice-bound_walk15 slice-bound \
   walk_bound-progress_inv slice-bound_walk2 slice-bound_stall walk_sched-sv48x4 walk_sched-sv48 \
   slice-bound_refuse15 walk_sched-sv39 slice-merge slice-bound_refuse2 slice-link slice-safety
-FORMAL_LONGEST := slice-retry_tag15 slice-retry_tag2 $(FORMAL_LONGEST)
+FORMAL_LONGEST := slice-retry_tag15 slice-retry_tag2 mem_port-refusal_ids mem_port-refusal_full $(FORMAL_LONGEST)
 FORMAL_SHORTEST := l1_epoch-receipt l1_front-glue l2_way-after l2_way-receipt resp-safety \
   mem_port-bound tag_engine-stale shootdown-order shootdown-walk_ack mem_port-responses \
   walk_inv-closed mem_port-ids tag_engine-passthrough tag_engine-time_inv15 tag_engine-time_inv \
