@@ -788,6 +788,7 @@ module tb_sys;
   `include "sys_tests_stream.svh"
   `include "sys_tests_enables.svh"
   `include "sys_tests_overlap.svh"
+  `include "sys_tests_chain.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -827,6 +828,10 @@ module tb_sys;
       "shared_pbmte": fork test_shared_pbmte(); join_none
       "shared_pbmte_guest": fork test_shared_pbmte_guest(); join_none
       "superpage_over_leaf": fork test_superpage_over_leaf(); join_none
+      "park_fill_busy": fork test_park_fill_busy(); join_none
+      "slow_walk_ops": fork test_slow_walk_ops(); join_none
+      "slice_fan_in": fork test_slice_fan_in(); join_none
+      "store_priv_park": fork test_store_priv_park(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
