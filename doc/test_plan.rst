@@ -877,6 +877,71 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        pieces into one 2 MiB leaf, and fetches then meet both entries in the
        slice. Every answer must be exactly the old or the new translation,
        never a mix of two entries
+   * - ``sys_park_fill_busy``
+     - cores 1 to 7 send misses to fresh pages of slice 0 on every port
+       against memory of 250 to 400 cycles, so that misses park, while core
+       0 sends bursts of 24 lookups to eight fresh pages of the slice, ten of
+       them to one page. One fill then answers many waiting lookups of core
+       0 at once, and their replays hold its lookup ports while other fills
+       arrive. Fourteen watched target loads are placed one at a time at the
+       head of a port of the other cores. Every lookup must match the model
+       and be answered exactly once, within the lookup bound at a quiet time
+       of 16,384 cycles (41,072 cycles), with the starving rules below. The
+       events must show eight busy walk contexts and no miss in another
+       slice, core 0 must have sixteen lookups waiting at some point, and
+       more misses must be open in slice 0 than its miss entries, its eight
+       parked places and the request links hold together (32, counting at
+       most four pages per TLB). The test reports the longest run of cycles
+       in which a lookup port held valid without ready
+   * - ``sys_slow_walk_ops``
+     - for 60,000 cycles every core keeps two fences queued behind its fence
+       port, so that the port offers one in every cycle and the block takes
+       them as fast as its limit of six outstanding allows. They are
+       single-page HFENCE.VVMA and HFENCE.GVMA of pages whose walks are open,
+       and every fourth one follows a PTE change. The command queue is pushed
+       over APB until it refuses. Every core keeps two uncached Sv48 over
+       Sv48x4 walks in flight against memory of 250 to 350 cycles. Every
+       lookup must be answered within 25,040 cycles (the bound with commands
+       at a quiet time of 8,192 cycles), and every fence acknowledged within
+       (k + 1) x (Q + 464) cycles, where k + 1 counts the operations started
+       from its acceptance to its acknowledgment and one that ran at its
+       acceptance. At least one operation must be held while no lookup has
+       reached its mark: a gap of 64 cycles between operations while one
+       waits, with every waiting lookup younger than 8,128 cycles. An L1 miss
+       entry is never older than the lookups that wait on it, so such a hold
+       is one for a walk that operations restarted four times. The fence
+       ports must offer a fence in every cycle, every operation taken must
+       start once, the starving rules below must hold, and the changed pages
+       must read as they are after a full flush
+   * - ``sys_slice_fan_in``
+     - with ``CTRL.SHARED_IDS`` set, in each of 48 rounds core 0 looks up two
+       fresh data pages and one fresh fetch page in every slice, with one to
+       six loads of each data page and two to eight fetches of each fetch
+       page in random order on its three ports, more than its miss entries
+       and waiting entries hold. In odd rounds core 1 has brought the pages
+       into their slices, so the fills are slice hits from every slice, and
+       in even rounds they come from walks against memory of 40 to 120
+       cycles. Cores 2 to 7 keep every slice busy with hits meanwhile. Every
+       lookup must match the model and be answered within 16,496 cycles (the
+       lookup bound at a quiet time of 4,096 cycles), and in at least one
+       round in eight core 0 must have sixteen lookups waiting with misses of
+       every slice among them. Ready was seen low from fifteen waiting
+       lookups on, so the sixteenth entry fills only when three ports offer
+       misses at thirteen
+   * - ``sys_store_priv_park``
+     - cores 1 to 7 send misses to fresh pages of slice 0 against memory of
+       250 to 400 cycles, and once more misses are open than the slice holds,
+       core 0 sends 32 rounds of two or three stores or AMOs, 1 to 60 cycles
+       apart, to one page of slice 0 with A set and D clear. Each store has a
+       random privilege and SUM, and the page is a user or a supervisor page
+       at random. The last eight rounds are two-stage, with VS-mode, VU-mode
+       and ``vs_sum``. Every answer must match the model. The leaf must end
+       with D set exactly when the model sets D for one of the round's stores
+       walking alone, with at least one AtomicCompare of the leaf in that
+       case and none otherwise. In at least half the rounds the first store
+       must still wait when the later ones are taken, and slice 0 must have
+       more than 32 misses open at the first store. The rounds must include
+       both outcomes
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
