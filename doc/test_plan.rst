@@ -925,9 +925,9 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        lookup must match the model and be answered within 16,496 cycles (the
        lookup bound at a quiet time of 4,096 cycles), and in at least one
        round in eight core 0 must have sixteen lookups waiting with misses of
-       every slice among them. Ready was seen low from fifteen waiting
-       lookups on, so the sixteenth entry fills only when three ports offer
-       misses at thirteen
+       every slice among them. With all three ports offering misses, the
+       waiting lookups were seen to stop at fifteen, so the sixteenth entry
+       fills only in some rounds
    * - ``sys_store_priv_park``
      - cores 1 to 7 send misses to fresh pages of slice 0 against memory of
        250 to 400 cycles, and once more misses are open than the slice holds,

@@ -627,9 +627,9 @@ function automatic void slice_spread(sys_space space, pte_t flags, ref int next_
 endfunction
 
 // Fills from every slice to one core whose waiting entries are full
-// Ready stays low from fifteen waiting lookups on, so the sixteenth entry fills only when three
-// ports offer misses at thirteen. Random waiter counts per page and random memory latency let
-// fills free a few entries at a time, which reaches that in some of the walk rounds.
+// With three ports offering misses the waiting lookups stop at fifteen. Random waiter counts
+// per page and random memory latency let fills free a few entries at a time, which fills the
+// sixteenth in some of the walk rounds.
 // Odd rounds answer from the slices, after another core has brought the pages in with
 // shared IDs, and even rounds from walks that start together against 40 to 120-cycle memory.
 task automatic test_slice_fan_in();
