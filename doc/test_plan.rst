@@ -893,7 +893,7 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        parked places and the request links hold together (32, counting at
        most four pages per TLB). The test reports the longest run of cycles
        in which a lookup port held valid without ready
-   * - ``sys_slow_walk_ops``
+   * - ``sys_slow_walk_ops``, ``sys_slow_walk_ops_c2s1w4d16``
      - for 60,000 cycles every core keeps two fences queued behind its fence
        port, so that the port offers one in every cycle and the block takes
        them as fast as its limit of six outstanding allows. They are
