@@ -250,30 +250,37 @@ module alp_l2_slice
   assign park_core = CoreIndexWidth'(park_req.core);
 
   // Collect S1 candidates
-  logic [NumCores-1:0] lookup_ok;
+  logic [CoreSlots-1:0] lookup_ok;
   logic retry_ok;
   logic write_slot;
 
   always_comb begin
+    lookup_ok = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
       lookup_ok[core] = req_valid_i[core] && fill_space[core] && !send_want[core] && park_space;
     end
   end
-  assign retry_ok = park_valid && fill_space_row[park_core] && !send_want_row[park_core];
+  assign retry_ok   = park_valid && fill_space_row[park_core] && !send_want_row[park_core];
   assign write_slot = s3_valid_q && s3_op_q == OP_INSTALL;
-  assign others_waiting = install_req || retry_ok || lookup_ok != '0;
 
   // Pick a request link round robin
+  logic [NumCores-1:0] link_waiting;
   logic [CoreIndexWidth-1:0] rr_q;
   logic [CoreIndexWidth-1:0] pick;
 
-  // Take the first ready link at or above the pointer, else the first below it
+  always_comb begin
+    for (int unsigned core = 0; core < NumCores; core++) link_waiting[core] = req_valid_i[core];
+  end
+
+  // Take the first waiting link at or above the pointer, else the first below it. A waiting
+  // link that its own core holds back is not skipped, because while misses are parked the
+  // link behind it would take every park place that frees, as often as that repeats.
   always_comb begin
     logic [NumCores-1:0] upper;
     logic [NumCores-1:0] choice;
     logic found;
-    upper  = lookup_ok & ~((NumCores'(1'b1) << rr_q) - NumCores'(1'b1));
-    choice = (upper != '0) ? upper : lookup_ok;
+    upper  = link_waiting & ~((NumCores'(1'b1) << rr_q) - NumCores'(1'b1));
+    choice = (upper != '0) ? upper : link_waiting;
     found  = 1'b0;
     pick   = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
@@ -297,8 +304,9 @@ module alp_l2_slice
   assign inv_read_grant = s1_open && inv_read_valid;
   assign install_grant = s1_open && !inv_read_valid && install_req;
   assign retry_grant = s1_open && !inv_read_valid && !install_req && retry_ok;
-  assign lookup_grant = s1_open && !inv_read_valid && !install_req && !retry_ok && lookup_ok != '0;
+  assign lookup_grant = s1_open && !inv_read_valid && !install_req && !retry_ok && lookup_ok[pick];
   assign park_pop = retry_grant;
+  assign others_waiting = install_req || retry_ok || lookup_ok[pick];
 
   always_comb begin
     for (int unsigned core = 0; core < NumCores; core++) begin
@@ -331,9 +339,12 @@ module alp_l2_slice
   set_index_t s1_row;
   assign s1_row = s1_set & SetMask;
 
+  // Move past a granted link, or onto the pick while the link at the pointer is empty, so that
+  // a link keeps the pick from its first waiting cycle to its pop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
     else if (lookup_grant) rr_q <= (32'(pick) + 1 == NumCores) ? '0 : pick + 1'b1;
+    else if (link_waiting != '0) rr_q <= pick;
   end
 
   // S3: compare, hit select and install decisions
