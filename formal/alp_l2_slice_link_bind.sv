@@ -8,6 +8,9 @@
 `ifndef ALP_SLICE_WALK_REFUSAL
 `define ALP_SLICE_WALK_REFUSAL 65535
 `endif
+`ifndef ALP_SLICE_LINK_ANY_BOUND
+`define ALP_SLICE_LINK_ANY_BOUND 65535
+`endif
 `ifndef ALP_SLICE_UNPARKED_BOUND
 `define ALP_SLICE_UNPARKED_BOUND 65535
 `endif
@@ -17,7 +20,8 @@ bind alp_l2_slice alp_l2_slice_link_props #(
     .FillStall    (`ALP_SLICE_FILL_STALL),
     .WalkLatency  (`ALP_SLICE_WALK_LATENCY),
     .WalkRefusal  (`ALP_SLICE_WALK_REFUSAL),
-    .UnparkedBound(`ALP_SLICE_UNPARKED_BOUND)
+    .UnparkedBound(`ALP_SLICE_UNPARKED_BOUND),
+    .LinkAnyBound (`ALP_SLICE_LINK_ANY_BOUND)
 ) u_l2_slice_link_props (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

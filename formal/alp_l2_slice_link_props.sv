@@ -11,6 +11,7 @@ module alp_l2_slice_link_props
     parameter int unsigned WalkLatency = 4096,
     parameter int unsigned WalkRefusal = 4096,
     parameter int unsigned UnparkedBound = 8192,
+    parameter int unsigned LinkAnyBound = 8192,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned Walks = 1 << SliceMissIdWidth
 ) (
@@ -140,6 +141,45 @@ module alp_l2_slice_link_props
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           pending_q && !parked_q && !parked |-> age_q < UnparkedBound);
     end
+  end
+
+  // A miss on a link is popped within the bound in every cycle, parked or not, counted from
+  // the last operation on the channel, and while it waits every other link is popped at most
+  // once
+  for (genvar core = 0; core < NumCores; core++) begin : gen_pop_checks
+    logic waiting;
+    count_t wait_q;
+    logic [NumCores-1:0] passed_q;
+    logic [NumCores-1:0] passed_now;
+
+    assign waiting = req_valid_i[core] && !req_pop_i[core];
+
+    always_comb begin
+      for (int unsigned other = 0; other < NumCores; other++) begin
+        passed_now[other] = other != core && req_pop_i[other];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q   <= '0;
+        passed_q <= '0;
+      end else if (!waiting) begin
+        wait_q   <= '0;
+        passed_q <= '0;
+      end else begin
+        if (inv_valid_i) wait_q <= '0;
+        else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+        passed_q <= passed_q | passed_now;
+      end
+    end
+
+    alp_l2_slice_link_any_pop_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waiting |-> wait_q < LinkAnyBound);
+
+    alp_l2_slice_link_passed_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiting |-> (passed_q & passed_now) == '0);
   end
 
 endmodule

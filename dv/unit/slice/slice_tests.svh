@@ -1201,6 +1201,7 @@ endtask
 
 `include "slice_park_starve.svh"
 `include "slice_pending_fair.svh"
+`include "slice_link_starve.svh"
 
 // Test selection and result
 initial begin
@@ -1248,6 +1249,7 @@ initial begin
     "park_order": test_park_order();
     "park_starve": test_park_starve();
     "pending_fair": test_pending_fair();
+    "link_starve": test_link_starve();
     "leaf512": test_leaf512();
     "leaf512_guest": test_leaf512_guest();
     "answered_resend": test_answered_resend();

@@ -19,6 +19,12 @@ module tb;
     alp_cfg_t cfg = AlpDefaultCfg;
     cfg.NumCores = Cores;
     cfg.L2Sets   = Sets;
+`ifdef SLICE_TB_MISS_ENTRIES
+    cfg.SliceMissEntries = `SLICE_TB_MISS_ENTRIES;
+`endif
+`ifdef SLICE_TB_SUPER_ENTRIES
+    cfg.SuperEntries = `SLICE_TB_SUPER_ENTRIES;
+`endif
     return cfg;
   endfunction
 
