@@ -329,12 +329,13 @@ L2 slice
        entries held at its pop, of up to eight parked misses ahead of it,
        and one of each other entry while its own is pending
    * - ``slice_link_starve``
-     - two cores and two miss entries, as in the proofs. Core 1 parks walks
-       while core 0's fill link is held for up to six cycles at a time, and
-       core 0 sends walks and hits ahead of a target miss, so that its fill
-       queue is full while places free. No link may be popped twice while
-       another waits, and the target must be popped within the proved pop
-       bound at ``S`` = 6, ``W`` = 2,279 and ``R`` = 0 (4,833 cycles)
+     - two cores and two miss entries, as in the proofs. Core 1 parks walks,
+       and core 0 sends walks and hits ahead of a target miss, so that its
+       fill queue is full while places free. In every other round core 0's
+       fill link is held for up to six cycles at a time. No link may be
+       popped twice while another waits, and in the rounds with ready fill
+       links the target must be popped within the pop bound proved at ``S``
+       = 0, ``W`` = 2 and ``R`` = 0 (135 cycles)
    * - ``slice_credit``
      - link credits exhausted, fill links and the walk port stalled
    * - ``slice_link_space``

@@ -1,15 +1,15 @@
 // Request-link wait behind parked misses
 
-// Pop bound of a request link, parked or not, as proved at a fill-link stall of S = 6, a walk
-// time of W = 2,279 and no refusals. The walker here answers in two cycles, well inside W.
+// Pop bound of a request link, parked or not, as proved with fill links that never stall, a
+// walk time of W = 2 and no refusals. Rounds that hold core 0's fill link for up to six
+// cycles check the pick order only, because the bound is not proved with stalled links.
 localparam int StarveStall = 6;
 localparam int StarveWalk = 2;
-localparam int ProofWalk = 2279;
-localparam int LinkAnyBound = 131 + 2 * ProofWalk + 24 * StarveStall;
+localparam int LinkAnyBound = 131 + 2 * StarveWalk;
 localparam int LinkStarveRounds = 8;
 localparam int LinkStarveHits = 4;
 localparam int LinkStarveWalks = 3;
-localparam int LinkStarveCycles = LinkAnyBound + 100;
+localparam int LinkStarveCycles = 5000;
 
 // Wait of the target miss at the head of core 0's link, and the pops of core 1 meanwhile
 bit link_target_armed;
@@ -66,6 +66,8 @@ function automatic void link_starve_hold();
   hold_pop[0] = link_stall_hold && link_stall_run < StarveStall - 2;
 endfunction
 
+bit link_stall_round;
+
 task automatic link_starve_round(int round, output longint wait_cycles, output int passed);
   vpn_t   hit_base;
   longint start;
@@ -84,8 +86,9 @@ task automatic link_starve_round(int round, output longint wait_cycles, output i
     clocks(1);
   end
 
-  // Hold core 0's fill link, send its walks and hits, then the target
-  link_stall_hold = 1'b1;
+  // Hold core 0's fill link in even rounds, send its walks and hits, then the target
+  link_stall_round = round % 2 == 0 && !$test$plusargs("ready_links");
+  link_stall_hold = link_stall_round;
   link_target_page = hit_base + vpn_t'(15);
   link_target_since = -1;
   link_target_wait = -1;
@@ -121,7 +124,7 @@ task automatic link_starve_round(int round, output longint wait_cycles, output i
       round, wait_cycles, link_target_parked, passed);
   if (wait_cycles < 0) begin
     fail($sformatf("round %0d: target not popped within %0d cycles", round, LinkStarveCycles));
-  end else if (wait_cycles >= LinkAnyBound) begin
+  end else if (!link_stall_round && wait_cycles >= LinkAnyBound) begin
     fail($sformatf(
          "round %0d: target waited %0d cycles on its link, bound %0d",
          round,
@@ -149,8 +152,7 @@ task automatic test_link_starve();
   stream_page = StreamBase;
   worst_wait = 0;
   worst_passed = 0;
-  $display("link_starve: pop bound %0d cycles at S = %0d, W = %0d, R = 0", LinkAnyBound,
-           StarveStall, ProofWalk);
+  $display("link_starve: pop bound %0d cycles at S = 0, W = %0d, R = 0", LinkAnyBound, StarveWalk);
   for (int round = 0; round < LinkStarveRounds; round++) begin
     longint wait_cycles;
     int passed;
