@@ -14,7 +14,7 @@ module alp_l2_slice_fv
     parameter int unsigned WalkRefusal = 0,
     parameter int unsigned FillStall = 0,
     parameter int unsigned FillBound = 64,
-    parameter int unsigned LinkAnyBound = 0,
+    parameter bit LinkAny = 1'b0,
     parameter bit DirtyFree = 1'b0,
     parameter bit RightsFree = 1'b0,
     parameter bit InvOn = 1'b0,
@@ -1244,22 +1244,6 @@ module alp_l2_slice_fv
     assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkBound);
   end
 
-  // A miss waiting on its link is popped in time in every cycle, parked or not, while no
-  // operation is on the channel
-  if (LinkAnyBound > 0) begin : gen_link_any
-    for (genvar core = 0; core < NumCores; core++) begin : gen_core
-      logic [$clog2(LinkAnyBound + 1)-1:0] wait_q;
-
-      always_ff @(posedge clk_i) begin
-        if (!rst_ni || !req_valid_q[core] || req_pop[core] || inv_valid_q) wait_q <= '0;
-        else if (32'(wait_q) != LinkAnyBound) wait_q <= wait_q + 1'b1;
-      end
-
-      link_any_pop_in_time :
-      assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkAnyBound);
-    end
-  end
-
   // Reachability of a watched miss answered by a walk
   logic watch_walked;
 
@@ -1569,5 +1553,100 @@ module alp_l2_slice_fv
   cover_parked_join :
   cover property (@(posedge clk_i)
       rst_ni && was_parked_q && u_props.joined_q[0]);
+
+  // Pop of a request link in every cycle, parked or not. The link at the pointer is the only
+  // one that can be popped, so a link waits for at most the pick of the other link and its
+  // own. Its own pick waits for a park place while none is free, which frees within a head
+  // wait and the three stages of the retry, and then for its fill space and an S1 slot.
+  localparam int unsigned PlaceLead = HeadBound + 3;
+  localparam int unsigned LinkReadyBound = 12 + 3 * FillStall;
+  localparam int unsigned PickBound = PlaceLead + LinkReadyBound;
+  localparam int unsigned LinkAnyBound = 2 * PickBound + 1;
+
+  if (LinkAny) begin : gen_link_any
+    logic  pointed  [NumCores];
+    wide_t pick_wait[NumCores];
+
+    for (genvar core = 0; core < NumCores; core++) begin : gen_core
+      wide_t  wait_q;
+      wide_t  pick_wait_q;
+      count_t ready_wait_q;
+      logic   in_pick;
+
+      assign pointed[core] = req_valid_q[core] && dut.rr_q == 1'(core);
+      assign pick_wait[core] = pick_wait_q;
+      assign in_pick = pointed[core] && !req_pop[core];
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || !req_valid_q[core] || req_pop[core]) wait_q <= '0;
+        else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+        if (!rst_ni || !in_pick) begin
+          pick_wait_q  <= '0;
+          ready_wait_q <= '0;
+        end else begin
+          if (pick_wait_q != '1) pick_wait_q <= pick_wait_q + 1'b1;
+          if (dut.park_space && ready_wait_q != '1) ready_wait_q <= ready_wait_q + 1'b1;
+        end
+      end
+
+      // Place a pick's wait without a park place against the head wait and the retry stages
+      logic [WideWidth+1:0] place_limit;
+
+      always_comb begin
+        if (s4_retry) place_limit = (WideWidth + 2)'(HeadBound + 2);
+        else if (s3_retry) place_limit = (WideWidth + 2)'(HeadBound + 1);
+        else if (s2_retry) place_limit = (WideWidth + 2)'(HeadBound);
+        else place_limit = (WideWidth + 2)'(head_age_q);
+      end
+
+      link_helper_place :
+      assert property (@(posedge clk_i)
+          !rst_ni || !pointed[core] ||
+          (dut.park_space ? 32'(pick_wait_q) <= PlaceLead + 32'(ready_wait_q) :
+           ready_wait_q == '0 && (WideWidth + 2)'(pick_wait_q) <= place_limit));
+
+      link_ready_in_time :
+      assert property (@(posedge clk_i)
+          !rst_ni || !pointed[core] || 32'(ready_wait_q) < LinkReadyBound);
+
+      link_pick_in_time :
+      assert property (@(posedge clk_i) !rst_ni || !pointed[core] || 32'(pick_wait_q) < PickBound);
+
+      // A waiting link behind the pointer started no earlier than the pick it waits for, and
+      // one at the pointer waited at most one whole pick before it
+      logic  other_valid;
+      logic  other_pointed;
+      wide_t other_pick_wait;
+
+      assign other_valid = req_valid_q[1-core];
+      assign other_pointed = req_valid_q[1-core] && dut.rr_q == 1'(1 - core);
+      assign other_pick_wait = pick_wait[1-core];
+
+      link_helper_order :
+      assert property (@(posedge clk_i)
+          !rst_ni || !req_valid_q[core] ||
+          (pointed[core] ? 32'(wait_q) <= PickBound + 1 + 32'(pick_wait_q) :
+           other_valid ? other_pointed && wait_q <= other_pick_wait : wait_q == '0));
+
+      link_any_pop_in_time :
+      assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkAnyBound);
+
+      // Count the pops of the other link while this one waits
+      logic [1:0] passed_q;
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || !req_valid_q[core] || req_pop[core]) passed_q <= '0;
+        else if (req_pop[1-core] && passed_q != 2'd2) passed_q <= passed_q + 1'b1;
+      end
+
+      // After the other link goes, this one holds the pointer until its own pop
+      link_passed_once :
+      assert property (@(posedge clk_i)
+          !rst_ni || passed_q == '0 || (passed_q == 2'd1 && pointed[core]));
+
+      cover_link_passed_twice :
+      cover property (@(posedge clk_i) rst_ni && passed_q == 2'd2);
+    end
+  end
 
 endmodule

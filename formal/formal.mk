@@ -64,6 +64,9 @@ FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
 FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
 
+# Pop of every request link, parked or not, with fill links that never stall
+FORMAL_PROOFS += slice-link_any
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=

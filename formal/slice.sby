@@ -16,8 +16,8 @@ link_stall: link
 bound_refuse2 bound_refuse15: bound
 park_walk2 park_walk15 park_refuse2 park_refuse15: park park_split
 retry_walk2 retry_walk15 retry_refuse2 retry_refuse15: retry
-link_any
 stall_reach
+link_any link_any_walk2 link_any_walk15 link_any_refuse2 link_any_refuse15: linkany
 
 [options]
 safety: mode prove
@@ -43,7 +43,6 @@ link_inv: depth 17
 park: mode prove
 park: depth 9
 retry: mode prove
-link_any: mode prove
 retry: depth 27
 overtake: mode cover
 overtake: depth 22
@@ -54,7 +53,13 @@ reach: depth 20
 ~link: timeout 900
 link: timeout 1500
 retry: timeout 2400
-link_any: timeout 3600
+
+# Pop bound of every request link, parked or not
+linkany: mode prove
+--pycode-begin--
+if "linkany" in tags: output("depth %d" % (15 if task == "link_any" else 33))
+--pycode-end--
+linkany: timeout 2400
 
 [engines]
 safety: smtbmc bitwuzla
@@ -68,16 +73,15 @@ link: smtbmc bitwuzla
 link_inv: smtbmc bitwuzla
 park: smtbmc bitwuzla
 retry: smtbmc bitwuzla
-link_any: abc pdr
 overtake: smtbmc bitwuzla
 reach: smtbmc yices
 stall_reach: smtbmc yices
+linkany: smtbmc yices
 
 [script]
 --pycode-begin--
 dirty_free = " -G DirtyFree=1 -G RightsFree=1" if task == "dirty" else ""
 inv_on = " -G InvOn=1" if "_inv" in task else ""
-inv_on += " -G LinkAnyBound=4095" if task == "link_any" else ""
 chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
          "link_stall": " -G FillStall=6",
          "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
@@ -88,6 +92,7 @@ walk_side = {"walk2": " -G FillStall=6 -G WalkLatency=2279",
              "refuse2": " -G FillStall=6 -G WalkLatency=2279 -G WalkRefusal=1139",
              "refuse15": " -G FillStall=6 -G WalkLatency=3813 -G WalkRefusal=1906"}
 if task.startswith(("park_", "retry_", "bound_refuse")): chain = walk_side[task.split("_")[1]]
+if task.startswith("link_any"): chain = " -G LinkAny=1" + walk_side.get(task[9:], "")
 output("read_slang -D FORMAL --unroll-limit=100000 alp_pkg.sv alp_fv_pkg.sv alp_l2_pkg.sv alp_ram_sp.sv alp_l2_ways.sv alp_l2_super.sv alp_l2_inv.sv alp_l2_miss.sv alp_l2_fill.sv alp_l2_fill_queue.sv alp_l2_slice.sv alp_l2_slice_props.sv alp_l2_slice_fv.sv --top alp_l2_slice_fv -G FillBound=36" + dirty_free + inv_on + chain)
 --pycode-end--
 prep -top alp_l2_slice_fv
@@ -208,12 +213,6 @@ retry: chformal -remove alp_l2_slice_fv/*helper_entry_held
 retry: chformal -remove alp_l2_slice_fv/*helper_entry_record*
 retry: chformal -remove alp_l2_slice_fv/cover_*
 park_split: chformal -assert2assume alp_l2_slice_fv/retry_pop_in_time
-# The pop bound in every cycle takes every property that the other tasks prove at the same
-# parameters as an assumption, and leaves out the two that none of them proves
-link_any: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
-link_any: chformal -remove alp_l2_slice_fv/*store_fill_dirty
-link_any: chformal -remove -cover
-link_any: chformal -assert2assume alp_l2_slice_fv/* alp_l2_slice_fv/*link_any_pop_in_time %d
 reach: chformal -remove -assert
 overtake: chformal -remove -assert
 overtake: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
@@ -225,6 +224,33 @@ stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_walked_fill
 stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_merged_fill
 stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_parked_join
 stall_reach: chformal -remove -cover alp_l2_slice_fv/cover_overtaken
+
+# The pop bound in every cycle takes the properties that the slice-bound, slice-retry and
+# slice-park tasks prove at the same parameters as assumptions. The watched-miss invariants
+# and the pop bound without parked misses are left out, as in the link tasks.
+linkany: chformal -remove -cover
+linkany: chformal -remove alp_l2_slice_fv/u_props.fill_in_time
+linkany: chformal -remove alp_l2_slice_fv/*store_*
+linkany: chformal -remove alp_l2_slice_fv/*expected
+linkany: chformal -remove alp_l2_slice_fv/*merge_same*
+linkany: chformal -remove alp_l2_slice_fv/*link_pop_in_time
+linkany: chformal -remove alp_l2_slice_fv/*watch*
+linkany: chformal -remove alp_l2_slice_fv/*together*
+linkany: chformal -remove alp_l2_slice_fv/unparked_*
+linkany: chformal -remove alp_l2_slice_fv/*helper_entry_walk
+linkany: chformal -remove alp_l2_slice_fv/*helper_entry_result
+linkany: chformal -remove alp_l2_slice_fv/*helper_entry_held
+linkany: chformal -remove alp_l2_slice_fv/*helper_entry_record*
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_self
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_ahead
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_first
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_retries
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_stages
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_steps
+linkany: chformal -remove alp_l2_slice_fv/*order_helper_wait
+linkany: chformal -remove alp_l2_slice_fv/*order_not_passed
+linkany: chformal -remove alp_l2_slice_fv/*order_fill_in_time
+linkany: chformal -assert2assume alp_l2_slice_fv/* alp_l2_slice_fv/gen_link_any.* %d
 
 [files]
 ../rtl/alp_pkg.sv
