@@ -265,31 +265,48 @@ module alp_l2_slice
 
   // Pick a request link round robin
   logic [NumCores-1:0] link_waiting;
+  logic [NumCores-1:0] link_ready;
   logic [CoreIndexWidth-1:0] rr_q;
+  logic [CoreIndexWidth-1:0] first_waiting;
+  logic [CoreIndexWidth-1:0] first_ready;
   logic [CoreIndexWidth-1:0] pick;
+  logic parked;
 
   always_comb begin
-    for (int unsigned core = 0; core < NumCores; core++) link_waiting[core] = req_valid_i[core];
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      link_waiting[core] = req_valid_i[core];
+      link_ready[core]   = lookup_ok[core];
+    end
   end
 
-  // Take the first waiting link at or above the pointer, else the first below it. A waiting
-  // link that its own core holds back is not skipped, because while misses are parked the
-  // link behind it would take every park place that frees, as often as that repeats.
-  always_comb begin
+  // Take the first link at or above the pointer, else the first below it
+  function automatic logic [CoreIndexWidth-1:0] first_from(logic [NumCores-1:0] links,
+                                                           logic [CoreIndexWidth-1:0] from);
     logic [NumCores-1:0] upper;
     logic [NumCores-1:0] choice;
     logic found;
-    upper  = link_waiting & ~((NumCores'(1'b1) << rr_q) - NumCores'(1'b1));
-    choice = (upper != '0) ? upper : link_waiting;
+    logic [CoreIndexWidth-1:0] first;
+    upper  = links & ~((NumCores'(1'b1) << from) - NumCores'(1'b1));
+    choice = (upper != '0) ? upper : links;
     found  = 1'b0;
-    pick   = '0;
+    first  = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
       if (choice[core] && !found) begin
         found = 1'b1;
-        pick  = CoreIndexWidth'(core);
+        first = CoreIndexWidth'(core);
       end
     end
-  end
+    return first;
+  endfunction
+
+  assign first_waiting = first_from(link_waiting, rr_q);
+  assign first_ready = first_from(link_ready, rr_q);
+
+  // While a miss is parked or retried, pick the first waiting link even when its own core
+  // holds it back, because the link behind it would take every park place that frees.
+  // Otherwise skip to the first ready link, so that a stalled fill link stalls only its core.
+  assign parked = park_count != '0 || retries_in_flight != '0;
+  assign pick = parked ? first_waiting : first_ready;
 
   // Grant S1 to invalidation, install, parked miss, then new lookup
   logic s1_open;
@@ -339,12 +356,15 @@ module alp_l2_slice
   set_index_t s1_row;
   assign s1_row = s1_set & SetMask;
 
-  // Move past a granted link, or onto the pick while the link at the pointer is empty, so that
-  // a link keeps the pick from its first waiting cycle to its pop
+  // Rest the pointer on the first waiting link and move it past that link when it is popped,
+  // so that a link keeps the pointer from its first waiting cycle to its pop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
-    else if (lookup_grant) rr_q <= (32'(pick) + 1 == NumCores) ? '0 : pick + 1'b1;
-    else if (link_waiting != '0) rr_q <= pick;
+    else if (lookup_grant && pick == first_waiting) begin
+      rr_q <= (32'(first_waiting) + 1 == NumCores) ? '0 : first_waiting + 1'b1;
+    end else if (link_waiting != '0) begin
+      rr_q <= first_waiting;
+    end
   end
 
   // S3: compare, hit select and install decisions
