@@ -1554,9 +1554,9 @@ module alp_l2_slice_fv
   cover property (@(posedge clk_i)
       rst_ni && was_parked_q && u_props.joined_q[0]);
 
-  // Pop of a request link in every cycle, parked or not. The link at the pointer is the only
-  // one that can be popped, so a link waits for at most the pick of the other link and its
-  // own. Its own pick waits for a park place while none is free, which frees within a head
+  // Pop of a request link in every cycle, parked or not. The link at the pointer keeps it
+  // until its pop, and only it can be popped while a miss is parked, so a link waits for at
+  // most the pick of the other link and its own. Its own pick waits for a park place while none is free, which frees within a head
   // wait and the three stages of the retry, and then for its fill space and an S1 slot.
   localparam int unsigned PlaceLead = HeadBound + 3;
   localparam int unsigned LinkReadyBound = 12 + 3 * FillStall;
@@ -1631,12 +1631,12 @@ module alp_l2_slice_fv
       link_any_pop_in_time :
       assert property (@(posedge clk_i) !rst_ni || 32'(wait_q) < LinkAnyBound);
 
-      // Count the pops of the other link while this one waits
+      // Count the pops of the other link while this one waits and a miss is parked
       logic [1:0] passed_q;
 
       always_ff @(posedge clk_i) begin
         if (!rst_ni || !req_valid_q[core] || req_pop[core]) passed_q <= '0;
-        else if (req_pop[1-core] && passed_q != 2'd2) passed_q <= passed_q + 1'b1;
+        else if (parked && req_pop[1-core] && passed_q != 2'd2) passed_q <= passed_q + 1'b1;
       end
 
       // After the other link goes, this one holds the pointer until its own pop

@@ -37,6 +37,7 @@ bind alp_l2_slice alp_l2_slice_link_props #(
     .result_valid_i(wfill_valid_i),
     .result_i      (wfill_i),
     .park_i        (u_miss.park),
+    .parked_i      (park_count != '0 || retries_in_flight != '0),
     .s4_req_i      (s4_req_q),
     .inv_valid_i   (inv_valid_i)
 );

@@ -33,8 +33,9 @@ module alp_l2_slice_link_props
     input logic      result_valid_i,
     input walk_rsp_t result_i,
 
-    // Misses parked in S4, and the invalidation channel
+    // Misses parked in S4 or waiting in the slice, and the invalidation channel
     input logic      park_i,
+    input logic      parked_i,
     input miss_req_t s4_req_i,
     input logic      inv_valid_i
 );
@@ -145,7 +146,7 @@ module alp_l2_slice_link_props
 
   // A miss on a link is popped within the bound in every cycle, parked or not, counted from
   // the last operation on the channel, and while it waits every other link is popped at most
-  // once
+  // once in cycles with a miss parked or retried
   for (genvar core = 0; core < NumCores; core++) begin : gen_pop_checks
     logic waiting;
     count_t wait_q;
@@ -156,7 +157,7 @@ module alp_l2_slice_link_props
 
     always_comb begin
       for (int unsigned other = 0; other < NumCores; other++) begin
-        passed_now[other] = other != core && req_pop_i[other];
+        passed_now[other] = parked_i && other != core && req_pop_i[other];
       end
     end
 

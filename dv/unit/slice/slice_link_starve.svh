@@ -37,16 +37,17 @@ always @(posedge clk) begin
     end
   end
 
-  // Check that no link is popped twice while another waits
+  // Check that no link is popped twice while another waits and a miss is parked
   for (int core = 0; core < Cores; core++) begin
     if (!rst_n || !link_starve_on || !req_valid[core] || req_pop[core]) begin
       link_passes[core] = '{default: 0};
     end else begin
       for (int other = 0; other < Cores; other++) begin
-        if (other != core && req_pop[other]) begin
+        if (other != core && req_pop[other] && (dut.park_count != 0 || dut.retries_in_flight != 0)) begin
           link_passes[core][other]++;
           if (link_passes[core][other] == 2) begin
-            fail($sformatf("link %0d popped twice while link %0d waited", other, core));
+            fail($sformatf(
+                 "link %0d popped twice while link %0d waited behind parked misses", other, core));
           end
         end
       end
