@@ -3016,23 +3016,104 @@ read the same harness with the same parameters, so the assumption is an
 invariant of the same model, proved in the other task.
 
 While a miss is parked, a new miss on a request link waits for a place in
-the ring, and retries go ahead of it. A link that finds the ring full waits
-for the next head retry, which frees a place within one head wait and
-three cycles. That place goes to the other link, however, whenever the
-waiting link's own core cannot take a lookup in that cycle (its fill queue
-is full or the walk fill is sending to it), and the wait starts again.
-Such cycles come only from fills to the other misses of the core in the
-slice, of which there are at most seven, so the wait is bounded, but by
-many head waits, and this bound is reasoning only. The task
-``slice-link_any`` states the pop bound in every cycle, parked or not, as
-4,095 cycles at ``S`` = 0, ``W`` = 2 and ``R`` = 0 (``LinkAnyBound``). The
-link wait counter has no helper invariant and the bound is far deeper than
-a k-induction can reach, so the task runs ABC ``pdr`` and takes every
-property that the other slice tasks prove at the same parameters as an
-assumption. It did not finish within 45 minutes at a load average near 30,
-so it is not part of ``make formal``, and no proof bounds the pop of a
-request link while a miss is parked or retried. This leaves step 3 of
-"Chain from a lookup to its answer" open for parked misses.
+the ring, and retries go ahead of it. The slice's round-robin pointer rests
+on the first waiting link and moves past it only when that link is popped.
+While a miss is parked or retried, only the link at the pointer can be
+popped, even in cycles in which its own core cannot take a lookup (its fill
+queue is full or the walk fill is sending to it), and the other links wait
+behind it. Without this rule the link behind it would take the place that
+frees while it is held back, and that could happen at every freed place.
+While no miss is parked or retried, the pick skips a held-back link as
+before, so that a stalled fill link slows only its own core
+(``slice_link_space``).
+
+A park place can be missing only while misses are parked, so while the link
+at the pointer waits for one no other lookup enters S1, and the number of
+held places only falls. If none is
+free, one frees within a head wait and the three stages of the retry that the
+head starts. From then on the link waits only for its fill space and an S1
+slot. The other link can be popped meanwhile only in cycles without parked
+misses, and the pointer stays. A link that is not at the pointer waits for
+at most the whole pick of the other link. With the head wait H (``order_head_in_time``) and a wait of
+at most D cycles for fill space and a slot, the pop bound of a request link
+in every cycle, parked or not, is
+
+   P = 2 x (H + 3 + D) + 1
+
+cycles. With N links the same argument gives N x (H + 4 + D) - 1 cycles,
+because each other link is popped at most once before the waiting one, but
+the proofs run with two links only. ``slice-link_any`` proves P = 135 at
+``S`` = 0, ``W`` = 2 and ``R`` = 0, with H = 52 and D = 12, by k-induction
+(Yices, depth 15, 33 s of wall time at a load average near 15) over these
+helper invariants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``link_helper_place``
+     - While no park place is free, the link at the pointer has waited no
+       longer than the head (``head_age_q``), or than H to H + 2 cycles while
+       the retry that the head started is in S2 to S4. Once a place is free,
+       it stays free until the link is popped, and the wait is at most
+       H + 3 cycles plus the cycles since then.
+   * - ``link_ready_in_time``
+     - The link at the pointer is popped within D cycles of the first cycle
+       with a free place. This part has no helper, so the task runs past
+       the bound.
+   * - ``link_pick_in_time``
+     - The link at the pointer is popped within H + 3 + D cycles.
+   * - ``link_helper_order``
+     - A waiting link that is not at the pointer started waiting no earlier
+       than the link at the pointer, and a link at the pointer waited at most
+       one whole pick before it got there.
+   * - ``link_passed_once``
+     - While a link waits, the other link is popped at most once in a cycle
+       with a miss parked or retried, and after that pop the waiting link
+       holds the pointer.
+   * - ``link_any_pop_in_time``
+     - A waiting link is popped within P cycles.
+
+The task takes as assumptions the properties that ``slice-bound`` and
+``slice-park`` prove at the same parameters, the head wait
+``order_head_in_time`` among them, and leaves out the watched-miss
+invariants as the link tasks do. Invalidations are off.
+
+With stalled fill links the bound is not proved. The tasks
+``slice-link_any_walk2``, ``_walk15``, ``_refuse2`` and ``_refuse15`` run the
+same proof at ``S`` = 6 and the walk and refusal figures of the other slice
+tasks, with D = 12 + 3 x ``S``. ``slice-link_any_refuse2`` passes its base
+case to 33 cycles and fails the induction at ``link_ready_in_time`` at
+k = 33 (about 7 minutes). In its counterexample the waiting link has a free
+place, and the retried parked misses of its own core hit one after another
+and keep its fill queue full, each for up to ``S`` + 1 cycles, because retries
+go ahead of new lookups. D therefore grows by up to ``S`` + 1 cycles for each
+miss of that core in the slice, up to seven, and the wait for fill space needs
+a helper invariant that counts them. The four tasks are not part of ``make
+formal``.
+
+A scratch copy of the RTL with the pick of the design before this rule (the
+first link at or above the pointer that can take a lookup, in every cycle)
+fails
+``slice-link_any`` in the base case at ``link_helper_order`` at step 12, and
+with the other helper invariants removed at ``link_passed_once`` at step 13.
+With the harness bound P cut to 12 cycles, ``slice-link_any`` fails in the
+induction at ``link_any_pop_in_time`` (its base case, 15 cycles deep,
+passes).
+
+In simulation ``alp_l2_slice_link_any_pop_in_time`` and
+``alp_l2_slice_link_passed_once`` are bound into the slice with the other
+link properties. ``formal_sva_slice_link_starve`` runs them at P = 135 in the
+unit test ``slice_link_starve`` with fill links that never stall, and the
+other tests that bind the slice link properties check the pick order. The scratch copy
+with the old pick fails ``alp_l2_slice_link_passed_once`` in
+``formal_sva_slice_link_random`` and ``formal_sva_slice_link_starve``, and
+``slice_link_starve`` fails its own check that no link is popped twice while
+another waits. The target miss of that test waited at most 7 cycles with the
+old pick and 8 with the new one, so the test does not show the long wait of
+the old pick, which needs a lost place at each of several freed places.
 
 The cover task ``slice-overtake`` asks for a parked miss that is parked
 again after a miss popped later than it has taken an entry. It is not
@@ -3325,15 +3406,16 @@ discharges it, or says that none does.
        unchanged, is read from the RTL.
    * - 3
      - The head of the request link is popped within ``P`` cycles.
-     - ``slice-link`` gives ``P`` = 16
-     - only in cycles where no miss is parked or retried, with fill links
-       always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
-       that hold an offered fill for up to 6 cycles. ``slice-park`` and the
-       ``slice-retry`` tasks prove that a parked miss offered for a retry
-       is popped within 8 + 3 x ``S`` cycles, but while a miss is parked
-       nothing bounds the pop of a new miss (see "Parked misses"). With
-       invalidations on, ``slice-link_inv`` proves the same form counted
-       only while no operation is on the channel.
+     - ``slice-link_any`` gives ``P`` = 135 in every cycle, parked or not,
+       at ``S`` = 0, ``W`` = 2 and ``R`` = 0 (see "Parked misses"). While no
+       miss is parked or retried, ``slice-link`` gives ``P`` = 16 and
+       ``slice-link_stall`` 34 at ``S`` = 6.
+     - the slice harness rules ("Slice fills") with two links and
+       invalidations off, and the head wait and retry wait that ``slice-park``
+       proves at the same parameters. With fill links that stall, nothing
+       bounds the pop of a new miss while a miss is parked. With
+       invalidations on, ``slice-link_inv`` proves ``P`` = 16 counted only
+       while no miss is parked or retried and no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.

@@ -50,9 +50,14 @@ Features and checks not yet built
        P = 16, F = 44 and P = 34, F = 2,363 or 3,897, and the front end proves
        that a fill link lacks a credit for at most S = 6 cycles in a row with
        invalidations off (8 with them on) at four waiting entries and one
-       slice. The chain is still open in these places: the pop while a miss
-       is parked (bounded by reasoning only, by many head waits, see "Parked
-       misses" in the formal proofs document), the front-end bound at the
+       slice. ``slice-link_any`` proves that the head of a request link is
+       popped within 135 cycles in every cycle, parked or not, with fill
+       links that never stall, W = 2 and R = 0 (see "Parked misses" in the
+       formal proofs document). The chain is still open in these places:
+       the pop while a miss is parked with fill links that stall (the
+       ``slice-link_any`` tasks at S = 6 fail their induction, because the
+       wait of a link for its fill space grows with the parked misses of its
+       own core) or with invalidations on, the front-end bound at the
        figures of parked misses, the tag engine's time (``tag_engine-time``
        bounds its refusal of an offered result and its time from intake to
        the slice, but the slice tasks' walk time does not include them), and

@@ -464,7 +464,10 @@ Pipeline
      - Merge, allocate or park the miss, and load the walk request register.
 
 S1 grants, in this order, invalidation reads, walk-fill installs, parked
-misses and new lookups. New lookups take the request links round robin. A new
+misses and new lookups. New lookups take the request links round robin. While
+a miss is parked or retried, the pick stays on a waiting link until it is
+popped, also while its own core holds it back, so that no link loses every
+park place that frees. A new
 lookup enters S1 only when its core's output queue has room for its answer,
 counting the lookups in S2 and S3, when no walk answer waits for that core,
 and when the park buffer has room for all lookups that might still park.
