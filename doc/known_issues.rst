@@ -50,9 +50,14 @@ Features and checks not yet built
        P = 16, F = 44 and P = 34, F = 2,363 or 3,897, and the front end proves
        that a fill link lacks a credit for at most S = 6 cycles in a row with
        invalidations off (8 with them on) at four waiting entries and one
-       slice. The chain is still open in these places: the pop while a miss
-       is parked (bounded by reasoning only, by many head waits, see "Parked
-       misses" in the formal proofs document), the front-end bound at the
+       slice. ``slice-link_any`` proves that the head of a request link is
+       popped within 135 cycles in every cycle, parked or not, with fill
+       links that never stall, W = 2 and R = 0 (see "Parked misses" in the
+       formal proofs document). The chain is still open in these places:
+       the pop while a miss is parked with fill links that stall (the
+       ``slice-link_any`` tasks at S = 6 fail their induction, because the
+       wait of a link for its fill space grows with the parked misses of its
+       own core) or with invalidations on, the front-end bound at the
        figures of parked misses and of the full walk side, the pop bound of
        a request link at long walk times and refusals (``slice-link_stall``
        runs with W = 2 and R = 0), and the loop of assumptions between the
@@ -61,9 +66,10 @@ Features and checks not yet built
        walk side as the walk scheduler followed by the tag engine (W =
        89,664 and R = 44,579 at N = 2, W = 116,288 and R = 57,826 at N =
        15) and give 178,906 or 232,024 cycles for a miss that is never
-       parked and 1,610,317 or 2,088,379 for every miss. The round-robin pending pick is proved on the miss
-       entry unit alone (``l2_miss-fair``, ``l2_miss-time``), and its cycle
-       bound only at R = 0, 1,139 and 1,906.
+       parked and 1,610,317 or 2,088,379 for every miss. The round-robin
+       pending pick is proved on the miss entry unit alone
+       (``l2_miss-fair``, ``l2_miss-time``), and its cycle bound only at R =
+       0, 1,139 and 1,906.
    * - Front-end bound for every slice figure
      - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
        not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),

@@ -73,6 +73,9 @@ FORMAL_PROOFS += l2_miss-fair l2_miss-fair_pdr l2_miss-time l2_miss-time_refuse2
 FORMAL_PROOFS += l2_miss-time_refuse15 mem_port-refusal mem_port-refusal_room mem_port-refusal_full
 FORMAL_PROOFS += mem_port-refusal_ids
 
+# Pop of every request link, parked or not, with fill links that never stall
+FORMAL_PROOFS += slice-link_any
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=

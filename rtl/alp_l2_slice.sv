@@ -250,39 +250,63 @@ module alp_l2_slice
   assign park_core = CoreIndexWidth'(park_req.core);
 
   // Collect S1 candidates
-  logic [NumCores-1:0] lookup_ok;
+  logic [CoreSlots-1:0] lookup_ok;
   logic retry_ok;
   logic write_slot;
 
   always_comb begin
+    lookup_ok = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
       lookup_ok[core] = req_valid_i[core] && fill_space[core] && !send_want[core] && park_space;
     end
   end
-  assign retry_ok = park_valid && fill_space_row[park_core] && !send_want_row[park_core];
+  assign retry_ok   = park_valid && fill_space_row[park_core] && !send_want_row[park_core];
   assign write_slot = s3_valid_q && s3_op_q == OP_INSTALL;
-  assign others_waiting = install_req || retry_ok || lookup_ok != '0;
 
   // Pick a request link round robin
+  logic [NumCores-1:0] link_waiting;
+  logic [NumCores-1:0] link_ready;
   logic [CoreIndexWidth-1:0] rr_q;
+  logic [CoreIndexWidth-1:0] first_waiting;
+  logic [CoreIndexWidth-1:0] first_ready;
   logic [CoreIndexWidth-1:0] pick;
+  logic parked;
 
-  // Take the first ready link at or above the pointer, else the first below it
   always_comb begin
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      link_waiting[core] = req_valid_i[core];
+      link_ready[core]   = lookup_ok[core];
+    end
+  end
+
+  // Take the first link at or above the pointer, else the first below it
+  function automatic logic [CoreIndexWidth-1:0] first_from(logic [NumCores-1:0] links,
+                                                           logic [CoreIndexWidth-1:0] from);
     logic [NumCores-1:0] upper;
     logic [NumCores-1:0] choice;
     logic found;
-    upper  = lookup_ok & ~((NumCores'(1'b1) << rr_q) - NumCores'(1'b1));
-    choice = (upper != '0) ? upper : lookup_ok;
+    logic [CoreIndexWidth-1:0] first;
+    upper  = links & ~((NumCores'(1'b1) << from) - NumCores'(1'b1));
+    choice = (upper != '0) ? upper : links;
     found  = 1'b0;
-    pick   = '0;
+    first  = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
       if (choice[core] && !found) begin
         found = 1'b1;
-        pick  = CoreIndexWidth'(core);
+        first = CoreIndexWidth'(core);
       end
     end
-  end
+    return first;
+  endfunction
+
+  assign first_waiting = first_from(link_waiting, rr_q);
+  assign first_ready = first_from(link_ready, rr_q);
+
+  // While a miss is parked or retried, pick the first waiting link even when its own core
+  // holds it back, because the link behind it would take every park place that frees.
+  // Otherwise skip to the first ready link, so that a stalled fill link stalls only its core.
+  assign parked = park_count != '0 || retries_in_flight != '0;
+  assign pick = parked ? first_waiting : first_ready;
 
   // Grant S1 to invalidation, install, parked miss, then new lookup
   logic s1_open;
@@ -297,8 +321,9 @@ module alp_l2_slice
   assign inv_read_grant = s1_open && inv_read_valid;
   assign install_grant = s1_open && !inv_read_valid && install_req;
   assign retry_grant = s1_open && !inv_read_valid && !install_req && retry_ok;
-  assign lookup_grant = s1_open && !inv_read_valid && !install_req && !retry_ok && lookup_ok != '0;
+  assign lookup_grant = s1_open && !inv_read_valid && !install_req && !retry_ok && lookup_ok[pick];
   assign park_pop = retry_grant;
+  assign others_waiting = install_req || retry_ok || lookup_ok[pick];
 
   always_comb begin
     for (int unsigned core = 0; core < NumCores; core++) begin
@@ -331,9 +356,15 @@ module alp_l2_slice
   set_index_t s1_row;
   assign s1_row = s1_set & SetMask;
 
+  // Rest the pointer on the first waiting link and move it past that link when it is popped,
+  // so that a link keeps the pointer from its first waiting cycle to its pop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
-    else if (lookup_grant) rr_q <= (32'(pick) + 1 == NumCores) ? '0 : pick + 1'b1;
+    else if (lookup_grant && pick == first_waiting) begin
+      rr_q <= (32'(first_waiting) + 1 == NumCores) ? '0 : first_waiting + 1'b1;
+    end else if (link_waiting != '0) begin
+      rr_q <= first_waiting;
+    end
   end
 
   // S3: compare, hit select and install decisions
