@@ -101,6 +101,8 @@ module alp_core_front
 
   // Fill selection
   logic [Slices-1:0] fill_eligible;
+  logic [Slices-1:0] fill_head;
+  logic fill_head_any;
   logic [SliceIndexWidth-1:0] fill_pick;
   logic fill_any;
   logic fill_pop;
@@ -350,15 +352,18 @@ module alp_core_front
     end
   end
 
+  // The pick waits on the fill at the head of the round robin and takes no other fill
+  // meanwhile. A fill that another slice could pass would see the copies that it waits for
+  // taken again and again, so its wait would have no bound.
   alp_l1_rr_arb #(
       .Cfg  (Cfg),
       .Width(Slices)
   ) u_fill_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(fill_eligible),
-      .take_i(1'b1),
-      .valid_o(fill_any),
+      .request_i(fill_head),
+      .take_i(fill_any),
+      .valid_o(fill_head_any),
       // Only the index of the grant is needed
       /* verilator lint_off PINCONNECTEMPTY */
       .grant_o(),
@@ -366,14 +371,24 @@ module alp_core_front
       .grant_index_o(fill_pick)
   );
 
-  // Pad the fill links to a power of two, so every value of the pick indexes a link
-  l1_fill_t fill_row[1 << SliceIndexWidth];
-
   always_comb begin
-    for (int unsigned slice = 0; slice < (1 << SliceIndexWidth); slice++) fill_row[slice] = '0;
-    for (int unsigned slice = 0; slice < Slices; slice++) fill_row[slice] = fill_i[slice];
+    for (int unsigned slice = 0; slice < Slices; slice++) fill_head[slice] = fill_valid_i[slice];
   end
 
+  // Pad the fill links to a power of two, so every value of the pick indexes a link
+  l1_fill_t fill_row[1 << SliceIndexWidth];
+  logic [(1 << SliceIndexWidth)-1:0] fill_eligible_row;
+
+  always_comb begin
+    fill_eligible_row = '0;
+    for (int unsigned slice = 0; slice < (1 << SliceIndexWidth); slice++) fill_row[slice] = '0;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      fill_row[slice] = fill_i[slice];
+      fill_eligible_row[slice] = fill_eligible[slice];
+    end
+  end
+
+  assign fill_any = fill_head_any && fill_eligible_row[fill_pick];
   assign fill_pop = fill_any;
   assign fill = fill_row[fill_pick];
   assign fill_mask[0] = fill.waiters[L1MissPerTlb-1:0];
