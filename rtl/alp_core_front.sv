@@ -352,9 +352,9 @@ module alp_core_front
     end
   end
 
-  // The pick waits on the fill at the head of the round robin and takes no other fill
-  // meanwhile. A fill that another slice could pass would see the copies that it waits for
-  // taken again and again, so its wait would have no bound.
+  // Wait on the fill at the head of the round robin and take no other fill meanwhile. Fills
+  // of other slices passing a held fill could take each copy it waits for as soon as it is
+  // released, with no bound on its wait.
   alp_l1_rr_arb #(
       .Cfg  (Cfg),
       .Width(Slices)
