@@ -13,6 +13,19 @@ matched_walk2 long
 matched_walk15 long
 link_walk2 long
 link_walk15 long
+hold_s1 hold
+hold_s2 hold
+hold_s4 hold
+hold_s1_w16 hold long
+hold_s2_w16 hold long
+hold_s4_w16 hold long
+hold_inv_s1 hold
+hold_inv_s4 hold
+hold_inv_s1_w16 hold long
+hold_inv_s4_w16 hold long
+hold_reach hold
+bound_w16 long
+matched_inv_w16 long
 
 [options]
 bound: mode prove
@@ -45,6 +58,32 @@ link_walk2: mode prove
 link_walk2: depth 2
 link_walk15: mode prove
 link_walk15: depth 2
+hold_s1: mode prove
+hold_s1: depth 2
+hold_s2: mode prove
+hold_s2: depth 2
+hold_s4: mode prove
+hold_s4: depth 2
+hold_s1_w16: mode prove
+hold_s1_w16: depth 2
+hold_s2_w16: mode prove
+hold_s2_w16: depth 2
+hold_s4_w16: mode prove
+hold_s4_w16: depth 2
+hold_inv_s1: mode prove
+hold_inv_s1: depth 2
+hold_inv_s4: mode prove
+hold_inv_s4: depth 2
+hold_inv_s1_w16: mode prove
+hold_inv_s1_w16: depth 2
+hold_inv_s4_w16: mode prove
+hold_inv_s4_w16: depth 2
+hold_reach: mode cover
+hold_reach: depth 12
+bound_w16: mode prove
+bound_w16: depth 3
+matched_inv_w16: mode prove
+matched_inv_w16: depth 3
 
 [engines]
 bound: smtbmc bitwuzla
@@ -61,6 +100,19 @@ matched_walk2: smtbmc bitwuzla
 matched_walk15: smtbmc bitwuzla
 link_walk2: smtbmc bitwuzla
 link_walk15: smtbmc bitwuzla
+hold_s1: smtbmc bitwuzla
+hold_s2: smtbmc bitwuzla
+hold_s4: smtbmc bitwuzla
+hold_s1_w16: smtbmc bitwuzla
+hold_s2_w16: smtbmc bitwuzla
+hold_s4_w16: smtbmc bitwuzla
+hold_inv_s1: smtbmc bitwuzla
+hold_inv_s4: smtbmc bitwuzla
+hold_inv_s1_w16: smtbmc bitwuzla
+hold_inv_s4_w16: smtbmc bitwuzla
+hold_reach: smtbmc yices
+bound_w16: smtbmc bitwuzla
+matched_inv_w16: smtbmc bitwuzla
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
@@ -77,7 +129,21 @@ matched_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l
 matched_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=3897 -G LinkBound=34
 link_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=2363 -G LinkBound=34
 link_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=3897 -G LinkBound=34
-prep -top alp_core_front_fv
+hold_s1: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=1
+hold_s2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=2
+hold_s4: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=4
+hold_s1_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=1 -G WaitEntries=16
+hold_s2_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=2 -G WaitEntries=16
+hold_s4_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=4 -G WaitEntries=16
+hold_inv_s1: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=1 -G Invalidations=1
+hold_inv_s4: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=4 -G Invalidations=1
+hold_inv_s1_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=1 -G WaitEntries=16 -G Invalidations=1
+hold_inv_s4_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=4 -G WaitEntries=16 -G Invalidations=1
+hold_reach: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=2
+bound_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=16
+matched_inv_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=16 -G Invalidations=1 -G FillLatency=84 -G LinkBound=16
+~hold: prep -top alp_core_front_fv
+hold: prep -top alp_core_front_hold_fv
 flatten
 memory_map
 opt -fast
@@ -86,6 +152,8 @@ bound_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 matched_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 reach_inv: chformal -remove -assert
 link_inv: chformal -remove alp_core_front_fv/*rsp_in_time
+matched_inv_w16: chformal -remove alp_core_front_fv/*rsp_in_time
+hold_reach: chformal -remove -assert
 
 [files]
 ../rtl/alp_pkg.sv
@@ -105,3 +173,4 @@ alp_core_front_props.sv
 alp_core_front_inv_props.sv
 alp_resp_inv.sv
 alp_core_front_fv.sv
+alp_core_front_hold_fv.sv
