@@ -66,7 +66,8 @@ FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_b
 
 # Held fills at two and four slices and at the default sixteen waiting entries, without and
 # with invalidations
-FORMAL_PROOFS += core_front-hold_s2 core_front-hold_s4 core_front-hold_s4_w16
+FORMAL_PROOFS += core_front-hold_s2 core_front-hold_s4 core_front-hold_s1_w16 core_front-hold_s4_w16
+FORMAL_PROOFS += core_front-hold_inv_s1 core_front-hold_inv_s4 core_front-hold_inv_s4_w16
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
