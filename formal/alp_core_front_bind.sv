@@ -4,7 +4,8 @@
 `endif
 
 `ifndef ALP_CORE_HOLD_BOUND
-`define ALP_CORE_HOLD_BOUND (Cfg.RespWaitEntries + 3)
+`define ALP_CORE_HOLD_BOUND \
+  (Cfg.RespWaitEntries + Cfg.NumSlices + 2 * ((Cfg.NumSlices + 2) / 3))
 `endif
 
 bind alp_core_front alp_core_front_props #(

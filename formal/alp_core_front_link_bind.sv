@@ -1,6 +1,7 @@
 // Fill link credit property binding
 `ifndef ALP_CORE_CREDIT_STALL
-`define ALP_CORE_CREDIT_STALL (Cfg.RespWaitEntries + 4)
+`define ALP_CORE_CREDIT_STALL \
+  (Cfg.RespWaitEntries + Cfg.NumSlices + 2 * ((Cfg.NumSlices + 2) / 3) + 1)
 `endif
 
 bind alp_xbar alp_core_front_link_props #(

@@ -8,7 +8,8 @@ module alp_core_front_props
     parameter type lookup_rsp_t = alp_pkg::lookup_rsp_t,
     parameter type l1_fill_t = alp_pkg::l1_fill_t,
     parameter int unsigned ResponseBound = 4096,
-    parameter int unsigned HoldBound = Cfg.RespWaitEntries + 3
+    parameter int unsigned HoldBound =
+        Cfg.RespWaitEntries + Cfg.NumSlices + 2 * ((Cfg.NumSlices + 2) / 3)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -134,12 +135,14 @@ module alp_core_front_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) answered_in_time);
   end
 
-  // A fill waits only for a copy of a TLB that it names, the first two cycles of an
-  // operation, or a fill of another slice
+  // A fill waits only while a fill on the links names a TLB whose copies are all in use, in
+  // the first two cycles of an operation, or while a fill of another slice is taken
   logic any_pop;
+  logic any_copy_wait;
   logic inv_seen_q;
   logic inv_second_q;
   logic op_start;
+  logic [Cfg.NumSlices-1:0] copy_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,6 +156,12 @@ module alp_core_front_props
 
   assign op_start = (inv_valid_i && !inv_seen_q) || inv_second_q;
 
+  for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : gen_copy_wait
+    assign copy_wait[slice] = fill_valid_i[slice] && (
+        (fill_i[slice].waiters[L1MissPerTlb-1:0] != '0 && !copy_ready_i[0]) ||
+        (fill_i[slice].waiters[2*L1MissPerTlb-1:L1MissPerTlb] != '0 && !copy_ready_i[ItlbIndex]));
+  end
+
   always_comb begin
     any_pop = 1'b0;
     for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
@@ -160,33 +169,26 @@ module alp_core_front_props
     end
   end
 
+  assign any_copy_wait = copy_wait != '0;
+
+  // Every fill is held for at most HoldBound cycles in a row
   for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : gen_fill_checks
     logic held;
-    logic copy_wait;
+    logic [$clog2(HoldBound + 2)-1:0] held_q;
 
     assign held = fill_valid_i[slice] && !fill_pop_i[slice];
-    assign copy_wait =
-        (fill_i[slice].waiters[L1MissPerTlb-1:0] != '0 && !copy_ready_i[0]) ||
-        (fill_i[slice].waiters[2*L1MissPerTlb-1:L1MissPerTlb] != '0 && !copy_ready_i[ItlbIndex]);
-
-    alp_core_front_fill_held_reason :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held |-> copy_wait || op_start || any_pop);
-  end
-
-  // With one slice, a fill is held for at most HoldBound cycles
-  if (Cfg.NumSlices == 1) begin : gen_hold_bound
-    logic [$clog2(HoldBound + 2)-1:0] held_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) held_q <= '0;
-      else if (!fill_valid_i[0] || fill_pop_i[0]) held_q <= '0;
+      else if (!held) held_q <= '0;
       else if (int'(held_q) <= HoldBound) held_q <= held_q + 1'b1;
     end
 
-    alp_core_front_fill_held_in_time :
+    alp_core_front_fill_held_reason :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fill_valid_i[0] && !fill_pop_i[0] |-> int'(held_q) < HoldBound);
+        held |-> any_copy_wait || op_start || any_pop);
+    alp_core_front_fill_held_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held |-> int'(held_q) < HoldBound);
   end
 `endif
 
