@@ -308,13 +308,18 @@ Weaknesses
        memory port proofs do not cover that order. The latency rule forces
        most B beats before it arises. Found by reading the harness.
    * - Held fills with several slices or more waiting entries
-     - The front-end proofs have one slice and four waiting entries, where
-       a fill link lacks a credit for at most 6 cycles in a row (8 with
-       invalidations on). The formula gives 18 (20) at the default sixteen
-       waiting entries, and with several slices a fill can also wait while
-       the front end takes fills of other slices, for which no bound is
-       proved. The slice bounds with stalled links assume 6. Found by
-       reading the fill arbiter.
+     - The held-fill bound is proved at one, two and four slices and at four
+       and sixteen waiting entries (``doc/formal.rst``, "Held fills with
+       several slices"). At the default configuration a fill link lacks a
+       credit for at most 21 cycles in a row, or 25 with invalidations on.
+       The slice proofs with stalled fill links still assume 6, the figure
+       of one slice and four waiting entries, and have not been run at 21
+       or 25. The argument needs at most four slices, one for each fill copy
+       of a TLB. A fill that waits at the head of the round robin also keeps
+       back fills of other slices that name only the other TLB, which costs
+       throughput under mixed data and instruction misses. The L2-hit
+       benchmark has data misses only and is unchanged by it (3.63 fills per
+       cycle, median 6 cycles, ``top_bench_l2hit``).
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
        forwarded with its old epoch and dropped by the slice, which then

@@ -253,11 +253,16 @@ Fills and replays
 ~~~~~~~~~~~~~~~~~
 
 The core takes one fill per cycle from its fill receive buffers, round robin
-over the slices. It takes none in the first two cycles of an operation, and
-none while a TLB that the fill names has no free fill copy. The fill's
-miss-entry mask names the entries it answers, and they are all freed when
-the fill is popped. A parked miss can take an entry freed in that
-cycle and goes out on its link in the next cycle.
+over the slices. The fill at the head of the round robin waits in the first
+two cycles of an operation and while a TLB that it names has no free fill
+copy, and no fill of another slice is taken meanwhile. Fills of other slices
+could otherwise take each copy that it waits for as soon as it is released.
+A fill therefore waits for at most ``W`` + ``N`` cycles with ``W`` waiting
+entries and ``N`` slices, plus up to 2 x ceil(``N`` / 3) cycles of
+operations (see the formal proofs, "Held fills with several slices"). The
+fill's miss-entry mask names the entries it answers, and they are all freed
+when the fill is popped. A parked miss can take an entry freed in that cycle
+and goes out on its link in the next cycle.
 
 The receipt check (see `Invalidation and epochs`_) decides whether the fill is
 current. Every fill taken is written into a free fill copy of each TLB it

@@ -64,9 +64,10 @@ FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
 FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
 
-# Held fills at two and four slices and at the default sixteen waiting entries, without and
+# Held fills at one, two and four slices and at the default sixteen waiting entries, without and
 # with invalidations
-FORMAL_PROOFS += core_front-hold_s2 core_front-hold_s4 core_front-hold_s1_w16 core_front-hold_s4_w16
+FORMAL_PROOFS += core_front-hold_s1 core_front-hold_s2 core_front-hold_s4 core_front-hold_s1_w16
+FORMAL_PROOFS += core_front-hold_s4_w16
 FORMAL_PROOFS += core_front-hold_inv_s1 core_front-hold_inv_s4 core_front-hold_inv_s4_w16
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
