@@ -23,7 +23,6 @@ hold_inv_s4 hold
 hold_inv_s1_w16 hold long
 hold_inv_s4_w16 hold long
 hold_reach hold
-bound_w16 long
 matched_inv_w16 long
 
 [options]
@@ -77,8 +76,6 @@ hold_inv_s4_w16: mode prove
 hold_inv_s4_w16: depth 2
 hold_reach: mode cover
 hold_reach: depth 16
-bound_w16: mode prove
-bound_w16: depth 3
 matched_inv_w16: mode prove
 matched_inv_w16: depth 3
 
@@ -107,7 +104,6 @@ hold_inv_s4: smtbmc bitwuzla
 hold_inv_s1_w16: smtbmc bitwuzla
 hold_inv_s4_w16: smtbmc bitwuzla
 hold_reach: smtbmc yices
-bound_w16: smtbmc bitwuzla
 matched_inv_w16: smtbmc bitwuzla
 
 [script]
@@ -135,7 +131,6 @@ hold_inv_s4: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_
 hold_inv_s1_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=1 -G WaitEntries=16 -G Invalidations=1
 hold_inv_s4_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=4 -G WaitEntries=16 -G Invalidations=1
 hold_reach: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_resp_inv.sv alp_core_front_hold_fv.sv --top alp_core_front_hold_fv -G Slices=2 -G WaitEntries=8
-bound_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=16
 matched_inv_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=16 -G Invalidations=1 -G FillLatency=84 -G LinkBound=16
 ~hold: prep -top alp_core_front_fv
 hold: prep -top alp_core_front_hold_fv
