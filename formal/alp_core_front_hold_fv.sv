@@ -61,8 +61,7 @@ module alp_core_front_hold_fv
   localparam alp_cfg_t FvCfg = small_cfg();
   localparam int unsigned SliceIndexWidth = (Slices > 1) ? $clog2(Slices) : 1;
 
-  // Bounds: a copy is held for at most CopyBound cycles after its fill, a fill at most
-  // HoldBound cycles in a row, and a fill link lacks a credit at most CreditStall cycles
+  // Copy age, held fill and credit bounds
   localparam int unsigned ReplayBound = WaitEntries - 1;
   localparam int unsigned CopyBound = ReplayBound + 1;
   localparam int unsigned SweepCycles = (TlbEntries + CoverLanes - 1) / CoverLanes;
@@ -242,8 +241,8 @@ module alp_core_front_hold_fv
     assign entry_slice[L1MissPerTlb+index] = dut.u_itlb.u_miss.key_q[index].slice;
   end
 
-  // Slice side of every link: a popped miss is owed one fill, of its own page, on the fill
-  // link of its slice. The fill link has two places and a credit while one is free.
+  // Model the slices. A popped miss is owed one fill of its own page on the fill link of its
+  // slice, which has two places and a credit while one of them is free.
   logic [Slices-1:0][Misses-1:0] owed_q;
   logic [Misses-1:0][PageBits+SliceBits-1:0] owed_page_q;
   logic [Slices-1:0] head_valid_q;
@@ -336,8 +335,7 @@ module alp_core_front_hold_fv
     end
   end
 
-  // Every sent miss entry is in exactly one place: on its request link, owed by its slice, or
-  // named by one place of its fill link
+  // Keep every sent miss entry in exactly one place, as the front-end assertions need it
   for (genvar entry = 0; entry < Misses; entry++) begin : gen_entry_place
     int unsigned places;
 
@@ -360,7 +358,7 @@ module alp_core_front_hold_fv
         !rst_ni || places == ((entry_state[entry] == 2'(EntrySent)) ? 1 : 0));
   end
 
-  // A link register and a slice hold only misses of that slice, and owed pages match
+  // Tie links and owed misses to their entries
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_link_view
     l1_miss_id_t link_id;
     logic [PageBits+SliceBits-1:0] link_page;
@@ -531,8 +529,8 @@ module alp_core_front_hold_fv
     end
   end
 
-  // Follow the head of every fill link: how long it has been held, how many fills of other
-  // slices were taken meanwhile, and how many cycles an operation held it late
+  // Follow the head of every fill link. Count its held cycles, the fills of other slices taken
+  // meanwhile, and the cycles that operations held it after its copies were free.
   logic any_pop;
   logic [SliceIndexWidth-1:0] fill_pointer;
   ghost_t [Slices-1:0] held_age_q;
