@@ -412,7 +412,16 @@ Weaknesses
        against 250 to 400-cycle memory, and 20,480 cycles with four walk
        contexts (``sys_park_stream_fence_all_c8s1w4d48``).
        Each figure was set above the longest wait seen, so it describes the
-       workload and is not derived. Before the slice took pending miss
+       workload and is not derived. The front-end bound with invalidations on
+       was run at the default sixteen waiting entries with the slice figures
+       of ``core_front-matched_inv`` (``core_front-matched_inv_w16``, depth
+       3). It passed its base case, but its induction failed at
+       ``helper_blocked`` after 12 minutes of solver time. Whether it needs
+       more depth, another helper assertion or a change in the design was
+       not found out, so the task is not part of ``make formal``. The
+       harness formula gives a ``QuietBound`` of 63,494 cycles at that size.
+       The held-fill part of the argument is proved there
+       (``core_front-hold_inv_s4_w16``). Before the slice took pending miss
        entries round robin, ``slice_pending_fair`` saw a miss wait for 638
        walk requests of other entries under a slow walk side.
    * - Hold buffers on unit ports
