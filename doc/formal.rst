@@ -1093,8 +1093,8 @@ The front end takes at most one fill a cycle. It holds the fill at the head
 of its buffer back only while every copy of a TLB that the fill names is in
 use, or in the first two cycles of an operation on the invalidation channel,
 so that the fill is checked against a complete history. Every proof task of
-``core_front.sby`` proves this, with these properties, where ``W`` is again
-the number of waiting entries:
+``core_front.sby`` on the response harness (one slice) proves this, with these
+properties, where ``W`` is again the number of waiting entries:
 
 .. list-table::
    :header-rows: 1
@@ -1132,22 +1132,23 @@ cycle after the front end takes the head, so the stall allowance of the
 slice is ``S`` = ``H`` + 1. With the four waiting entries of the proofs this
 gives ``S`` = 6 with invalidations off, the figure that
 ``slice-bound_stall``, ``slice-bound_walk2``, ``slice-bound_walk15`` and
-``slice-link_stall`` assume, and ``S`` = 8 with invalidations on. At the
-default configuration of sixteen waiting entries the formula gives ``S`` =
-18, or 20 with invalidations on. These are upper bounds. No cover task shows
-a fill held for ``H`` cycles, and with four waiting entries and four copies
-per TLB a fill is seldom held for its copies at all (see the cover task
-above).
-
-The harness has one slice. With several slices the front end takes their
-fills round robin, so a fill can also wait while fills of other slices are
-taken, and those can take the copies it waits for. The simulation form
-allows that wait, but no bound is proved for it.
+``slice-link_stall`` assume, and ``S`` = 8 with invalidations on. These are
+upper bounds. No cover task shows a fill held for ``H`` cycles, and with four
+waiting entries and four copies per TLB a fill is seldom held for its copies
+at all (see the cover task above). The figures at sixteen waiting entries and
+with several slices are proved on a harness of their own, described under
+"Held fills with several slices" below.
 
 With these properties added, ``core_front-bound``, ``core_front-matched``,
 ``core_front-bound_inv``, ``core_front-matched_inv``, ``core_front-link`` and
 ``core_front-link_inv`` took 121 s to 164 s of CPU time (141 s to 288 s of
-wall time) beside one other proof at a load average of 16 to 43.
+wall time) beside one other proof at a load average of 16 to 43. The fill
+intake now waits on the fill at the head of its round robin (see "Held fills
+with several slices"), which at one slice takes the same fills in the same
+cycles. After that change, all ten ``core_front`` tasks of ``make formal`` on
+this harness were run again and pass, in 136 s to 280 s of wall time each
+with one other proof beside them, at a load average of 7 to 18 on eight
+cores.
 
 Each new task and the held-fill properties were seen to fail on a fault put
 into a scratch copy of the RTL:
@@ -1179,27 +1180,227 @@ The simulation forms are ``alp_core_front_fill_held_reason`` and
 ``alp_core_front_fill_held_in_time`` in ``formal/alp_core_front_props.sv``,
 and ``alp_core_front_fill_credit_in_time`` in
 ``formal/alp_core_front_link_props.sv``, which is bound into the crossbar.
-The two bounds are checked only in builds with one slice, with ``H`` =
-``W`` + 3 and ``H`` + 1 unless ``ALP_CORE_HOLD_BOUND`` or
-``ALP_CORE_CREDIT_STALL`` sets them. ``formal/sim/tests.list`` runs them in
-the L1 unit tests at one slice with four waiting entries
-(``formal_sva_l1_hold_small``, ``formal_sva_l1_hold_wide``) and with sixteen
-(``formal_sva_l1_hold_slices1``), in ``formal_sva_top_random`` and in the
-system fence test at one slice (``formal_sva_front_hold_fence``). The other
-front-end tests of that list check ``alp_core_front_fill_held_reason``.
+They are checked at every slice count, with the figures of "Held fills with
+several slices" below (``H`` = ``W`` + ``N`` + 2 x ceil(``N`` / 3) and ``H`` +
+1) unless ``ALP_CORE_HOLD_BOUND`` or ``ALP_CORE_CREDIT_STALL`` sets them.
+With several slices, ``alp_core_front_fill_held_reason`` also lets a fill
+wait while another fill on the links waits for its copies.
+``formal/sim/tests.list`` runs them in the L1 unit tests at one slice with
+four waiting entries (``formal_sva_l1_hold_small``,
+``formal_sva_l1_hold_wide``), at one, two and four slices with sixteen
+(``formal_sva_l1_hold_slices1``, ``formal_sva_l1_hold_slices2``,
+``formal_sva_l1_seed1``) and at four slices with four
+(``formal_sva_l1_hold_slices4_small``), in ``formal_sva_top_random`` at one
+slice and ``formal_sva_top_random_s4`` at four, and in the system fence test
+at one and four slices (``formal_sva_front_hold_fence``,
+``formal_sva_front_hold_fence_c2s4``). The other front-end tests of that list
+check them too.
 
-The simulation forms fail on the faults above. With the sweep fault,
-``formal_sva_front_hold_fence`` and ``formal_sva_l1_hold_small`` fail on
-``alp_core_front_fill_held_reason``. With the fault that keeps parked
-copies in use, ``formal_sva_l1_hold_slices1``, ``formal_sva_front_hold_fence``
-and ``formal_sva_top_random`` fail on ``alp_core_front_fill_held_in_time``,
-and the last two on ``alp_core_front_fill_credit_in_time`` as well. The DTLB
-copy fault is not reached in simulation, because no test keeps every DTLB
-copy in use while a fill names only ITLB misses. With the faults removed,
-``formal_sva_l1_hold_small`` fails with ``ALP_CORE_HOLD_BOUND`` set to 1 and
+With ``ALP_CORE_HOLD_BOUND`` set to 1, ``formal_sva_l1_hold_slices2`` and
+``formal_sva_l1_seed1`` fail, so fills are held in those tests at two and
+four slices. ``formal_sva_front_hold_fence_c2s4`` still passes with
+``ALP_CORE_CREDIT_STALL`` set to 1, because no link in it lacks a credit for
+two cycles in a row, so the credit form is exercised only at one slice. The
+former intake was not run in simulation.
+
+Before they covered several slices, the one-slice forms were seen to fail on
+the faults above. With the sweep fault, ``formal_sva_front_hold_fence`` and
+``formal_sva_l1_hold_small`` failed on ``alp_core_front_fill_held_reason``.
+With the fault that keeps parked copies in use,
+``formal_sva_l1_hold_slices1``, ``formal_sva_front_hold_fence`` and
+``formal_sva_top_random`` failed on ``alp_core_front_fill_held_in_time``, and
+the last two on ``alp_core_front_fill_credit_in_time`` as well. The DTLB copy
+fault is not reached in simulation, because no test keeps every DTLB copy in
+use while a fill names only ITLB misses. With the faults removed,
+``formal_sva_l1_hold_small`` failed with ``ALP_CORE_HOLD_BOUND`` set to 1 and
 ``formal_sva_front_hold_fence`` with ``ALP_CORE_CREDIT_STALL`` set to 1.
-``formal_sva_top_random`` meets no fill held for more than two cycles and no link
-without a credit, so only the fence tests exercise the two bounds.
+``formal_sva_top_random`` met no fill held for more than two cycles and no
+link without a credit.
+
+Held fills with several slices
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With several slices the front end serves its fill links round robin. The fill
+at the head of the round robin is taken as soon as every TLB that it names has
+a free copy and no operation is in its first two cycles, and no other fill is
+taken while it waits. If the front end took any other fill whose copies were
+free instead, fills of other slices could take every copy that the waiting
+fill needs as soon as it is released, and its wait would have no bound.
+
+The bound follows from three facts:
+
+* A fill copy stays in use for at most ``W`` + 1 cycles after the fill that
+  took it (``copy_in_time``), because every waiter that holds it is replayed
+  within ``W`` - 1 cycles of its first cycle in use and leaves stage 2 in the
+  next one.
+* While a fill waits at the head of its link, at most ``N`` - 1 fills of other
+  slices are taken before it (``helper_taken_turn``), and each of them takes at
+  most one copy of each TLB. With ``N`` slices, at most ``N`` - 1 copies of a
+  TLB in use are younger than the wait (``helper_young``), and a TLB has four
+  copies, so the argument needs ``N`` to be at most 4.
+* After ``W`` + 1 cycles every TLB therefore has a free copy whenever a fill
+  needs one, and each further cycle takes a fill or falls in the first two
+  cycles of an operation. An operation stays on the channel until the L1 has
+  acknowledged it, so a new one starts at least five cycles after the last
+  (``helper_op_gap``), and at most two of every five cycles are held.
+
+With ``W`` waiting entries and ``N`` slices, a fill is held for at most
+``H`` = ``W`` + ``N`` cycles in a row with invalidations off, and
+``H`` = ``W`` + ``N`` + 2 x ceil(``N`` / 3) with them on. A fill link lacks a
+credit for at most ``S`` = ``H`` + 1 cycles in a row. At one slice these are
+the figures of "Held fills". At the default configuration of sixteen waiting
+entries and four slices ``S`` is 21 with invalidations off and 25 with them on,
+so the slice tasks with stalled fill links must assume 21 (or 25), where they
+now assume 6.
+
+The harness is ``formal/alp_core_front_hold_fv.sv``. It drives the front end
+with free lookups on its three ports and plays ``N`` slices. A slice takes any
+miss from its request link in any cycle and then owes it one fill. Its fill
+link has two places and a credit while one of them is free, and a fill names
+owed misses of one page of that slice, with free contents otherwise. No
+bound is assumed of the slice side, so the result holds however the slices
+behave. With invalidations on, operations follow the channel rules of "Bound
+with invalidations on" and a fill carries any epoch, so the receipt check may
+refuse it. The TLBs have two entries. A larger TLB sweeps longer, which only
+keeps operations further apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Statement
+   * - ``fill_held_in_time``
+     - the head of every fill link is held for at most ``H`` cycles in a row
+   * - ``fill_credit_in_time``
+     - every fill link lacks a credit for at most ``S`` cycles in a row
+   * - ``copy_in_time``
+     - a fill copy is in use for at most ``W`` + 1 cycles in a row
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 12 12 12 28
+
+   * - Waiting entries
+     - Slices
+     - ``H`` off
+     - ``S`` off
+     - ``H`` on
+     - ``S`` on
+     - Tasks
+   * - 4
+     - 1
+     - 5
+     - 6
+     - 7
+     - 8
+     - ``core_front-hold_s1``, ``core_front-hold_inv_s1``, and
+       ``core_front-link`` and ``core_front-link_inv`` on the response
+       harness
+   * - 4
+     - 2
+     - 6
+     - 7
+     -
+     -
+     - ``core_front-hold_s2``
+   * - 4
+     - 4
+     - 8
+     - 9
+     - 12
+     - 13
+     - ``core_front-hold_s4``, ``core_front-hold_inv_s4``
+   * - 16
+     - 1
+     - 17
+     - 18
+     -
+     -
+     - ``core_front-hold_s1_w16``
+   * - 16
+     - 4
+     - 20
+     - 21
+     - 24
+     - 25
+     - ``core_front-hold_s4_w16``, ``core_front-hold_inv_s4_w16``
+
+Every task is a k-induction of depth 2 (smtbmc with Bitwuzla), so the figures
+hold in every reachable state. An empty cell was not run. The run times
+below were measured with up to one other proof or simulation beside each, at
+a load average of 13 to 28 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Task
+     - CPU time
+     - Wall time
+   * - ``core_front-hold_s1``
+     - 60 s
+     - 79 s
+   * - ``core_front-hold_s2``
+     - 66 s
+     - 78 s
+   * - ``core_front-hold_s4``
+     - 66 s
+     - 85 s
+   * - ``core_front-hold_s1_w16``
+     - 363 s
+     - 393 s
+   * - ``core_front-hold_s4_w16``
+     - 471 s
+     - 528 s
+   * - ``core_front-hold_inv_s1``
+     - 69 s
+     - 82 s
+   * - ``core_front-hold_inv_s4``
+     - 90 s
+     - 93 s
+   * - ``core_front-hold_inv_s4_w16``
+     - 453 s
+     - 499 s
+
+The helper assertions state the steps above. ``helper_copy_age`` and
+``helper_pipe_age`` tie the wait of every holder of a copy to the age of the
+copy, ``helper_held_late`` counts a held cycle against the copies, a fill
+taken ahead or an operation, and ``helper_late_left`` limits the cycles that
+operations can still hold once the copies are free. ``helper_entry_place``
+keeps every sent miss entry in exactly one place (its request link, owed by
+its slice, or in one place of its fill link), as the front-end assertions
+require. The invariants of ``resp-safety`` are proved again.
+
+Each task was seen to fail on a fault put into a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - Fault
+     - Task
+     - Result
+   * - the former intake, which takes the next fill of the round robin
+       whose copies are free and passes a held one
+     - ``core_front-hold_s2``, ``core_front-hold_s4``,
+       ``core_front-hold_inv_s4_w16``
+     - the induction fails at ``helper_taken_turn``
+   * - a waiter in ``WAIT_PARK`` also keeps its copy in use
+     - ``core_front-hold_s1``, ``core_front-hold_s1_w16``,
+       ``core_front-hold_s4_w16``
+     - the induction fails at ``copy_in_time``
+   * - the L1 holds fills back through the sweep of an operation as well
+     - ``core_front-hold_inv_s1``, ``core_front-hold_inv_s4``
+     - the induction fails at ``helper_late_left`` and ``helper_late_ops``
+
+Note that these are failures of the induction, not traces from reset. The
+cover task ``core_front-hold_reach`` (Yices, eight waiting entries, two
+slices, depth 16) looks for a fill that waits behind another slice's fill
+that is held for its copies. It found no trace up to step 10, and step 11 was
+not decided within its limit of 600 s, so no run shows that wait. It is not
+part of ``make formal``. In simulation, fills are held at two and four slices
+(see above), but the tests do not tell which reason held them.
 
 Bound with invalidations on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3242,7 +3443,9 @@ front-end proofs hold a fill in the buffer for at most 5 cycles with four
 waiting entries, and their link tasks prove that the link then lacks a
 credit for at most ``S`` = 6 cycles in a row (see "Held fills"), so the two
 harnesses meet at the credit. With invalidations on the front end proves
-``S`` = 8.
+``S`` = 8. At the default sixteen waiting entries and four slices it proves
+``S`` = 21, or 25 with invalidations on (see "Held fills with several
+slices"), and no slice task has been run at those figures.
 
 ``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
 scheduler pushes the result of a request within 2,279 cycles of taking it at
@@ -3349,8 +3552,11 @@ discharges it, or says that none does.
        42 + ``W`` + 7 x ``S`` + 2 x ``R`` (``slice-bound`` and its stall,
        walk and refusal variants), 4,641 cycles at ``N`` = 2 and 7,709 at
        ``N`` = 15.
-     - ``S`` = 6 is the front end's held-fill bound plus one, by reasoning
-       (see "Stalled fill links and walk time"). ``W`` is the walk
+     - ``S`` = 6 is the credit bound that ``core_front-link`` proves at one
+       slice and four waiting entries (see "Stalled fill links and walk
+       time"). At the default configuration the front end proves ``S`` = 21
+       (``core_front-hold_s4_w16``), at which these tasks have not been
+       run. ``W`` is the walk
        scheduler's bound of step 7, and ``R`` its ``refusal_in_bound``
        (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15), which the same
        proofs show under the environment of step 7 and which counts a
