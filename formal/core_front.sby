@@ -13,6 +13,16 @@ matched_walk2 long
 matched_walk15 long
 link_walk2 long
 link_walk15 long
+matched_refuse2 long
+matched_refuse15 long
+matched_park2 long
+matched_park15 long
+link_refuse2 long
+link_refuse15 long
+link_park2 long
+link_park15 long
+matched_inv_park15 long
+link_inv_park15 long
 
 [options]
 bound: mode prove
@@ -45,6 +55,26 @@ link_walk2: mode prove
 link_walk2: depth 2
 link_walk15: mode prove
 link_walk15: depth 2
+matched_refuse2: mode prove
+matched_refuse2: depth 2
+matched_refuse15: mode prove
+matched_refuse15: depth 2
+matched_park2: mode prove
+matched_park2: depth 2
+matched_park15: mode prove
+matched_park15: depth 2
+link_refuse2: mode prove
+link_refuse2: depth 2
+link_refuse15: mode prove
+link_refuse15: depth 2
+link_park2: mode prove
+link_park2: depth 2
+link_park15: mode prove
+link_park15: depth 2
+matched_inv_park15: mode prove
+matched_inv_park15: depth 2
+link_inv_park15: mode prove
+link_inv_park15: depth 2
 
 [engines]
 bound: smtbmc bitwuzla
@@ -61,6 +91,16 @@ matched_walk2: smtbmc bitwuzla
 matched_walk15: smtbmc bitwuzla
 link_walk2: smtbmc bitwuzla
 link_walk15: smtbmc bitwuzla
+matched_refuse2: smtbmc bitwuzla
+matched_refuse15: smtbmc bitwuzla
+matched_park2: smtbmc bitwuzla
+matched_park15: smtbmc bitwuzla
+link_refuse2: smtbmc bitwuzla
+link_refuse15: smtbmc bitwuzla
+link_park2: smtbmc bitwuzla
+link_park15: smtbmc bitwuzla
+matched_inv_park15: smtbmc bitwuzla
+link_inv_park15: smtbmc bitwuzla
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
@@ -77,6 +117,16 @@ matched_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l
 matched_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=3897 -G LinkBound=34
 link_walk2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=2363 -G LinkBound=34
 link_walk15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=3897 -G LinkBound=34
+matched_refuse2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=4641 -G LinkBound=34
+matched_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=7709 -G LinkBound=34
+matched_park2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=41932 -G LinkBound=34
+matched_park15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=69544 -G LinkBound=34
+link_refuse2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=4641 -G LinkBound=34
+link_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=7709 -G LinkBound=34
+link_park2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=41932 -G LinkBound=34
+link_park15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=69544 -G LinkBound=34
+matched_inv_park15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G Invalidations=1 -G FillLatency=69544 -G LinkBound=34
+link_inv_park15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G Invalidations=1 -G FillLatency=69544 -G LinkBound=34
 prep -top alp_core_front_fv
 flatten
 memory_map
@@ -86,6 +136,8 @@ bound_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 matched_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 reach_inv: chformal -remove -assert
 link_inv: chformal -remove alp_core_front_fv/*rsp_in_time
+matched_inv_park15: chformal -remove alp_core_front_fv/*rsp_in_time
+link_inv_park15: chformal -remove alp_core_front_fv/*rsp_in_time
 
 [files]
 ../rtl/alp_pkg.sv
