@@ -51,6 +51,13 @@ FORMAL_PROOFS += core_front-matched_walk2 core_front-matched_walk15 core_front-l
 FORMAL_PROOFS += core_front-link_walk15
 FORMAL_PROOFS += walk_store-dirty_inv
 
+# Front-end bound at the slice figures of refused walk requests, of parked misses and of the
+# walk side with the tag engine, all at the stalled-link pop bound
+FORMAL_FRONT_FIGURES := core_front-matched_refuse2 core_front-matched_refuse15 \
+  core_front-link_refuse2 core_front-link_refuse15 core_front-matched_park_refuse2 \
+  core_front-matched_park_refuse15 core_front-link_park_refuse2 core_front-link_park_refuse15
+FORMAL_PROOFS += $(FORMAL_FRONT_FIGURES)
+
 # Tag engine time to the result port, without and with invalidations, and pass-through
 FORMAL_PROOFS += tag_engine-time tag_engine-time_mem15 tag_engine-time_inv tag_engine-time_inv15
 FORMAL_PROOFS += tag_engine-time_hold12
@@ -77,6 +84,10 @@ FORMAL_LONGEST := slice-link_stall core_front-link_walk15 core_front-matched_wal
   walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall slice-dirty core_front-bound \
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
+
+# Start the front-end bounds at the slice figures ahead of the proofs not listed above
+FORMAL_LONGEST += $(FORMAL_FRONT_FIGURES)
+
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
   $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
 
