@@ -55,7 +55,8 @@ FORMAL_PROOFS += walk_store-dirty_inv
 # walk side with the tag engine, all at the stalled-link pop bound
 FORMAL_FRONT_FIGURES := core_front-matched_refuse2 core_front-matched_refuse15 \
   core_front-link_refuse2 core_front-link_refuse15 core_front-matched_park_refuse2 \
-  core_front-matched_park_refuse15 core_front-link_park_refuse2 core_front-link_park_refuse15
+  core_front-matched_park_refuse15 core_front-link_park_refuse2 core_front-link_park_refuse15 \
+  core_front-matched_inv_park_refuse15 core_front-link_inv_park_refuse15
 FORMAL_PROOFS += $(FORMAL_FRONT_FIGURES)
 
 # Tag engine time to the result port, without and with invalidations, and pass-through
