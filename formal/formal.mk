@@ -51,8 +51,8 @@ FORMAL_PROOFS += core_front-matched_walk2 core_front-matched_walk15 core_front-l
 FORMAL_PROOFS += core_front-link_walk15
 FORMAL_PROOFS += walk_store-dirty_inv
 
-# Front-end bound at the slice figures of refused walk requests, of parked misses and of the
-# walk side with the tag engine, all at the stalled-link pop bound
+# Front-end bound at the slice figures of refused walk requests and of parked misses, all at
+# the stalled-link pop bound
 FORMAL_FRONT_FIGURES := core_front-matched_refuse2 core_front-matched_refuse15 \
   core_front-link_refuse2 core_front-link_refuse15 core_front-matched_park_refuse2 \
   core_front-matched_park_refuse15 core_front-link_park_refuse2 core_front-link_park_refuse15 \
