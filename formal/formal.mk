@@ -51,19 +51,16 @@ FORMAL_PROOFS += core_front-matched_walk2 core_front-matched_walk15 core_front-l
 FORMAL_PROOFS += core_front-link_walk15
 FORMAL_PROOFS += walk_store-dirty_inv
 
-# Front-end bound at the slice figures of refused walk requests and of parked misses, all at
-# the stalled-link pop bound
+# Front-end bound at the slice figures of refused walk requests, of parked misses and of the
+# walk side with the tag engine, all at the stalled-link pop bound
 FORMAL_FRONT_FIGURES := core_front-matched_refuse2 core_front-matched_refuse15 \
   core_front-link_refuse2 core_front-link_refuse15 core_front-matched_park_refuse2 \
   core_front-matched_park_refuse15 core_front-link_park_refuse2 core_front-link_park_refuse15 \
-  core_front-matched_inv_park_refuse15 core_front-link_inv_park_refuse15
+  core_front-matched_inv_park_refuse15 core_front-link_inv_park_refuse15 \
+  core_front-matched_tag2 core_front-matched_tag15 core_front-link_tag2 core_front-link_tag15 \
+  core_front-matched_park_tag2 core_front-matched_park_tag15 core_front-link_park_tag2 \
+  core_front-link_park_tag15
 FORMAL_PROOFS += $(FORMAL_FRONT_FIGURES)
-
-# Front-end bounds at the slice figures with the tag engine, which take over ten minutes each
-# and run only by name
-FORMAL_BY_NAME := core_front-matched_tag2 core_front-matched_tag15 core_front-link_tag2 \
-  core_front-link_tag15 core_front-matched_park_tag2 core_front-matched_park_tag15 \
-  core_front-link_park_tag2 core_front-link_park_tag15
 
 # Tag engine time to the result port, without and with invalidations, and pass-through
 FORMAL_PROOFS += tag_engine-time tag_engine-time_mem15 tag_engine-time_inv tag_engine-time_inv15
@@ -92,14 +89,10 @@ FORMAL_LONGEST := slice-link_stall core_front-link_walk15 core_front-matched_wal
   core_front-matched slice-bound l1_front-merge slice-merge l2_super-clear walk_sched-safety \
   walk_bound-latency
 
-# Start the front-end bounds at the slice figures ahead of the proofs not listed above
-FORMAL_LONGEST += $(FORMAL_FRONT_FIGURES)
-
 FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PROOFS))) \
   $(filter-out $(FORMAL_LONGEST),$(FORMAL_PROOFS))
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_BY_NAME)) \
-  $(addprefix formal-open-,$(FORMAL_OPEN))
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-open-,$(FORMAL_OPEN))
 
 formal: $(addprefix formal-open-,$(FORMAL_OPEN)) $(addprefix formal-,$(FORMAL_ORDER))
 	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed, $(words $(FORMAL_OPEN)) open"
@@ -111,7 +104,7 @@ FORMAL_RUN = cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* \
 FORMAL_SUMMARY = grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | \
   sed 's/^SBY [0-9:]* //'
 
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_BY_NAME)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: $(subst -, task ,$*), log $(FORMAL_BUILD)/$*.log"
 	@$(FORMAL_RUN) || { tail -n 20 $(FORMAL_BUILD)/$*.log; echo "FAIL formal $*"; exit 1; }
