@@ -834,91 +834,15 @@ a request link that is ready in every cycle and D set in both stages of
 every store fill. Neither holds in the design. ``core_front-bound`` sets
 ``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives.
 ``core_front-matched`` sets ``P`` = 16 and ``F`` = 44, the figures of
-``slice-link`` and ``slice-bound``. The tasks below set ``P`` = 34, the pop
-bound of ``slice-link_stall``, and take ``F`` from the slice tasks whose fill
-links stall for up to ``S`` = 6 cycles, and whose walk side presents a
-result within the walk time plus two cycles and refuses a walk request for
-up to the refusal time. Each task name is ``core_front-matched_`` or ``core_front-link_`` followed by
-the suffix. In the ``tag`` tasks the walk time also contains the tag
-engine's time and the wait of a walk result while the tag engine refuses
-it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 10 12 30 24
-
-   * - Suffix
-     - Walk time
-     - Refusal
-     - ``F``
-     - Slice tasks that prove ``F``
-     - Misses that ``F`` covers
-   * - ``walk2``
-     - 2,279
-     - 0
-     - 2,363
-     - ``slice-bound_walk2``
-     - never parked
-   * - ``walk15``
-     - 3,813
-     - 0
-     - 3,897
-     - ``slice-bound_walk15``
-     - never parked
-   * - ``refuse2``
-     - 2,279
-     - 1,139
-     - 4,641
-     - ``slice-bound_refuse2``
-     - never parked
-   * - ``refuse15``
-     - 3,813
-     - 1,906
-     - 7,709
-     - ``slice-bound_refuse15``
-     - never parked
-   * - ``park_refuse2``
-     - 2,279
-     - 1,139
-     - 41,932
-     - ``slice-retry_refuse2``, ``slice-park_refuse2``
-     - every miss
-   * - ``park_refuse15``
-     - 3,813
-     - 1,906
-     - 69,544
-     - ``slice-retry_refuse15``, ``slice-park_refuse15``
-     - every miss
-   * - ``tag2``
-     - 89,664
-     - 44,579
-     - 178,906
-     - ``slice-bound_tag2``
-     - never parked
-   * - ``tag15``
-     - 116,288
-     - 57,826
-     - 232,024
-     - ``slice-bound_tag15``
-     - never parked
-   * - ``park_tag2``
-     - 89,664
-     - 44,579
-     - 1,610,317
-     - ``slice-retry_tag2``, ``slice-park_tag2``
-     - every miss
-   * - ``park_tag15``
-     - 116,288
-     - 57,826
-     - 2,088,379
-     - ``slice-retry_tag15``, ``slice-park_tag15`` (not proved when these tasks ran)
-     - every miss
-
-Note that the slice proves ``P`` = 34 only while no miss is parked or
-retried, and only with a walk time of 2 cycles and no refusals. The
-``park_refuse`` and ``park_tag`` tasks therefore pair an ``F`` that covers
-parked misses with a ``P`` that does not (see "Chain from a lookup to its
-answer" below).
+``slice-link`` and ``slice-bound``. ``core_front-matched_walk2`` and
+``core_front-matched_walk15`` set ``P`` = 34 and ``F`` = 2,363 or 3,897, the
+figures of ``slice-link_stall`` and of ``slice-bound_walk2`` or
+``slice-bound_walk15``, where the fill links stall and the walk side takes
+as long as the walk scheduler's bound. Note that the slice proves ``P`` only
+while no miss is parked and these values of ``F`` only for misses that are
+never parked. A parked miss is filled within 463 cycles, and no front-end
+run with that figure has been made (see "Chain from a lookup to its answer"
+below).
 
 The proof follows every lookup, not only the watched one, through the
 phases below. A ghost counter measures the time spent in each phase, and an
@@ -1010,22 +934,7 @@ In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 ``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
 computes these from its parameters (``formal/alp_core_front_fv.sv``) and
 sizes its ghost counters for the largest of them, so you can run it at
-other figures by setting ``LinkBound`` and ``FillLatency`` alone. The
-counters are 23 bits wide at ``P`` = 34 and ``F`` = 69,544, and 28 bits at
-``F`` = 2,088,379.
-
-With ``M`` = 8 and ``W`` = 4 the formulas reduce to ``E`` = 11 x ``P`` + 6 x
-``F`` + 14 and ``ResponseBound`` = 132 x ``P`` + 72 x ``F`` + 194. Over the
-two-place fill link (see "Chain from a lookup to its answer") they are
-``E`` = 11 x ``P`` + 7 x ``F`` + 20 and ``ResponseBound`` = 132 x ``P`` + 84 x
-``F`` + 266. ``P`` enters only the three link phases of a miss entry, so each
-cycle of ``P`` adds 11 cycles to ``E`` and 132 to the bound, while each cycle
-of ``F`` adds 6 or 7 to ``E``. A pop bound of thousands of cycles therefore
-changes the bound far less than the fill bound does. At ``F`` = 69,544,
-``P`` = 5,000 gives 5,667,362 cycles (6,501,962 over the two-place link)
-against 5,011,850 (5,846,450) at ``P`` = 34, and at ``F`` = 2,088,379 the
-``P`` term stays below one percent of the bound for any ``P`` under 10,000.
-The bound at such a ``P`` is proved only once a task runs at it.
+other figures by setting ``LinkBound`` and ``FillLatency`` alone.
 
 A k-induction proves the bound only at the figures it runs with. With
 ``FreeLinkBound`` and ``FreeFillLatency`` set, ``P`` and ``F`` are instead
@@ -1067,179 +976,51 @@ shared machine at a load average near 34 on eight cores.
      - 34 s
      - 61 s
 
-The tasks at the slice figures are k-inductions of depth 2 (smtbmc with
-Bitwuzla) as well. The two-place link forms are described under "Chain from
-a lookup to its answer" below. The ``walk`` tasks were measured with one
-other proof beside each, at a load average of 12 to 23 on eight cores, and
-the others with at most one other proof beside each, at a load average of
-1 to 40 on eight cores. Each took under 300 MB. The tasks at the refusal and
-parked-miss figures are part of ``make formal``. The ``tag`` and
-``park_tag`` tasks are not, because of their time, and you run them by name
-(``make formal-core_front-link_tag2``).
+The tasks at the figures of the slice's stalled links and long walks are
+k-inductions of depth 2 (smtbmc with Bitwuzla) as well. The two-place link
+forms are described under "Chain from a lookup to its answer" below. Their
+run times were measured with one other proof beside each, at a load average
+of 12 to 23 on eight cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 10 10 12 14 14 12
+   :widths: 28 8 8 12 16 14 14
 
    * - Task
+     - ``P``
      - ``F``
      - ``E``
-     - Round
      - ``ResponseBound``
      - CPU time
      - Wall time
    * - ``core_front-matched_walk2``
+     - 34
      - 2,363
      - 14,566
-     - 87,406
      - 174,818
      - 196 s
      - 258 s
-   * - ``core_front-link_walk2``
-     - 2,363
-     - 16,935
-     - 101,620
-     - 203,246
-     - 189 s
-     - 263 s
    * - ``core_front-matched_walk15``
+     - 34
      - 3,897
      - 23,770
-     - 142,630
      - 285,266
      - 239 s
      - 296 s
+   * - ``core_front-link_walk2``
+     - 34
+     - 2,363
+     - 16,935
+     - 203,246
+     - 189 s
+     - 263 s
    * - ``core_front-link_walk15``
+     - 34
      - 3,897
      - 27,673
-     - 166,048
      - 332,102
      - 217 s
      - 241 s
-   * - ``core_front-matched_refuse2``
-     - 4,641
-     - 28,234
-     - 169,414
-     - 338,834
-     - 210 s
-     - 211 s
-   * - ``core_front-link_refuse2``
-     - 4,641
-     - 32,881
-     - 197,296
-     - 394,598
-     - 225 s
-     - 265 s
-   * - ``core_front-matched_refuse15``
-     - 7,709
-     - 46,642
-     - 279,862
-     - 559,730
-     - 182 s
-     - 217 s
-   * - ``core_front-link_refuse15``
-     - 7,709
-     - 54,357
-     - 326,152
-     - 652,310
-     - 310 s
-     - 366 s
-   * - ``core_front-matched_park_refuse2``
-     - 41,932
-     - 251,980
-     - 1,511,890
-     - 3,023,786
-     - 295 s
-     - 335 s
-   * - ``core_front-link_park_refuse2``
-     - 41,932
-     - 293,918
-     - 1,763,518
-     - 3,527,042
-     - 333 s
-     - 370 s
-   * - ``core_front-matched_park_refuse15``
-     - 69,544
-     - 417,652
-     - 2,505,922
-     - 5,011,850
-     - 323 s
-     - 336 s
-   * - ``core_front-link_park_refuse15``
-     - 69,544
-     - 487,202
-     - 2,923,222
-     - 5,846,450
-     - 326 s
-     - 355 s
-   * - ``core_front-matched_tag2``
-     - 178,906
-     - 1,073,824
-     - 6,442,954
-     - 12,885,914
-     - 403 s
-     - 790 s
-   * - ``core_front-link_tag2``
-     - 178,906
-     - 1,252,736
-     - 7,516,426
-     - 15,032,858
-     - not run
-     - not run
-   * - ``core_front-matched_tag15``
-     - 232,024
-     - 1,392,532
-     - 8,355,202
-     - 16,710,410
-     - not run
-     - not run
-   * - ``core_front-link_tag15``
-     - 232,024
-     - 1,624,562
-     - 9,747,382
-     - 19,494,770
-     - not run
-     - not run
-   * - ``core_front-matched_park_tag2``
-     - 1,610,317
-     - 9,662,290
-     - 57,973,750
-     - 115,947,506
-     - not run
-     - not run
-   * - ``core_front-link_park_tag2``
-     - 1,610,317
-     - 11,272,613
-     - 67,635,688
-     - 135,271,382
-     - not run
-     - not run
-   * - ``core_front-matched_park_tag15``
-     - 2,088,379
-     - 12,530,662
-     - 75,183,982
-     - 150,367,970
-     - not run
-     - not run
-   * - ``core_front-link_park_tag15``
-     - 2,088,379
-     - 14,619,047
-     - 87,714,292
-     - 175,428,590
-     - not run
-     - not run
-
-The forms with invalidations on were run at the largest figures without the
-tag engine, ``P`` = 34 and ``F`` = 69,544, as
-``core_front-matched_inv_park_refuse15`` and
-``core_front-link_inv_park_refuse15``. They prove a ``QuietBound`` of
-5,429,504 and 6,333,654 cycles (``E`` = 417,652 and 487,202) and took
-381 s and 447 s of CPU time (399 s and 633 s of wall time) under the same
-conditions. Note that no slice proof gives this ``F`` with invalidations on,
-because a parked miss then has no proved bound, and that with invalidations
-on the front end leaves a fill link without a credit for up to ``S`` = 8
-cycles where the slice tasks allow 6. These two tasks therefore show only
-that the front-end proof closes at that size.
 
 Each proof was seen to fail on a fault put into a scratch copy of the RTL:
 
@@ -1265,38 +1046,6 @@ Each proof was seen to fail on a fault put into a scratch copy of the RTL:
      - the induction fails at ``helper_wait_miss``, and a BMC run of the
        same task to depth 12 reaches a waiting store whose entry's walk
        does not serve it at step 6
-
-The tasks at the refusal, parked-miss and tag-engine figures were each seen
-to fail on one of the faults of this section or of "Held fills", put into a
-scratch copy of the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 30 26
-
-   * - Fault
-     - Task
-     - Result
-   * - the link register takes a new miss only in a cycle after it was
-       empty
-     - ``core_front-link_park_refuse2``,
-       ``core_front-matched_refuse2``
-     - the induction fails at ``helper_entry_send``
-   * - a fill waits for a free copy in the DTLB even when it names only
-       ITLB misses
-     - ``core_front-link_refuse15``
-     - the induction fails at ``fill_held_reason``
-   * - a waiter in ``WAIT_PARK`` also keeps its copy in use
-     - ``core_front-matched_park_refuse15``
-     - the induction fails at ``helper_run_holder`` and ``helper_unready_holder``
-   * - a waiter of a refused fill goes to ``WAIT_MISS`` on its freed miss
-       entry instead of back to ``WAIT_PARK``
-     - ``core_front-matched_inv_park_refuse15``
-     - the induction fails at ``helper_wait_miss``
-   * - the L1 receipt check also refuses a fill as new as an overlapping
-       operation in its history
-     - ``core_front-link_inv_park_refuse15``
-     - the induction fails at ``helper_fill_late``
 
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
@@ -1800,6 +1549,121 @@ the RTL:
 The concurrent forms run in ``formal_sva_mem_port`` (``make test``), where
 the file list ``formal/sim/mem_port_sva.f`` binds the property module into
 the memory port testbench at its full size.
+
+Walk request refusal
+~~~~~~~~~~~~~~~~~~~~
+
+The walk bounds with stalled ports assume that the memory port refuses an
+offered walk request for at most ``M`` = 6 cycles in a row (see "Walk
+bounds with stalled ports"). The port refuses a walk request while its check
+queue is full, and for one cycle when the tag-attribute engine asks too and
+has the preference, since the two requesters alternate under contention.
+``walk_req_taken`` counts the refused cycles in a row as the walk harness
+counts them and states that a request refused in ``M`` cycles is taken in
+the next. The property module checks it only when ``CheckWalkRefusal`` is
+set, with ``M`` given by ``WalkRefusal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 8 10
+
+   * - Task
+     - Port
+     - Environment
+     - ``M``
+     - Time
+   * - ``mem_port-refusal``
+     - the reduced port of ``mem_port-bound``: two sources per requester,
+       two AXI IDs, a check queue of two and one atomic slot
+     - that of ``mem_port-bound``: every ready low for at most one cycle in
+       a row, checks answered in order one or two cycles after they are
+       sent, R within two cycles of its address, and B by the later of two
+       cycles after its AW and one cycle after its W
+     - 6
+     - 9 to 16 s
+   * - ``mem_port-refusal_room``
+     - two sources per requester, four AXI IDs, a check queue of four and
+       two atomic slots
+     - that of ``mem_port-ids`` (readies low for up to two cycles, checks
+       answered within four cycles, R and B within five)
+     - 1
+     - 15 to 19 s
+   * - ``mem_port-refusal_full``
+     - the shipped sizes of 32 AXI IDs, a check queue of eight and four
+       atomic slots, with two sources per requester
+     - that of ``mem_port-ids``
+     - 1
+     - 194 to 233 s
+   * - ``mem_port-refusal_ids``
+     - the port of ``mem_port-ids``: four sources per requester, four AXI
+       IDs, a check queue of four and two atomic slots
+     - that of ``mem_port-ids``
+     - 9
+     - 402 to 614 s
+
+All four are k-inductions (smtbmc with Bitwuzla), of depth 10, 4, 4 and
+14, timed one or two at a time at load averages of 15 to 40 on eight
+cores. ``mem_port-refusal_full`` and ``mem_port-refusal_ids`` have a limit
+of 1,500 s, the others 300 s.
+
+The figures of ``mem_port-refusal`` and ``mem_port-refusal_ids`` are tight,
+because one cycle less fails from reset at step 9 and at step 14. In the
+first trace a tag read and a walk read fill the queue, the check port
+stalls once and takes two cycles for each answer, and a waiting tag request
+takes the first place that frees. In
+``mem_port-refusal_room`` the queue has a place for every source of both
+requesters, so it never fills while the walk scheduler has a source free,
+and only the alternation refuses a walk request. ``mem_port-refusal_full``
+shows the same of the port as the top level builds it, with the two walk
+contexts and two tag contexts of the walk proofs, so at that size the walk
+bounds' ``M`` = 6 holds with room to spare. That argument does not depend on
+the check and memory latencies, but the tasks were run only with the rules
+of ``mem_port-ids``.
+
+The induction uses the helpers of ``mem_port-responses`` and two more, which
+the refusal tasks prove with the property:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_kinds``
+     - a queued request of the tag requester is a tag read and one of the
+       walk requester is a PTE read or an atomic, and no busy ID of the tag
+       requester holds an atomic
+   * - ``helper_b_allowed``
+     - a B that the subordinate owes for an atomic whose W has gone is
+       allowed, so its latency rule applies. It is left out of
+       ``mem_port-refusal_room`` and ``mem_port-refusal_full``, where with
+       two or more atomic slots it is not inductive at depth 4
+
+Without ``helper_kinds`` the induction starts from a queue of tag atomics
+that wait for the one atomic slot, and without ``helper_b_allowed`` from an
+atomic whose B is never due.
+
+``mem_port-refusal`` was checked against a fault in a scratch copy of the
+RTL that gives the tag requester the preference after every accepted request.
+The base case fails at step 9, ``mem_port-refusal_room`` and
+``mem_port-refusal_full`` run as BMC fail at step 4, and
+``mem_port-refusal_ids`` at step 12. ``formal_sva_mem_port_refusal`` fails on
+``alp_mem_port_walk_req_taken`` with refusals of up to 10 cycles.
+
+With more sources than queue places the figure grows with the check and
+memory latencies, as ``mem_port-refusal_ids`` shows. In the walk unit test
+at sixteen contexts (``walk_random``, seed 1), whose memory answers after up
+to 40 cycles, one refusal of 37 cycles was seen. The walk bounds are proved
+at two contexts only.
+
+The concurrent form ``alp_mem_port_walk_req_taken`` runs in
+``formal_sva_mem_port_refusal`` and ``formal_sva_mem_port_refusal_seed2``.
+Their testbench (``formal/sim/tb_mem_port_refusal.sv``) drives the reduced
+port with the rules of ``mem_port-bound``, at random within them, for 40,000
+cycles. Each run answered about 7,660 requests of each requester and saw
+about 5,100 refused walk requests, the longest refused for 6 cycles. In the
+walk unit test at two contexts (``walk_random``, seed 1) the memory port
+refused no walk request, so the check is not run there.
 
 Walk bound
 ----------
@@ -3267,23 +3131,104 @@ read the same harness with the same parameters, so the assumption is an
 invariant of the same model, proved in the other task.
 
 While a miss is parked, a new miss on a request link waits for a place in
-the ring, and retries go ahead of it. A link that finds the ring full waits
-for the next head retry, which frees a place within one head wait and
-three cycles. That place goes to the other link, however, whenever the
-waiting link's own core cannot take a lookup in that cycle (its fill queue
-is full or the walk fill is sending to it), and the wait starts again.
-Such cycles come only from fills to the other misses of the core in the
-slice, of which there are at most seven, so the wait is bounded, but by
-many head waits, and this bound is reasoning only. The task
-``slice-link_any`` states the pop bound in every cycle, parked or not, as
-4,095 cycles at ``S`` = 0, ``W`` = 2 and ``R`` = 0 (``LinkAnyBound``). The
-link wait counter has no helper invariant and the bound is far deeper than
-a k-induction can reach, so the task runs ABC ``pdr`` and takes every
-property that the other slice tasks prove at the same parameters as an
-assumption. It did not finish within 45 minutes at a load average near 30,
-so it is not part of ``make formal``, and no proof bounds the pop of a
-request link while a miss is parked or retried. This leaves step 3 of
-"Chain from a lookup to its answer" open for parked misses.
+the ring, and retries go ahead of it. The slice's round-robin pointer rests
+on the first waiting link and moves past it only when that link is popped.
+While a miss is parked or retried, only the link at the pointer can be
+popped, even in cycles in which its own core cannot take a lookup (its fill
+queue is full or the walk fill is sending to it), and the other links wait
+behind it. Without this rule the link behind it would take the place that
+frees while it is held back, and that could happen at every freed place.
+While no miss is parked or retried, the pick skips a held-back link as
+before, so that a stalled fill link slows only its own core
+(``slice_link_space``).
+
+A park place can be missing only while misses are parked, so while the link
+at the pointer waits for one no other lookup enters S1, and the number of
+held places only falls. If none is
+free, one frees within a head wait and the three stages of the retry that the
+head starts. From then on the link waits only for its fill space and an S1
+slot. The other link can be popped meanwhile only in cycles without parked
+misses, and the pointer stays. A link that is not at the pointer waits for
+at most the whole pick of the other link. With the head wait H (``order_head_in_time``) and a wait of
+at most D cycles for fill space and a slot, the pop bound of a request link
+in every cycle, parked or not, is
+
+   P = 2 x (H + 3 + D) + 1
+
+cycles. With N links the same argument gives N x (H + 4 + D) - 1 cycles,
+because each other link is popped at most once before the waiting one, but
+the proofs run with two links only. ``slice-link_any`` proves P = 135 at
+``S`` = 0, ``W`` = 2 and ``R`` = 0, with H = 52 and D = 12, by k-induction
+(Yices, depth 15, 33 s of wall time at a load average near 15) over these
+helper invariants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``link_helper_place``
+     - While no park place is free, the link at the pointer has waited no
+       longer than the head (``head_age_q``), or than H to H + 2 cycles while
+       the retry that the head started is in S2 to S4. Once a place is free,
+       it stays free until the link is popped, and the wait is at most
+       H + 3 cycles plus the cycles since then.
+   * - ``link_ready_in_time``
+     - The link at the pointer is popped within D cycles of the first cycle
+       with a free place. This part has no helper, so the task runs past
+       the bound.
+   * - ``link_pick_in_time``
+     - The link at the pointer is popped within H + 3 + D cycles.
+   * - ``link_helper_order``
+     - A waiting link that is not at the pointer started waiting no earlier
+       than the link at the pointer, and a link at the pointer waited at most
+       one whole pick before it got there.
+   * - ``link_passed_once``
+     - While a link waits, the other link is popped at most once in a cycle
+       with a miss parked or retried, and after that pop the waiting link
+       holds the pointer.
+   * - ``link_any_pop_in_time``
+     - A waiting link is popped within P cycles.
+
+The task takes as assumptions the properties that ``slice-bound`` and
+``slice-park`` prove at the same parameters, the head wait
+``order_head_in_time`` among them, and leaves out the watched-miss
+invariants as the link tasks do. Invalidations are off.
+
+With stalled fill links the bound is not proved. The tasks
+``slice-link_any_walk2``, ``_walk15``, ``_refuse2`` and ``_refuse15`` run the
+same proof at ``S`` = 6 and the walk and refusal figures of the other slice
+tasks, with D = 12 + 3 x ``S``. ``slice-link_any_refuse2`` passes its base
+case to 33 cycles and fails the induction at ``link_ready_in_time`` at
+k = 33 (about 7 minutes). In its counterexample the waiting link has a free
+place, and the retried parked misses of its own core hit one after another
+and keep its fill queue full, each for up to ``S`` + 1 cycles, because retries
+go ahead of new lookups. D therefore grows by up to ``S`` + 1 cycles for each
+miss of that core in the slice, up to seven, and the wait for fill space needs
+a helper invariant that counts them. The four tasks are not part of ``make
+formal``.
+
+A scratch copy of the RTL with the pick of the design before this rule (the
+first link at or above the pointer that can take a lookup, in every cycle)
+fails
+``slice-link_any`` in the base case at ``link_helper_order`` at step 12, and
+with the other helper invariants removed at ``link_passed_once`` at step 13.
+With the harness bound P cut to 12 cycles, ``slice-link_any`` fails in the
+induction at ``link_any_pop_in_time`` (its base case, 15 cycles deep,
+passes).
+
+In simulation ``alp_l2_slice_link_any_pop_in_time`` and
+``alp_l2_slice_link_passed_once`` are bound into the slice with the other
+link properties. ``formal_sva_slice_link_starve`` runs them at P = 135 in the
+unit test ``slice_link_starve`` with fill links that never stall, and the
+other tests that bind the slice link properties check the pick order. The scratch copy
+with the old pick fails ``alp_l2_slice_link_passed_once`` in
+``formal_sva_slice_link_random`` and ``formal_sva_slice_link_starve``, and
+``slice_link_starve`` fails its own check that no link is popped twice while
+another waits. The target miss of that test waited at most 7 cycles with the
+old pick and 8 with the new one, so the test does not show the long wait of
+the old pick, which needs a lost place at each of several freed places.
 
 The cover task ``slice-overtake`` asks for a parked miss that is parked
 again after a miss popped later than it has taken an entry. It is not
@@ -3295,6 +3240,140 @@ parked waits for its turn like any other, which costs some walk throughput
 The task ``slice-whole`` checks the watched miss, parked or not, against a
 bound of 36 cycles by BMC to 46 cycles. It does not get past frame 42
 within ten minutes, so it is not part of ``make formal``.
+
+Pending pick
+~~~~~~~~~~~~
+
+A miss entry whose walk request cannot go straight to the walk register is
+marked pending, as is an entry that must walk again. The walk register takes
+pending entries round robin, starting after the entry it loaded last.
+``l2_miss-fair`` proves on the miss entry unit (``alp_l2_miss``) at its eight
+entries that a pending entry is loaded before an eighth load of another
+entry, so it waits for at most seven. The ``l2_miss-time`` tasks add the
+walk side's refusal rule of "Slice fills" (a walk request refused for at
+most ``R`` + 1 cycles in a row) and prove that an entry stays pending for at
+most 8 x (``R`` + 2) - 1 cycles. The worst case has the register holding
+the entry's own last request, refused once already, while the seven others
+are pending ahead of it. The load figure is tight, and so is the cycle
+figure at ``R`` = 1, the only value at which that was checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 30 14 14
+
+   * - Task
+     - ``R``
+     - Bound
+     - Engine
+     - Time
+   * - ``l2_miss-fair``
+     - free
+     - 7 loads of other entries
+     - k-induction, depth 2
+     - 2 to 5 s
+   * - ``l2_miss-fair_pdr``
+     - free
+     - 7 loads of other entries
+     - PDR
+     - 5 to 9 s
+   * - ``l2_miss-time``
+     - 0
+     - 15 cycles pending
+     - k-induction, depth 2
+     - 3 to 5 s
+   * - ``l2_miss-time_refuse2``
+     - 1,139
+     - 9,127 cycles pending
+     - k-induction, depth 2
+     - 16 to 21 s
+   * - ``l2_miss-time_refuse15``
+     - 1,906
+     - 15,263 cycles pending
+     - k-induction, depth 2
+     - 11 to 30 s
+
+The k-inductions use Bitwuzla. The times are wall times of two runs, one
+task at a time at load averages near 28 and 21 on eight cores. ``R`` =
+1,139 and 1,906 are the walk scheduler's refusal bounds at ``N`` = 2 and
+``N`` = 15.
+``l2_miss-fair_pdr`` runs ABC ``pdr`` without the helpers, as a check on
+them.
+
+The harness (``formal/alp_l2_miss_fv.sv``) drives the unit's inputs freely
+under the rules that the unit asserts of the slice: a merge names a valid
+open entry and never the entry freed in the same cycle, a close names an
+open entry, a free names a closed entry that is not pending, a re-walk
+names an open entry that is not pending, a retry always finds an entry held
+for it, and the parked ring stays within its eight slots. Only the fields
+of a miss that steer the entries are driven (core, miss ID and access), and
+the S3 compare inputs are tied off. The induction needs these invariants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_pointer``
+     - a pending entry has seen no more loads of other entries than seven
+       less the entries between the last loaded entry and it, and an entry
+       that is not pending has no count
+   * - ``helper_wait``
+     - a pending entry's wait so far, plus the refusals still allowed to the
+       walk register, plus ``R`` + 2 for each entry between the last loaded
+       entry and it, is at most 8 x (``R`` + 2) - 2. The walk register holds
+       a refused request whenever refusals are counted, and holds the
+       entry's own request only after refusing it at least once
+
+Tightness was shown by ABC ``pdr`` without the helpers on scratch copies of
+the property module: a bound of six loads fails at step 23, and at ``R`` =
+1 a wait one cycle shorter than the bound fails at step 41.
+
+The proofs were checked against the lowest-first pick that the unit used
+before, put into a scratch copy of the RTL. ``l2_miss-fair`` and
+``l2_miss-time`` fail at ``helper_pointer`` in the induction,
+``l2_miss-fair_pdr`` finds ``pending_fair`` failing at step 25, and PDR at
+``R`` = 1 finds ``pending_in_time`` failing at step 53.
+
+The file list ``formal/sim/l2_miss_sva.f`` binds the property module into
+the slice testbench. With ``ALP_L2_MISS_WALK_REFUSAL`` defined it also
+checks the cycle bound, and the slice link properties then check that the
+testbench keeps the refusal rule at the same ``R``. The results were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Test
+     - ``R``
+     - Pending loads
+     - Most other loads
+     - Longest wait
+   * - ``formal_sva_l2_miss_pending_fair``
+     - not checked
+     - 2,110
+     - 6
+     -
+   * - ``formal_sva_l2_miss_pending_fair_2cores``
+     - not checked
+     - 1,915
+     - 6
+     -
+   * - ``formal_sva_l2_miss_refuse_pending_fair``
+     - 1,139
+     - 2,110
+     - 6
+     - 341 cycles
+   * - ``formal_sva_l2_miss_refuse_random``
+     - 1,139
+     - 285
+     - 3
+     - 5 cycles
+
+With the lowest-first pick, ``formal_sva_l2_miss_refuse_pending_fair`` fails
+on ``alp_l2_miss_pending_fair_bound`` (a pending entry passed by up to eight
+loads), but the wait of 5,995 cycles stays within the bound of 9,127, so the
+simulation form of the cycle bound was not seen to fail.
 
 Bounds under invalidations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3430,6 +3509,20 @@ not for other values.
      - 30, 7,699, 7,709
      - k = 4
      - 68 s
+   * - ``slice-bound_tag2``
+     - 6
+     - 89,664
+     - 44,579
+     - 30, 178,896, 178,906
+     - k = 4
+     - 69 s
+   * - ``slice-bound_tag15``
+     - 6
+     - 116,288
+     - 57,826
+     - 30, 232,014, 232,024
+     - k = 4
+     - 93 s
 
 The parked-queue bounds are proved at these points, each by a
 ``slice-retry`` task and a ``slice-park`` task of the same suffix:
@@ -3474,10 +3567,26 @@ The parked-queue bounds are proved at these points, each by a
      - 1,906
      - 26, 7,729, 69,544
      - 375 s, 123 s
+   * - ``_tag2``
+     - 6
+     - 89,664
+     - 44,579
+     - 26, 178,926, 1,610,317
+     - 367 s, 214 s
+   * - ``_tag15``
+     - 6
+     - 116,288
+     - 57,826
+     - 26, 232,044, 2,088,379
+     - 482 s, 152 s
 
 The times are wall times with one other proof beside each, at a load
 average of 35 to 43 on eight cores for the tasks without refusals or a
-parked queue and of 6 to 40 for the others. The cover task
+parked queue and of 6 to 40 for the others. The ``_tag`` tasks ran one at a
+time at a load average of 3 to 38. ``slice-retry_tag15`` took 1.7 GB
+while its base case and induction ran together, one process of
+``slice-retry_tag2`` took 1.1 GB, and the other four tasks stayed under
+0.6 GB. The cover task
 ``slice-stall_reach`` (``S`` = 6, Yices, 24 cycles, 53 s, not part of
 ``make formal``) reaches a
 watched miss whose fill the link took after holding it back for all six
@@ -3495,22 +3604,78 @@ credit for at most ``S`` = 6 cycles in a row (see "Held fills"), so the two
 harnesses meet at the credit. With invalidations on the front end proves
 ``S`` = 8.
 
-``walk_bound-progress`` and ``walk_bound-latency`` prove that the walk
-scheduler pushes the result of a request within 2,279 cycles of taking it at
-``N`` = 2 and within 3,813 cycles at ``N`` = 15, and these are the ``W`` of
-``slice-bound_walk2`` and ``slice-bound_walk15``. ``refusal_in_bound``
-proves that a refused request has been refused in at most 1,139 cycles
-before (``N`` = 2) or 1,906 cycles (``N`` = 15), the same count as the
-``R`` of the slice harness, and these are the ``R`` of the ``_refuse2`` and
-``_refuse15`` tasks. The tag engine lies between the push and the slice's
-result port. ``tag_engine-time`` bounds the time that it takes an offered
-result and the time from its intake to the result port (see "Tag engine
-time and pass-through"), but the two cycles in ``W`` + 2 cover it only if
-it takes no longer. The wait of a result in the walk scheduler's result
-queue while the engine refuses is bounded by other walk tasks
-(``walk_bound-progress_stall_tag`` and ``walk_bound-latency_stall_tag``, see
-"Walk bounds with stalled ports"), whose longer walk times these tasks do
-not take. The slice takes one result at a time.
+The slice's walk side is the walk scheduler followed by the tag engine. The
+slice's walk request port is the request port of the scheduler, and its
+result port is the result port of the engine, so ``W`` + 2 runs from the
+cycle in which the scheduler takes a request to the first cycle in which the
+engine offers its result, and ``R`` counts the cycles in which the scheduler
+refuses the request. The slice takes one result at a time. The pieces come
+from these proofs, all with invalidations off:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 11 11 42
+
+   * - Piece
+     - ``N`` = 2
+     - ``N`` = 15
+     - Proved by
+   * - request taken by the scheduler to its result taken by the engine
+     - 89,515
+     - 116,113
+     - ``result_in_bound`` of ``walk_bound-progress_stall_tag`` and
+       ``walk_bound-latency_stall_tag``, with a result port that refuses an
+       offered result for up to the engine's refusal bound
+   * - result taken by the engine to its first offer to the slice
+     - 151
+     - 177
+     - ``context_in_time`` of ``tag_engine-time`` and
+       ``tag_engine-time_mem15``. A result that needs no table read is
+       offered within 125 cycles (``bypass_in_time``).
+   * - refusal of an offered result by the engine
+     - 88
+     - 114
+     - ``refusal_in_time`` of the same two tag engine tasks
+   * - refused cycles of a walk request before it is taken
+     - 44,579
+     - 57,826
+     - ``refusal_in_bound`` of the two walk tasks, with the result port
+       stalled as in the first row
+
+The first two pieces meet at the engine's intake, which is one handshake at
+the top level, so they add. ``W`` + 2 is 89,515 + 151 cycles at ``N`` = 2
+and 116,113 + 177 at ``N`` = 15, which gives ``W`` = 89,664 and 116,288.
+``R`` is the last row, ``B`` + 1 for Sv48 over Sv48x4 at one slice, which
+the walk tasks count as the slice harness counts a refusal. The tasks
+``slice-bound_tag2`` and ``slice-bound_tag15`` and the ``slice-retry`` and
+``slice-park`` tasks with the suffixes ``_tag2`` and ``_tag15`` run the slice
+at these figures with ``S`` = 6. The ``_walk`` and ``_refuse`` tasks take
+``W`` and ``R`` from the scheduler with a result port that is always ready
+(2,279 and 3,813 cycles, 1,139 and 1,906 cycles, from ``walk_bound-progress``
+and ``walk_bound-latency``), so they leave out the tag engine.
+
+These figures rest on a loop of assumptions. The tag engine tasks assume
+that the slice holds an offered fill for at most ``H`` = 30 cycles, which
+``hold_in_time`` proves in the slice tasks at ``S`` = 6. The walk tasks
+assume the engine's refusal bound, and the slice tasks assume the walk
+side's ``W`` and ``R``. Because each assumption bounds a wait that has
+already begun, the loop can be closed by induction over cycles, but that
+step is reasoning and is not proved. Every piece is proved at two walk
+contexts, two tag contexts and one slice. With more slices the refusal
+bound grows with the slice count (see "Walk bounds with stalled ports"),
+and the memory-request stall of 6 cycles that the walk tasks assume is not
+proved on the memory port (step 7 of "Chain from a lookup to its answer").
+
+The ``_tag`` tasks prove the properties of the ``_refuse`` tasks at other
+values, and they were checked against two changes in scratch copies. With
+the RTL fault in which a pending walk is loaded only into an empty walk
+register, ``slice-bound_tag2`` fails in the induction at
+``entry_steps_in_time`` and ``helper_entry_step`` (its base case, 4 cycles
+deep, passes). With the harness bound of every miss cut by one head wait,
+to 1,856,335 cycles, ``slice-park_tag15`` fails in the induction at
+``order_fill_in_time`` (its base case, 9 cycles deep, passes). Cut by one
+cycle, to 2,088,378, it still passes, so the figure of 2,088,379 cycles is
+not the least bound.
 
 A stalled link keeps its fill queue full, and a full queue holds the
 lookups of its core in S1, so the pop bound of a request link grows by the
@@ -3545,17 +3710,16 @@ discharges it, or says that none does.
      - ``resp-safety``, without bound
      - none on other units
    * - 2
-     - Every accepted lookup is answered within ``ResponseBound`` = 132 x
-       ``P`` + 72 x ``F`` + 194 cycles, or 132 x ``P`` + 84 x ``F`` + 266
-       over the two-place fill link. This is 902 cycles at ``P`` = 1 and
-       ``F`` = 8 and 5,474 at ``P`` = 16 and ``F`` = 44. At ``P`` = 34 the
-       tasks run from 174,818 cycles at ``F`` = 2,363 to 12,885,914 at ``F`` =
-       178,906, and over the link to 5,846,450 at ``F`` = 69,544 (see "Bound on the response"
-       for each figure). A fill link lacks a credit for at most ``S`` = 6
-       cycles in a row.
-     - ``core_front-bound``, ``core_front-matched``, ``core_front-link``,
-       and the ``walk``, ``refuse``, ``park_refuse``, ``tag`` tasks of "Bound on the
-       response" that passed, without bound
+     - Every accepted lookup is answered within ``ResponseBound`` cycles,
+       a formula in ``P`` and ``F`` (902 cycles at ``P`` = 1 and ``F`` = 8,
+       5,474 at ``P`` = 16 and ``F`` = 44, 174,818 and 285,266 at ``P`` = 34
+       and ``F`` = 2,363 or 3,897). Over the two-place fill link the bound
+       is 203,246 or 332,102 cycles at the last two points, and a fill link
+       lacks a credit for at most ``S`` = 6 cycles in a row.
+     - ``core_front-bound``, ``core_front-matched``,
+       ``core_front-matched_walk2``, ``core_front-matched_walk15``, and the
+       link forms ``core_front-link``, ``core_front-link_walk2`` and
+       ``core_front-link_walk15``, without bound
      - steps 3 to 6, invalidations off
    * - 2a
      - With invalidations on, every accepted lookup is answered within
@@ -3577,15 +3741,16 @@ discharges it, or says that none does.
        unchanged, is read from the RTL.
    * - 3
      - The head of the request link is popped within ``P`` cycles.
-     - ``slice-link`` gives ``P`` = 16
-     - only in cycles where no miss is parked or retried, with fill links
-       always ready. ``slice-link_stall`` gives ``P`` = 34 with fill links
-       that hold an offered fill for up to 6 cycles. ``slice-park`` and the
-       ``slice-retry`` tasks prove that a parked miss offered for a retry
-       is popped within 8 + 3 x ``S`` cycles, but while a miss is parked
-       nothing bounds the pop of a new miss (see "Parked misses"). With
-       invalidations on, ``slice-link_inv`` proves the same form counted
-       only while no operation is on the channel.
+     - ``slice-link_any`` gives ``P`` = 135 in every cycle, parked or not,
+       at ``S`` = 0, ``W`` = 2 and ``R`` = 0 (see "Parked misses"). While no
+       miss is parked or retried, ``slice-link`` gives ``P`` = 16 and
+       ``slice-link_stall`` 34 at ``S`` = 6.
+     - the slice harness rules ("Slice fills") with two links and
+       invalidations off, and the head wait and retry wait that ``slice-park``
+       proves at the same parameters. With fill links that stall, nothing
+       bounds the pop of a new miss while a miss is parked. With
+       invalidations on, ``slice-link_inv`` proves ``P`` = 16 counted only
+       while no miss is parked or retried and no operation is on the channel.
    * - 4
      - A popped miss is named by a fill within ``F`` cycles in which the
        core's fill buffer is free.
@@ -3594,31 +3759,31 @@ discharges it, or says that none does.
        fill for up to ``S`` cycles and a walk side that presents its result
        within ``W`` + 2 cycles and refuses a request for up to ``R`` cycles
        (see "Parked misses"). ``slice-park`` gives 463 at ``S`` = 0,
-       ``W`` = 2 and ``R`` = 0. At ``S`` = 6 the ``slice-retry`` and
-       ``slice-park`` tasks give 41,932 cycles at ``W`` = 2,279 and ``R`` =
-       1,139 and 69,544 at ``W`` = 3,813 and ``R`` = 1,906, and 21,430 and
-       35,236 with ``R`` = 0. For a miss that is never parked the figure is
-       42 + ``W`` + 7 x ``S`` + 2 x ``R`` (``slice-bound`` and its stall,
-       walk and refusal variants), 4,641 cycles at ``N`` = 2 and 7,709 at
-       ``N`` = 15.
+       ``W`` = 2 and ``R`` = 0. At ``S`` = 6 and the walk side's figures,
+       the ``slice-retry`` and ``slice-park`` tasks ending in ``_tag2`` and
+       ``_tag15`` give 1,610,317 cycles at ``N`` = 2 and 2,088,379 at ``N``
+       = 15. For a miss that is never parked the figure is 42 + ``W`` + 7 x
+       ``S`` + 2 x ``R``, which ``slice-bound_tag2`` and
+       ``slice-bound_tag15`` give as 178,906 and 232,024 cycles.
      - ``S`` = 6 is the front end's held-fill bound plus one, by reasoning
-       (see "Stalled fill links and walk time"). ``W`` is the walk
-       scheduler's bound of step 7, and ``R`` its ``refusal_in_bound``
-       (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15), which the same
-       proofs show under the environment of step 7 and which counts a
-       refusal as the slice harness does. The tag engine adds up
-       to 151 cycles from its intake at ``N`` = 2 and 177 at ``N`` = 15, and
-       refuses an offered result for up to 88 or 114 cycles
-       (``tag_engine-time``). The walk proofs bound a result's wait under
-       those refusals with a longer ``W``
-       (``walk_bound-progress_stall_tag``,
-       ``walk_bound-latency_stall_tag``), but these tasks were run with the
-       ``W`` of ready ports. With invalidations on, and with ``S`` = 0, ``W`` = 2 and
-       ``R`` = 0, ``slice-bound_inv`` proves the figures of a miss that is
-       never parked counted from the latest of the pop, the completion of
-       the last operation and the last re-walk of the miss's entry (84
-       cycles from the later of the pop and the completion, derived). A
-       parked miss has no proved bound with invalidations on.
+       (see "Stalled fill links and walk time"). ``W`` includes the tag
+       engine. It is the walk scheduler's request bound of step 7 with a
+       result port that the tag engine refuses for up to 88 cycles at
+       ``N`` = 2 and 114 at ``N`` = 15 (89,515 and 116,113 cycles), plus the
+       tag engine's time from its intake to its offer to the slice (151
+       and 177 cycles, ``tag_engine-time`` and ``tag_engine-time_mem15``),
+       less two. That gives ``W`` = 89,664 and 116,288. ``R`` is the
+       scheduler's ``refusal_in_bound`` under the same stalled result port
+       (44,579 and 57,826 cycles at one slice), which counts a refusal as
+       the slice harness does. The tag engine tasks in turn assume that
+       the slice holds an offered fill for at most 30 cycles, which the
+       same slice tasks prove, and the closing of this loop is reasoning.
+       With invalidations on, and with ``S`` = 0, ``W`` = 2 and ``R`` = 0,
+       ``slice-bound_inv`` proves the figures of a miss that is never
+       parked counted from the latest of the pop, the completion of the
+       last operation and the last re-walk of the miss's entry (84 cycles
+       from the later of the pop and the completion, derived). A parked
+       miss has no proved bound with invalidations on.
    * - 5
      - A fill names only popped misses that are still owed one, each at
        most once, and all misses that one fill names share a page and walk
@@ -3672,31 +3837,28 @@ discharges it, or says that none does.
        again in the same run
 
 Step 4 covers parked misses with stalled links, long walks and refused
-walk requests, but step 3 holds only while no miss is parked. Step 2 was run at
-the figures of step 4 for parked misses as well, with the ``P`` of step 3.
-The chain therefore closes only for a lookup whose misses are never parked
-in the slice. Steps 3 and 4 hold with fill links
+walk requests, but step 3 holds only while no miss is parked, and step 2 was
+run with ``F`` up to 3,897 only. The chain therefore closes for a lookup whose
+misses are never parked in the slice. Steps 3 and 4 hold with fill links
 that stall for up to 6 cycles, and step 4 takes the walk time and the
-refusal time as parameters. With ``W`` and ``R`` from the walk scheduler they
-give ``P`` = 34 and ``F`` = 4,641 cycles at ``N`` = 2, or 7,709 at ``N`` = 15,
-for a miss that is never parked. Step 4 counts every cycle from the pop, so
-its figure also bounds the cycles in which the front end's fill buffer is
-free, which is what step 2 counts. Two assumptions of the slice's walk side
-stay open: the tag engine's time, which ``tag_engine-time`` bounds but
-``W`` does not yet include, and the wait of a result in the walk
-scheduler's result queue while the tag engine refuses it. The walk proofs
-bound that wait at the tag engine's refusal bounds of 88 cycles (``N`` = 2)
-and 114 cycles (``N`` = 15), which gives the longer ``W`` of step 7, but
-the slice tasks were run with the ``W`` of ready ports.
+refusal time as parameters. With the ``W`` and ``R`` of the walk side, the
+walk scheduler followed by the tag engine, they give ``P`` = 34 and ``F`` =
+178,906 cycles at ``N`` = 2, or 232,024 at ``N`` = 15, for a miss that is
+never parked. ``slice-link_stall`` proves ``P`` with a walk side that
+answers within four cycles and never refuses, and that the pop bound does
+not grow with ``W`` and ``R`` is not proved. Step 4 counts every cycle from
+the pop, so its figure also bounds the cycles in which the front end's fill
+buffer is free, which is what step 2 counts. The walk side's figures rest on
+the loop of assumptions between the slice, the tag engine and the walk
+scheduler, which is closed by reasoning (see "Stalled fill links and walk
+time").
 ``core_front-link_walk2`` and ``core_front-link_walk15`` run the front-end
 bound at ``P`` = 34 and ``F`` = 2,363 or 3,897 over the two-place fill link,
 the form that joins a slice with stalling links (see below), and prove that
 the front end leaves the link without a credit for at most the 6 cycles
-that the slice tasks allow. The front-end bound was also run at the
-refusal figures (``F`` = 4,641 or 7,709) and at the figures of parked misses
-(``F`` = 41,932 or 69,544) in both link forms, and at some of the figures
-with the tag engine in the walk time (see "Bound on the response"), always
-at ``P`` = 34.
+that the slice tasks allow. The front-end bound has not been run at the
+figures of the full walk side (``F`` = 178,906 or 232,024) nor at the
+figures of parked misses.
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4).
 The fill epoch rule of step 2a is proved on the slice with fill links that

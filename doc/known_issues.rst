@@ -50,21 +50,26 @@ Features and checks not yet built
        P = 16, F = 44 and P = 34, F = 2,363 or 3,897, and the front end proves
        that a fill link lacks a credit for at most S = 6 cycles in a row with
        invalidations off (8 with them on) at four waiting entries and one
-       slice. The chain is still open in these places: the pop while a miss
-       is parked (bounded by reasoning only, by many head waits, see "Parked
-       misses" in the formal proofs document), the front-end bound at the
-       figures of parked misses, the tag engine's time (``tag_engine-time``
-       bounds its refusal of an offered result and its time from intake to
-       the slice, but the slice tasks' walk time does not include them), and
-       the wait of a walk result while the tag engine refuses it. The walk
-       proofs bound that wait for refusals of up to 88 cycles at N = 2 and
-       114 at N = 15, the figures of ``tag_engine-time`` and
-       ``tag_engine-time_mem15`` (``walk_bound-progress_stall_tag``,
-       ``walk_bound-latency_stall_tag``), but the slice tasks' walk time does
-       not include it. The slice takes pending entries round robin, so a
-       pending entry waits for at most one load of each other entry, which
-       ``alp_l2_miss_pending_fair`` asserts in simulation and no proof covers
-       at eight entries.
+       slice. ``slice-link_any`` proves that the head of a request link is
+       popped within 135 cycles in every cycle, parked or not, with fill
+       links that never stall, W = 2 and R = 0 (see "Parked misses" in the
+       formal proofs document). The chain is still open in these places:
+       the pop while a miss is parked with fill links that stall (the
+       ``slice-link_any`` tasks at S = 6 fail their induction, because the
+       wait of a link for its fill space grows with the parked misses of its
+       own core) or with invalidations on, the front-end bound at the
+       figures of parked misses and of the full walk side, the pop bound of
+       a request link at long walk times and refusals (``slice-link_stall``
+       runs with W = 2 and R = 0), and the loop of assumptions between the
+       slice, the tag engine and the walk scheduler, which is closed by
+       reasoning. The slice tasks ending in ``_tag2`` and ``_tag15`` take the
+       walk side as the walk scheduler followed by the tag engine (W =
+       89,664 and R = 44,579 at N = 2, W = 116,288 and R = 57,826 at N =
+       15) and give 178,906 or 232,024 cycles for a miss that is never
+       parked and 1,610,317 or 2,088,379 for every miss. The round-robin
+       pending pick is proved on the miss entry unit alone
+       (``l2_miss-fair``, ``l2_miss-time``), and its cycle bound only at R =
+       0, 1,139 and 1,906.
    * - Front-end bound for every slice figure
      - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
        not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),
@@ -99,10 +104,17 @@ Features and checks not yet built
        ``walk_bound-latency_stall``), and at the tag engine's refusal
        bounds of 88 and 114 cycles (``walk_bound-progress_stall_tag``,
        ``walk_bound-latency_stall_tag``). Those proofs are written for two
-       contexts, and no proof shows that the memory port keeps to the
-       stall of 6 cycles. In the walk unit tests at two contexts the
-       result queue never filled and the memory port never stalled, so the
-       simulation forms do not reach those cases. With invalidations on and
+       contexts. The memory port is proved to keep to the stall of 6 cycles
+       only under the environment of ``mem_port-bound`` at its reduced port
+       (``mem_port-refusal``), and to refuse for at most one cycle while its
+       check queue has a place for every source, as at the shipped port
+       sizes with two walk and two tag contexts (``mem_port-refusal_full``).
+       With four sources per requester and the slower answers of
+       ``mem_port-ids`` the figure is 9 cycles (``mem_port-refusal_ids``),
+       and the walk unit test at sixteen contexts saw a refusal of 37
+       cycles. In the walk unit tests at
+       two contexts the result queue never filled and the memory port never
+       stalled, so the simulation forms do not reach those cases. With invalidations on and
        stalled ports only the step grant bound is proved without a depth
        limit, counted from the last acknowledgment
        (``walk_bound-stall_inv``). Counted in every cycle under operations at
@@ -264,20 +276,35 @@ Weaknesses
        and the walk scheduler by 12% in cells, and the slice by 19% before
        its RAM macros, all before clock gating.
    * - CI run time
-     - ``.ci/run`` took 51 minutes 26 seconds on an otherwise idle
-       eight-core machine with 23 GB, against an aim of half an hour
-       (missed). ``make ci`` runs lint, elab, mutants, test, coverage and
-       formal in one make over ``JOBS`` slots (the core count by default).
-       Each proof takes a slot, the longest first, and the test, ISA image,
-       mutant and coverage runners take one slot for every job they run from
-       make's job server. The coverage builds set the run time: the system
-       testbench build took 2,206 s and the top-level one 1,814 s, about
-       twice as long as in the run before, because the 84 proofs (56 before)
-       now hold most slots for the first 43 minutes. The coverage runner
-       starts no more builds at once than memory holds at 10 GB each (two on
-       such a machine), because three large builds at once needed more than
-       the machine's memory. No attempt to bring the run back under the aim
-       was made after the new proofs joined it.
+     - The aim is half an hour for ``.ci/run`` on an eight-core machine with
+       23 GB. The last full run took 51 minutes 26 seconds. In it the
+       system and top-level coverage builds waited 21 and 15 minutes for job
+       slots, because make gave every freed slot to its next proof first,
+       then took 938 s and 926 s each, and the coverage runs started only
+       after the last build, at 45 minutes. Since then the coverage runner
+       translates and compiles each build in two steps, in eight compile units
+       of each kind, runs the tests of a build as soon as it is compiled, and
+       takes no job slot. Its builds and runs are held to the memory that the
+       slots leave and to ``JOBS`` runs, and ``make ci`` runs the proofs at
+       nice 10. The proofs start in the order of their CPU time in the last
+       run, and new ones before the short ones. No proof, test or mutant was
+       taken out. The work of the last run adds up to about 17,500 CPU
+       seconds: 8,840 in the proofs, about 5,150 in the coverage builds
+       (975 translating and 4,180 compiling), 1,900 in the coverage runs and
+       about 1,600 in the tests, ISA images, mutants, lint and elaboration.
+       That is 36.5 minutes on eight busy cores, so the aim cannot be met by
+       scheduling alone and is expected to stay missed. The coverage runner
+       keeps 1.25 GB for each job slot, because a deep slice proof passed
+       1 GB, and holds 4 GB for a translation, 3.5 GB for a compile job and
+       1 GB for a run, which leaves 13.5 GB for the coverage. From the step
+       times of the last run, the coverage is then estimated to end after
+       about 33 minutes, within the work of the whole run, so about 38
+       minutes are expected in all, and the 10 to
+       20 proofs that are being added will add 2 to 4 minutes. The time of
+       the changed run is measured at the release run by ``.ci/run``. The
+       3.5 GB of a compile job is the peak of the last run, whose compile
+       units were four times larger. It was not measured for the smaller
+       units and may hold back compile jobs that memory would allow.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
