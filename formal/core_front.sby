@@ -31,6 +31,8 @@ link_tag2 long
 link_tag15 long
 link_park_tag2 long
 link_park_tag15 long
+matched_any
+link_any
 
 [options]
 bound: mode prove
@@ -99,6 +101,10 @@ link_park_tag2: mode prove
 link_park_tag2: depth 2
 link_park_tag15: mode prove
 link_park_tag15: depth 2
+matched_any: mode prove
+matched_any: depth 2
+link_any: mode prove
+link_any: depth 2
 
 [engines]
 bound: smtbmc bitwuzla
@@ -133,6 +139,8 @@ link_tag2: smtbmc bitwuzla
 link_tag15: smtbmc bitwuzla
 link_park_tag2: smtbmc bitwuzla
 link_park_tag15: smtbmc bitwuzla
+matched_any: smtbmc bitwuzla
+link_any: smtbmc bitwuzla
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
@@ -167,6 +175,8 @@ link_tag2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_pl
 link_tag15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=232024 -G LinkBound=34
 link_park_tag2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=1610317 -G LinkBound=34
 link_park_tag15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=2088379 -G LinkBound=34
+matched_any: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=463 -G LinkBound=135
+link_any: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=463 -G LinkBound=135
 prep -top alp_core_front_fv
 flatten
 memory_map

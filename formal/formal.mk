@@ -52,14 +52,15 @@ FORMAL_PROOFS += core_front-link_walk15
 FORMAL_PROOFS += walk_store-dirty_inv
 
 # Front-end bound at the slice figures of refused walk requests, of parked misses and of the
-# walk side with the tag engine, all at the stalled-link pop bound
+# walk side with the tag engine, at the stalled-link pop bound, and at the pop bound of every
+# link with the slice's smallest fill bound for every miss
 FORMAL_FRONT_FIGURES := core_front-matched_refuse2 core_front-matched_refuse15 \
   core_front-link_refuse2 core_front-link_refuse15 core_front-matched_park_refuse2 \
   core_front-matched_park_refuse15 core_front-link_park_refuse2 core_front-link_park_refuse15 \
   core_front-matched_inv_park_refuse15 core_front-link_inv_park_refuse15 \
   core_front-matched_tag2 core_front-matched_tag15 core_front-link_tag2 core_front-link_tag15 \
   core_front-matched_park_tag2 core_front-matched_park_tag15 core_front-link_park_tag2 \
-  core_front-link_park_tag15
+  core_front-link_park_tag15 core_front-matched_any core_front-link_any
 FORMAL_PROOFS += $(FORMAL_FRONT_FIGURES)
 
 # Tag engine time to the result port, without and with invalidations, and pass-through
