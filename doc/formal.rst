@@ -834,14 +834,96 @@ a request link that is ready in every cycle and D set in both stages of
 every store fill. Neither holds in the design. ``core_front-bound`` sets
 ``P`` = 1 and ``F`` = 8, a slice that pops a miss in the cycle it arrives.
 ``core_front-matched`` sets ``P`` = 16 and ``F`` = 44, the figures of
-``slice-link`` and ``slice-bound``. ``core_front-matched_walk2`` and
-``core_front-matched_walk15`` set ``P`` = 34 and ``F`` = 2,363 or 3,897, the
-figures of ``slice-link_stall`` and of ``slice-bound_walk2`` or
-``slice-bound_walk15``, where the fill links stall and the walk side takes
-as long as the walk scheduler's bound. Note that the slice proves ``P`` only
-while no miss is parked and these values of ``F`` only for misses that are
-never parked. A parked miss is filled within 463 cycles, and no front-end
-run with that figure has been made (see "Chain from a lookup to its answer"
+``slice-link`` and ``slice-bound``. The tasks below set ``P`` = 34, the pop
+bound of ``slice-link_stall``, and take ``F`` from the slice tasks whose
+fill links stall for up to ``S`` = 6 cycles and whose walk side presents a
+result within the walk time plus two cycles and refuses a walk request for
+up to the refusal time. Each task is named ``core_front-matched_`` or
+``core_front-link_`` followed by the suffix. In the ``tag`` and
+``park_tag`` tasks the walk time also contains the tag engine's time and
+the wait of a walk result while the tag engine refuses it. All figures are
+in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 12 30 24
+
+   * - Suffix
+     - Walk time
+     - Refusal
+     - ``F``
+     - Slice tasks that prove ``F``
+     - Misses that ``F`` covers
+   * - ``walk2``
+     - 2,279
+     - 0
+     - 2,363
+     - ``slice-bound_walk2``
+     - never parked
+   * - ``walk15``
+     - 3,813
+     - 0
+     - 3,897
+     - ``slice-bound_walk15``
+     - never parked
+   * - ``refuse2``
+     - 2,279
+     - 1,139
+     - 4,641
+     - ``slice-bound_refuse2``
+     - never parked
+   * - ``refuse15``
+     - 3,813
+     - 1,906
+     - 7,709
+     - ``slice-bound_refuse15``
+     - never parked
+   * - ``park_refuse2``
+     - 2,279
+     - 1,139
+     - 41,932
+     - ``slice-retry_refuse2``, ``slice-park_refuse2``
+     - every miss
+   * - ``park_refuse15``
+     - 3,813
+     - 1,906
+     - 69,544
+     - ``slice-retry_refuse15``, ``slice-park_refuse15``
+     - every miss
+   * - ``tag2``
+     - 89,664
+     - 44,579
+     - 178,906
+     - ``slice-bound_tag2``
+     - never parked
+   * - ``tag15``
+     - 116,288
+     - 57,826
+     - 232,024
+     - ``slice-bound_tag15``
+     - never parked
+   * - ``park_tag2``
+     - 89,664
+     - 44,579
+     - 1,610,317
+     - ``slice-retry_tag2``, ``slice-park_tag2``
+     - every miss
+   * - ``park_tag15``
+     - 116,288
+     - 57,826
+     - 2,088,379
+     - ``slice-retry_tag15``, ``slice-park_tag15``
+     - every miss
+
+Note that the slice proves ``P`` = 34 only while no miss is parked or
+retried, and only with a walk time of 2 cycles and no refusals. The
+``park_refuse`` and ``park_tag`` tasks therefore pair an ``F`` that covers
+parked misses with a ``P`` that does not. ``core_front-matched_any`` and
+``core_front-link_any`` set ``P`` = 135, which ``slice-link_any`` proves in
+every cycle, parked or not, and ``F`` = 463, which ``slice-park`` proves for
+every miss. Both slice tasks hold at ``S`` = 0, a walk time of 2 cycles and
+no refusals, that is with fill links that never stall and a walk side that
+answers within four cycles (see "Chain from a lookup to its answer"
 below).
 
 The proof follows every lookup, not only the watched one, through the
@@ -934,7 +1016,22 @@ In closed form, ``E`` = (``M`` - 1) x (``P`` + 1) + 4 x ``P`` + 2 +
 ``E`` + 4, and ``ResponseBound`` is twice the round plus 6. The harness
 computes these from its parameters (``formal/alp_core_front_fv.sv``) and
 sizes its ghost counters for the largest of them, so you can run it at
-other figures by setting ``LinkBound`` and ``FillLatency`` alone.
+other figures by setting ``LinkBound`` and ``FillLatency`` alone. The
+counters are 23 bits wide at ``P`` = 34 and ``F`` = 69,544, and 28 bits at
+``F`` = 2,088,379.
+
+With ``M`` = 8 and ``W`` = 4 the formulas reduce to ``E`` = 11 x ``P`` + 6 x
+``F`` + 14 and ``ResponseBound`` = 132 x ``P`` + 72 x ``F`` + 194. Over the
+two-place fill link (see "Chain from a lookup to its answer") they are
+``E`` = 11 x ``P`` + 7 x ``F`` + 20 and ``ResponseBound`` = 132 x ``P`` + 84 x
+``F`` + 266. ``P`` enters only the three link phases of a miss entry, so each
+cycle of ``P`` adds 11 cycles to ``E`` and 132 to the bound, while each cycle
+of ``F`` adds 6 or 7 to ``E``. A pop bound of thousands of cycles therefore
+changes the bound far less than the fill bound does. At ``F`` = 69,544,
+``P`` = 5,000 gives 5,667,362 cycles (6,501,962 over the two-place link)
+against 5,011,850 (5,846,450) at ``P`` = 34, and at ``F`` = 2,088,379 the
+``P`` term stays below one percent of the bound for any ``P`` under 10,000.
+The bound at such a ``P`` is proved only once a task runs at it.
 
 A k-induction proves the bound only at the figures it runs with. With
 ``FreeLinkBound`` and ``FreeFillLatency`` set, ``P`` and ``F`` are instead
@@ -976,20 +1073,26 @@ shared machine at a load average near 34 on eight cores.
      - 34 s
      - 61 s
 
-The tasks at the figures of the slice's stalled links and long walks are
-k-inductions of depth 2 (smtbmc with Bitwuzla) as well. The two-place link
-forms are described under "Chain from a lookup to its answer" below. Their
-run times were measured with one other proof beside each, at a load average
-of 12 to 23 on eight cores.
+The tasks at the slice figures are k-inductions of depth 2 (smtbmc with
+Bitwuzla) as well. The two-place link forms are described under "Chain from
+a lookup to its answer" below. The ``walk`` tasks were measured with one
+other proof beside each, at a load average of 12 to 23 on eight cores, and
+the others with at most one other proof beside each, at a load average of
+1 to 40 on eight cores. Each took under 300 MB and less than about ten minutes
+of wall time, and all of them are part of ``make formal``.
+``core_front-matched_tag2`` took 790 s of wall time in a first run at a load
+average of 18 to 36, and the 358 s of the table when run again at 7 to
+10.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 8 12 16 14 14
+   :widths: 26 6 10 10 12 14 10 12
 
    * - Task
      - ``P``
      - ``F``
      - ``E``
+     - Round
      - ``ResponseBound``
      - CPU time
      - Wall time
@@ -997,30 +1100,190 @@ of 12 to 23 on eight cores.
      - 34
      - 2,363
      - 14,566
+     - 87,406
      - 174,818
      - 196 s
      - 258 s
-   * - ``core_front-matched_walk15``
-     - 34
-     - 3,897
-     - 23,770
-     - 285,266
-     - 239 s
-     - 296 s
    * - ``core_front-link_walk2``
      - 34
      - 2,363
      - 16,935
+     - 101,620
      - 203,246
      - 189 s
      - 263 s
+   * - ``core_front-matched_walk15``
+     - 34
+     - 3,897
+     - 23,770
+     - 142,630
+     - 285,266
+     - 239 s
+     - 296 s
    * - ``core_front-link_walk15``
      - 34
      - 3,897
      - 27,673
+     - 166,048
      - 332,102
      - 217 s
      - 241 s
+   * - ``core_front-matched_refuse2``
+     - 34
+     - 4,641
+     - 28,234
+     - 169,414
+     - 338,834
+     - 210 s
+     - 211 s
+   * - ``core_front-link_refuse2``
+     - 34
+     - 4,641
+     - 32,881
+     - 197,296
+     - 394,598
+     - 225 s
+     - 265 s
+   * - ``core_front-matched_refuse15``
+     - 34
+     - 7,709
+     - 46,642
+     - 279,862
+     - 559,730
+     - 182 s
+     - 217 s
+   * - ``core_front-link_refuse15``
+     - 34
+     - 7,709
+     - 54,357
+     - 326,152
+     - 652,310
+     - 310 s
+     - 366 s
+   * - ``core_front-matched_park_refuse2``
+     - 34
+     - 41,932
+     - 251,980
+     - 1,511,890
+     - 3,023,786
+     - 295 s
+     - 335 s
+   * - ``core_front-link_park_refuse2``
+     - 34
+     - 41,932
+     - 293,918
+     - 1,763,518
+     - 3,527,042
+     - 333 s
+     - 370 s
+   * - ``core_front-matched_park_refuse15``
+     - 34
+     - 69,544
+     - 417,652
+     - 2,505,922
+     - 5,011,850
+     - 323 s
+     - 336 s
+   * - ``core_front-link_park_refuse15``
+     - 34
+     - 69,544
+     - 487,202
+     - 2,923,222
+     - 5,846,450
+     - 326 s
+     - 355 s
+   * - ``core_front-matched_tag2``
+     - 34
+     - 178,906
+     - 1,073,824
+     - 6,442,954
+     - 12,885,914
+     - 355 s
+     - 357 s
+   * - ``core_front-link_tag2``
+     - 34
+     - 178,906
+     - 1,252,736
+     - 7,516,426
+     - 15,032,858
+     - 386 s
+     - 399 s
+   * - ``core_front-matched_tag15``
+     - 34
+     - 232,024
+     - 1,392,532
+     - 8,355,202
+     - 16,710,410
+     - 344 s
+     - 480 s
+   * - ``core_front-link_tag15``
+     - 34
+     - 232,024
+     - 1,624,562
+     - 9,747,382
+     - 19,494,770
+     - 433 s
+     - 585 s
+   * - ``core_front-matched_park_tag2``
+     - 34
+     - 1,610,317
+     - 9,662,290
+     - 57,973,750
+     - 115,947,506
+     - 405 s
+     - 428 s
+   * - ``core_front-link_park_tag2``
+     - 34
+     - 1,610,317
+     - 11,272,613
+     - 67,635,688
+     - 135,271,382
+     - 455 s
+     - 464 s
+   * - ``core_front-matched_park_tag15``
+     - 34
+     - 2,088,379
+     - 12,530,662
+     - 75,183,982
+     - 150,367,970
+     - 441 s
+     - 486 s
+   * - ``core_front-link_park_tag15``
+     - 34
+     - 2,088,379
+     - 14,619,047
+     - 87,714,292
+     - 175,428,590
+     - 478 s
+     - 496 s
+   * - ``core_front-matched_any``
+     - 135
+     - 463
+     - 4,277
+     - 25,672
+     - 51,350
+     - 208 s
+     - 215 s
+   * - ``core_front-link_any``
+     - 135
+     - 463
+     - 4,746
+     - 28,486
+     - 56,978
+     - 186 s
+     - 193 s
+
+The forms with invalidations on were run at the largest figures without the
+tag engine, ``P`` = 34 and ``F`` = 69,544, as
+``core_front-matched_inv_park_refuse15`` and
+``core_front-link_inv_park_refuse15``. They prove a ``QuietBound`` of
+5,429,504 and 6,333,654 cycles (``E`` = 417,652 and 487,202) and took
+381 s and 447 s of CPU time (399 s and 633 s of wall time) under the same
+conditions. Note that no slice proof gives this ``F`` with invalidations on,
+because a parked miss then has no proved bound, and that with invalidations
+on the front end leaves a fill link without a credit for up to ``S`` = 8
+cycles where the slice tasks allow 6. These two tasks therefore show only
+that the front-end proof closes at that size.
 
 Each proof was seen to fail on a fault put into a scratch copy of the RTL:
 
@@ -1046,6 +1309,49 @@ Each proof was seen to fail on a fault put into a scratch copy of the RTL:
      - the induction fails at ``helper_wait_miss``, and a BMC run of the
        same task to depth 12 reaches a waiting store whose entry's walk
        does not serve it at step 6
+
+The tasks at the refusal, parked-miss, tag-engine and ``any`` figures were
+each seen to fail on one of the faults of this section or of "Held fills",
+put into a scratch copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 30 26
+
+   * - Fault
+     - Task
+     - Result
+   * - the link register takes a new miss only in a cycle after it was
+       empty
+     - ``core_front-link_any``,
+       ``core_front-link_park_refuse2``,
+       ``core_front-matched_park_tag15``,
+       ``core_front-matched_refuse2``
+     - the induction fails at ``helper_entry_send``
+   * - a fill waits for a free copy in the DTLB even when it names only
+       ITLB misses
+     - ``core_front-link_refuse15``,
+       ``core_front-matched_any``,
+       ``core_front-matched_tag2``
+     - the induction fails at ``fill_held_reason``
+   * - a waiter in ``WAIT_PARK`` also keeps its copy in use
+     - ``core_front-link_park_tag2``
+     - the induction fails at ``phase_entry`` and ``phase_run``, among others
+   * - a waiter in ``WAIT_PARK`` also keeps its copy in use
+     - ``core_front-link_tag15``
+     - the induction fails at ``phase_blocked`` and ``phase_run``, among others
+   * - a waiter in ``WAIT_PARK`` also keeps its copy in use
+     - ``core_front-matched_park_refuse15``
+     - the induction fails at ``helper_run_holder`` and
+       ``helper_unready_holder``
+   * - a waiter of a refused fill goes to ``WAIT_MISS`` on its freed miss
+       entry instead of back to ``WAIT_PARK``
+     - ``core_front-matched_inv_park_refuse15``
+     - the induction fails at ``helper_wait_miss``
+   * - the L1 receipt check also refuses a fill as new as an overlapping
+       operation in its history
+     - ``core_front-link_inv_park_refuse15``
+     - the induction fails at ``helper_fill_late``
 
 A lookup can miss twice. A replay that is not answered from its copy needs
 a walk for the guest-physical address, and its second miss is marked
@@ -3710,16 +4016,18 @@ discharges it, or says that none does.
      - ``resp-safety``, without bound
      - none on other units
    * - 2
-     - Every accepted lookup is answered within ``ResponseBound`` cycles,
-       a formula in ``P`` and ``F`` (902 cycles at ``P`` = 1 and ``F`` = 8,
-       5,474 at ``P`` = 16 and ``F`` = 44, 174,818 and 285,266 at ``P`` = 34
-       and ``F`` = 2,363 or 3,897). Over the two-place fill link the bound
-       is 203,246 or 332,102 cycles at the last two points, and a fill link
+     - Every accepted lookup is answered within ``ResponseBound`` = 132 x
+       ``P`` + 72 x ``F`` + 194 cycles, or 132 x ``P`` + 84 x ``F`` + 266
+       over the two-place fill link. This is 902 cycles at ``P`` = 1 and
+       ``F`` = 8, 5,474 at ``P`` = 16 and ``F`` = 44, and 51,350 (56,978
+       over the link) at ``P`` = 135 and ``F`` = 463. At ``P`` = 34 it is
+       proved at each ``F`` of "Bound on the response", up to 150,367,970
+       cycles (175,428,590 over the link) at ``F`` = 2,088,379. A fill link
        lacks a credit for at most ``S`` = 6 cycles in a row.
-     - ``core_front-bound``, ``core_front-matched``,
-       ``core_front-matched_walk2``, ``core_front-matched_walk15``, and the
-       link forms ``core_front-link``, ``core_front-link_walk2`` and
-       ``core_front-link_walk15``, without bound
+     - ``core_front-bound``, ``core_front-matched``, ``core_front-link``,
+       and the ``walk``, ``refuse``, ``park_refuse``, ``tag``,
+       ``park_tag`` and ``any`` tasks of "Bound on the response", without
+       bound
      - steps 3 to 6, invalidations off
    * - 2a
      - With invalidations on, every accepted lookup is answered within
@@ -3837,9 +4145,13 @@ discharges it, or says that none does.
        again in the same run
 
 Step 4 covers parked misses with stalled links, long walks and refused
-walk requests, but step 3 holds only while no miss is parked, and step 2 was
-run with ``F`` up to 3,897 only. The chain therefore closes for a lookup whose
-misses are never parked in the slice. Steps 3 and 4 hold with fill links
+walk requests, but with fill links that stall step 3 holds only while no
+miss is parked. Step 2 was run at the figures of step 4 for parked misses as
+well, with that ``P`` of step 3. The chain therefore closes for a lookup
+whose misses are never parked in the slice, and for every lookup at ``S`` =
+0, ``W`` = 2 and ``R`` = 0, where ``core_front-matched_any`` and
+``core_front-link_any`` take ``P`` = 135 and ``F`` = 463 from
+``slice-link_any`` and ``slice-park``. Steps 3 and 4 hold with fill links
 that stall for up to 6 cycles, and step 4 takes the walk time and the
 refusal time as parameters. With the ``W`` and ``R`` of the walk side, the
 walk scheduler followed by the tag engine, they give ``P`` = 34 and ``F`` =
@@ -3856,9 +4168,11 @@ time").
 bound at ``P`` = 34 and ``F`` = 2,363 or 3,897 over the two-place fill link,
 the form that joins a slice with stalling links (see below), and prove that
 the front end leaves the link without a credit for at most the 6 cycles
-that the slice tasks allow. The front-end bound has not been run at the
-figures of the full walk side (``F`` = 178,906 or 232,024) nor at the
-figures of parked misses.
+that the slice tasks allow. The front-end bound was also run at the
+refusal figures (``F`` = 4,641 or 7,709), at the figures of parked misses
+(``F`` = 41,932 or 69,544) and at the figures of the full walk side (``F`` =
+178,906 to 2,088,379), in both link forms and always at ``P`` = 34 (see
+"Bound on the response").
 With invalidations on, the chain closes in the same way counted from the
 last cycle in which an operation was on the channel (steps 2a, 3 and 4).
 The fill epoch rule of step 2a is proved on the slice with fill links that
