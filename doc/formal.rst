@@ -4148,10 +4148,12 @@ Step 4 covers parked misses with stalled links, long walks and refused
 walk requests, but with fill links that stall step 3 holds only while no
 miss is parked. Step 2 was run at the figures of step 4 for parked misses as
 well, with that ``P`` of step 3. The chain therefore closes for a lookup
-whose misses are never parked in the slice, and for every lookup at ``S`` =
-0, ``W`` = 2 and ``R`` = 0, where ``core_front-matched_any`` and
-``core_front-link_any`` take ``P`` = 135 and ``F`` = 463 from
-``slice-link_any`` and ``slice-park``. Steps 3 and 4 hold with fill links
+whose misses are never parked in the slice. At ``W`` = 2 and ``R`` = 0,
+``core_front-matched_any`` and ``core_front-link_any`` take ``P`` = 135 and
+``F`` = 463 from ``slice-link_any`` and ``slice-park``, which cover parked
+misses too, but those slice tasks assume fill links that never stall,
+while the front end can leave a link without a credit for up to 6 cycles,
+so the chain is not closed there either. Steps 3 and 4 hold with fill links
 that stall for up to 6 cycles, and step 4 takes the walk time and the
 refusal time as parameters. With the ``W`` and ``R`` of the walk side, the
 walk scheduler followed by the tag engine, they give ``P`` = 34 and ``F`` =
