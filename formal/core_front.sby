@@ -24,6 +24,26 @@ hold_inv_s1_w16 hold long
 hold_inv_s4_w16 hold long
 hold_reach hold
 matched_inv_w16 long
+matched_refuse2 long
+matched_refuse15 long
+matched_park_refuse2 long
+matched_park_refuse15 long
+link_refuse2 long
+link_refuse15 long
+link_park_refuse2 long
+link_park_refuse15 long
+matched_inv_park_refuse15 long
+link_inv_park_refuse15 long
+matched_tag2 long
+matched_tag15 long
+matched_park_tag2 long
+matched_park_tag15 long
+link_tag2 long
+link_tag15 long
+link_park_tag2 long
+link_park_tag15 long
+matched_any
+link_any
 
 [options]
 bound: mode prove
@@ -78,6 +98,46 @@ hold_reach: mode cover
 hold_reach: depth 16
 matched_inv_w16: mode prove
 matched_inv_w16: depth 3
+matched_refuse2: mode prove
+matched_refuse2: depth 2
+matched_refuse15: mode prove
+matched_refuse15: depth 2
+matched_park_refuse2: mode prove
+matched_park_refuse2: depth 2
+matched_park_refuse15: mode prove
+matched_park_refuse15: depth 2
+link_refuse2: mode prove
+link_refuse2: depth 2
+link_refuse15: mode prove
+link_refuse15: depth 2
+link_park_refuse2: mode prove
+link_park_refuse2: depth 2
+link_park_refuse15: mode prove
+link_park_refuse15: depth 2
+matched_inv_park_refuse15: mode prove
+matched_inv_park_refuse15: depth 2
+link_inv_park_refuse15: mode prove
+link_inv_park_refuse15: depth 2
+matched_tag2: mode prove
+matched_tag2: depth 2
+matched_tag15: mode prove
+matched_tag15: depth 2
+matched_park_tag2: mode prove
+matched_park_tag2: depth 2
+matched_park_tag15: mode prove
+matched_park_tag15: depth 2
+link_tag2: mode prove
+link_tag2: depth 2
+link_tag15: mode prove
+link_tag15: depth 2
+link_park_tag2: mode prove
+link_park_tag2: depth 2
+link_park_tag15: mode prove
+link_park_tag15: depth 2
+matched_any: mode prove
+matched_any: depth 2
+link_any: mode prove
+link_any: depth 2
 
 [engines]
 bound: smtbmc bitwuzla
@@ -105,6 +165,26 @@ hold_inv_s1_w16: smtbmc bitwuzla
 hold_inv_s4_w16: smtbmc bitwuzla
 hold_reach: smtbmc yices
 matched_inv_w16: smtbmc bitwuzla
+matched_refuse2: smtbmc bitwuzla
+matched_refuse15: smtbmc bitwuzla
+matched_park_refuse2: smtbmc bitwuzla
+matched_park_refuse15: smtbmc bitwuzla
+link_refuse2: smtbmc bitwuzla
+link_refuse15: smtbmc bitwuzla
+link_park_refuse2: smtbmc bitwuzla
+link_park_refuse15: smtbmc bitwuzla
+matched_inv_park_refuse15: smtbmc bitwuzla
+link_inv_park_refuse15: smtbmc bitwuzla
+matched_tag2: smtbmc bitwuzla
+matched_tag15: smtbmc bitwuzla
+matched_park_tag2: smtbmc bitwuzla
+matched_park_tag15: smtbmc bitwuzla
+link_tag2: smtbmc bitwuzla
+link_tag15: smtbmc bitwuzla
+link_park_tag2: smtbmc bitwuzla
+link_park_tag15: smtbmc bitwuzla
+matched_any: smtbmc bitwuzla
+link_any: smtbmc bitwuzla
 
 [script]
 bound: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv
@@ -134,6 +214,27 @@ hold_reach: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_p
 matched_inv_w16: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G WaitEntries=16 -G Invalidations=1 -G FillLatency=84 -G LinkBound=16
 ~hold: prep -top alp_core_front_fv
 hold: prep -top alp_core_front_hold_fv
+matched_refuse2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=4641 -G LinkBound=34
+matched_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=7709 -G LinkBound=34
+matched_park_refuse2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=41932 -G LinkBound=34
+matched_park_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=69544 -G LinkBound=34
+link_refuse2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=4641 -G LinkBound=34
+link_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=7709 -G LinkBound=34
+link_park_refuse2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=41932 -G LinkBound=34
+link_park_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=69544 -G LinkBound=34
+matched_inv_park_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G Invalidations=1 -G FillLatency=69544 -G LinkBound=34
+link_inv_park_refuse15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G Invalidations=1 -G FillLatency=69544 -G LinkBound=34
+matched_tag2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=178906 -G LinkBound=34
+matched_tag15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=232024 -G LinkBound=34
+matched_park_tag2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=1610317 -G LinkBound=34
+matched_park_tag15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=2088379 -G LinkBound=34
+link_tag2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=178906 -G LinkBound=34
+link_tag15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=232024 -G LinkBound=34
+link_park_tag2: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=1610317 -G LinkBound=34
+link_park_tag15: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=2088379 -G LinkBound=34
+matched_any: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLatency=463 -G LinkBound=135
+link_any: read_slang -D FORMAL alp_pkg.sv alp_fv_pkg.sv alp_l1_pkg.sv alp_l1_plru.sv alp_l1_cam.sv alp_l1_miss.sv alp_l1_tlb.sv alp_l1_rr_arb.sv alp_l1_epoch.sv alp_perm_check.sv alp_resp_check.sv alp_resp.sv alp_core_front.sv alp_core_front_props.sv alp_core_front_inv_props.sv alp_resp_inv.sv alp_core_front_fv.sv --top alp_core_front_fv -G FillLink=1 -G FillLatency=463 -G LinkBound=135
+prep -top alp_core_front_fv
 flatten
 memory_map
 opt -fast
@@ -144,6 +245,8 @@ reach_inv: chformal -remove -assert
 link_inv: chformal -remove alp_core_front_fv/*rsp_in_time
 matched_inv_w16: chformal -remove alp_core_front_fv/*rsp_in_time
 hold_reach: chformal -remove -assert
+matched_inv_park_refuse15: chformal -remove alp_core_front_fv/*rsp_in_time
+link_inv_park_refuse15: chformal -remove alp_core_front_fv/*rsp_in_time
 
 [files]
 ../rtl/alp_pkg.sv
