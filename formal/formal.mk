@@ -93,6 +93,17 @@ FORMAL_PROOFS += core_front-hold_s1 core_front-hold_s2 core_front-hold_s4 core_f
 FORMAL_PROOFS += core_front-hold_s4_w16
 FORMAL_PROOFS += core_front-hold_inv_s1 core_front-hold_inv_s4 core_front-hold_inv_s4_w16
 
+# Proofs run by name or with make formal-extra, outside make formal. Each repeats a proof of
+# make formal at a smaller figure of the same environment (N = 2 rather than 15, or a walk side
+# without the tag engine), which the larger figure covers with a looser bound, because a slice
+# or walk side that meets the smaller figure also meets the larger one.
+FORMAL_EXTRA := core_front-matched_refuse2 core_front-matched_refuse15 core_front-link_refuse2 \
+  core_front-link_refuse15 core_front-matched_park_refuse2 core_front-matched_park_refuse15 \
+  core_front-link_park_refuse2 core_front-link_park_refuse15 core_front-link_inv_park_refuse15 \
+  core_front-matched_tag2 core_front-link_tag2 core_front-matched_park_tag2 \
+  core_front-link_park_tag2 slice-bound_tag2 slice-retry_tag2 slice-park_tag2
+FORMAL_PROOFS := $(filter-out $(FORMAL_EXTRA),$(FORMAL_PROOFS))
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
@@ -124,10 +135,14 @@ FORMAL_ORDER := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_PRO
   $(filter-out $(FORMAL_LONGEST) $(FORMAL_SHORTEST),$(FORMAL_PROOFS)) \
   $(foreach proof,$(FORMAL_SHORTEST),$(filter $(proof),$(FORMAL_PROOFS)))
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-open-,$(FORMAL_OPEN))
+.PHONY: formal formal-extra $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_EXTRA))
+.PHONY: $(addprefix formal-open-,$(FORMAL_OPEN))
 
 formal: $(addprefix formal-open-,$(FORMAL_OPEN)) $(addprefix formal-,$(FORMAL_ORDER))
 	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed, $(words $(FORMAL_OPEN)) open"
+
+formal-extra: $(addprefix formal-,$(FORMAL_EXTRA))
+	@echo "formal: all $(words $(FORMAL_EXTRA)) proofs outside make formal passed"
 
 # Run one proof into its log and print its summary. A short TMPDIR keeps the proof engine
 # from stalling on its temporary files. FORMAL_NICE can lower the CPU priority of the proofs.
@@ -137,7 +152,7 @@ FORMAL_RUN = cd $(FORMAL_DIR) && TMPDIR=/tmp $(FORMAL_NICE) sby -f -d $(FORMAL_B
 FORMAL_SUMMARY = grep -E "summary: (Elapsed clock|engine_)|DONE" $(FORMAL_BUILD)/$*.log | \
   sed 's/^SBY [0-9:]* //'
 
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_EXTRA)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: $(subst -, task ,$*), log $(FORMAL_BUILD)/$*.log"
 	@$(FORMAL_RUN) || { tail -n 20 $(FORMAL_BUILD)/$*.log; echo "FAIL formal $*"; exit 1; }
