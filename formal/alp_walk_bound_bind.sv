@@ -29,6 +29,9 @@
 `ifndef ALP_WALK_PROOF_STALL_BUDGETS
 `define ALP_WALK_PROOF_STALL_BUDGETS 0
 `endif
+`ifndef ALP_WALK_PROOF_HOLD
+`define ALP_WALK_PROOF_HOLD 0
+`endif
 `ifndef ALP_WALK_RESULT_STALL
 `define ALP_WALK_RESULT_STALL 0
 `endif
@@ -49,7 +52,8 @@ bind alp_walk_sched alp_walk_bound_props #(
     .EveryCycle   (`ALP_WALK_PROOF_EVERY_CYCLE),
     .StallBudgets (`ALP_WALK_PROOF_STALL_BUDGETS),
     .ResultStall  (`ALP_WALK_RESULT_STALL),
-    .MemStall     (`ALP_WALK_MEM_STALL)
+    .MemStall     (`ALP_WALK_MEM_STALL),
+    .StarvingHold (`ALP_WALK_PROOF_HOLD)
 ) u_walk_bound_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -25,6 +25,10 @@ module alp_walk_bound_props
     parameter bit StallBudgets = 1'b0,
     parameter int unsigned ResultStall = 0,
     parameter int unsigned MemStall = 0,
+    // Operations may start only while the starving output was low two cycles before, as the
+    // shootdown controller's hold gives through the network register. The budgets then count
+    // the cycles outside operations, and the bounds from acceptance count every cycle.
+    parameter bit StarvingHold = 1'b0,
     localparam int unsigned Walkers = Cfg.NumWalkers,
     localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
@@ -81,8 +85,8 @@ module alp_walk_bound_props
   localparam int unsigned KeyWidth = SliceIdWidth + SliceMissIdWidth;
   localparam int unsigned Keys = 1 << KeyWidth;
   // Long result stalls push the request bound past 16 bits
-  localparam int unsigned CostWidth = StallBudgets ? 18 : 16;
-  localparam int unsigned HoldWidth = StallBudgets ? 18 : 16;
+  localparam int unsigned CostWidth = (StallBudgets || StarvingHold) ? 18 : 16;
+  localparam int unsigned HoldWidth = (StallBudgets || StarvingHold) ? 18 : 16;
   localparam int unsigned SegmentWidth = $clog2(SegmentBound + 2);
   localparam int unsigned WaitWidth = $clog2(GrantBound + 2);
   localparam int unsigned AgeWidth = $clog2(MemLatency + 2);
@@ -99,6 +103,11 @@ module alp_walk_bound_props
   // A result waits behind at most three others in the result queue
   localparam int unsigned ResultWait = StallBudgets ? ResultQueueDepth * (ResultStall + 1) : 0;
   localparam int unsigned StallWidth = $clog2(ResultStall + MemStall + 2);
+
+  // Restarts a walk can take: up to the starving mark, and one more from an operation that
+  // starts before the hold can reach the channel
+  localparam int unsigned HeldLives = StarvingRestarts + 1;
+  localparam int unsigned OperationShare = 5;
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [CostWidth-1:0] cost_t;
@@ -287,7 +296,23 @@ module alp_walk_bound_props
     walk.regime = REGIME_TWO;
     walk.vs_wide = 1'b1;
     walk.g_wide = 1'b1;
+    if (StarvingHold) return hold_t'(HeldLives + 1) * busy_limit(walk) + hold_t'(1);
     return busy_limit(walk) + hold_t'(1);
+  endfunction
+
+  // Cycles outside operations from allocation to the result, over every restart the hold allows
+  function automatic hold_t held_limit(walk_ctx_t walk);
+    return hold_t'(HeldLives) * busy_limit(walk) + walk_limit(walk);
+  endfunction
+
+  // Restarts times the busy limit, in adds to keep the solver away from a multiplier
+  function automatic hold_t lived(logic [2:0] lives, hold_t limit);
+    return (lives[0] ? limit : '0) + (lives[1] ? limit << 1 : '0) + (lives[2] ? limit << 2 : '0);
+  endfunction
+
+  // Every cycle, counting the operation runs of at most four cycles between the others
+  function automatic hold_t every_cycle(hold_t outside);
+    return hold_t'(OperationShare) * outside;
   endfunction
 
   // Cycles from the end of the last invalidation to the restart of a walk that it marked
@@ -303,6 +328,7 @@ module alp_walk_bound_props
     walk.regime = REGIME_TWO;
     walk.vs_wide = 1'b1;
     walk.g_wide = 1'b1;
+    if (StarvingHold) return intake_limit();
     if (Invalidations) return intake_limit() + restart_limit(walk);
     return hold_t'(Cfg.NumSlices) * intake_limit();
   endfunction
@@ -381,7 +407,8 @@ module alp_walk_bound_props
       for (int unsigned key = 0; key < Keys; key++) begin
         if (accept && accept_key == key_t'(key)) begin
           wait_for_result_q[key] <= hold_t'(1);
-        end else if (pending_q[key] && wait_for_result_q[key] != '1) begin
+        end else if (pending_q[key] && wait_for_result_q[key] != '1 &&
+                     !(StarvingHold && inv_busy_i)) begin
           wait_for_result_q[key] <= wait_for_result_q[key] + hold_t'(1);
         end
       end
@@ -455,29 +482,34 @@ module alp_walk_bound_props
       end
     end else begin
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        if (!step_ready_i[walker] || grant_i[walker] || (inv_busy_i && !EveryCycle)) begin
+        if (!step_ready_i[walker] || grant_i[walker] ||
+            (inv_busy_i && !EveryCycle && !StarvingHold)) begin
           wait_q[walker] <= '0;
         end
-        else if (wait_q[walker] != '1) wait_q[walker] <= wait_q[walker] + wait_t'(1);
+        else if (wait_q[walker] != '1 && !(StarvingHold && inv_busy_i)) begin
+          wait_q[walker] <= wait_q[walker] + wait_t'(1);
+        end
 
         if (take[walker] || answer[walker] || restart[walker]) begin
           segment_q[walker] <= 1'b1;
           segment_age_q[walker] <= segment_t'(1);
         end else if (issue[walker] || finish[walker]) begin
           segment_q[walker] <= 1'b0;
-        end else if (inv_busy_i) begin
+        end else if (inv_busy_i && !StarvingHold) begin
           segment_age_q[walker] <= segment_t'(1);
-        end else if (segment_q[walker] && segment_age_q[walker] != '1) begin
+        end else if (segment_q[walker] && segment_age_q[walker] != '1 && !inv_busy_i) begin
           segment_age_q[walker] <= segment_age_q[walker] + segment_t'(1);
         end
 
-        if (take[walker] || restart[walker] || inv_busy_i) hold_q[walker] <= hold_t'(1);
-        else if (!idle[walker] && hold_q[walker] != '1)
+        if (take[walker] || restart[walker] || (inv_busy_i && !StarvingHold)) begin
+          hold_q[walker] <= hold_t'(1);
+        end else if (!idle[walker] && hold_q[walker] != '1 && !inv_busy_i) begin
           hold_q[walker] <= hold_q[walker] + hold_t'(1);
+        end
 
         // Unlike the walk count, a restart leaves this one running
-        if (take[walker] || inv_busy_i) since_calm_q[walker] <= hold_t'(1);
-        else if (!idle[walker] && since_calm_q[walker] != '1)
+        if (take[walker] || (inv_busy_i && !StarvingHold)) since_calm_q[walker] <= hold_t'(1);
+        else if (!idle[walker] && since_calm_q[walker] != '1 && !inv_busy_i)
           since_calm_q[walker] <= since_calm_q[walker] + hold_t'(1);
       end
     end
@@ -491,8 +523,11 @@ module alp_walk_bound_props
       for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) refused_q[slice] <= '0;
     end else begin
       for (int unsigned slice = 0; slice < Cfg.NumSlices; slice++) begin
-        if (!walk_valid_i[slice] || walk_ready_i[slice] || inv_busy_i) refused_q[slice] <= '0;
-        else if (refused_q[slice] != '1) refused_q[slice] <= refused_q[slice] + hold_t'(1);
+        if (!walk_valid_i[slice] || walk_ready_i[slice] || (inv_busy_i && !StarvingHold)) begin
+          refused_q[slice] <= '0;
+        end else if (refused_q[slice] != '1 && !inv_busy_i) begin
+          refused_q[slice] <= refused_q[slice] + hold_t'(1);
+        end
       end
     end
   end
@@ -514,6 +549,84 @@ module alp_walk_bound_props
           passed_q[slice] <= 1'b1;
           pass_base_q[slice] <= refused_q[slice] + hold_t'(1);
         end
+      end
+    end
+  end
+
+  // Restarts of each walk since allocation, cycles at the starving mark, operations that
+  // started at the mark or in the cycle of the restart that reached it, and the starving output
+  // as the shootdown controller saw it one and two cycles later
+  typedef logic [2:0] life_t;
+  typedef logic [1:0] late_t;
+
+  localparam life_t StarvingMark = life_t'(StarvingRestarts);
+
+  life_t              lives_q  [Walkers];
+  late_t              starved_q[Walkers];
+  late_t              late_q   [Walkers];
+  logic               starving_q;
+  logic               starving_2q;
+  logic               op_start;
+  life_t              restarts [Walkers];
+
+  assign op_start = alp_walk_sched.inv_start;
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      restarts[walker] = life_t'(alp_walk_sched.restarts_q[walker]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starving_q  <= 1'b0;
+      starving_2q <= 1'b0;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        lives_q[walker]   <= '0;
+        starved_q[walker] <= '0;
+        late_q[walker]    <= '0;
+      end
+    end else begin
+      starving_q  <= alp_walk_sched.walk_starving_o;
+      starving_2q <= starving_q;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (take[walker]) begin
+          lives_q[walker]   <= '0;
+          starved_q[walker] <= '0;
+          late_q[walker]    <= '0;
+        end else begin
+          if (restart[walker] && lives_q[walker] != '1) lives_q[walker] <= lives_q[walker] + 1'b1;
+          if (!idle[walker] && restarts[walker] == StarvingMark && starved_q[walker] != '1) begin
+            starved_q[walker] <= starved_q[walker] + 1'b1;
+          end
+          if (op_start && !idle[walker] && late_q[walker] != '1 &&
+              (restarts[walker] == StarvingMark ||
+               (restarts[walker] == StarvingMark - 1'b1 && restart[walker]))) begin
+            late_q[walker] <= late_q[walker] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Cycles since acceptance of each pending walk and since allocation of each busy context,
+  // operation cycles included
+  hold_t span_q [Keys];
+  hold_t reach_q[Walkers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned key = 0; key < Keys; key++) span_q[key] <= '0;
+      for (int unsigned walker = 0; walker < Walkers; walker++) reach_q[walker] <= '0;
+    end else begin
+      for (int unsigned key = 0; key < Keys; key++) begin
+        if (accept && accept_key == key_t'(key)) span_q[key] <= hold_t'(1);
+        else if (pending_q[key] && span_q[key] != '1) span_q[key] <= span_q[key] + hold_t'(1);
+      end
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (take[walker]) reach_q[walker] <= hold_t'(1);
+        else if (!idle[walker] && reach_q[walker] != '1)
+          reach_q[walker] <= reach_q[walker] + hold_t'(1);
       end
     end
   end
@@ -600,6 +713,8 @@ module alp_walk_bound_props
   logic [Walkers-1:0] last_in_time;
   logic [Walkers-1:0] walk_in_time;
   logic [Walkers-1:0] calm_in_time;
+  logic [Walkers-1:0] held_in_time;
+  logic [Walkers-1:0] lives_in_time;
   logic               result_owed;
   logic               refusal_in_time;
 
@@ -611,6 +726,10 @@ module alp_walk_bound_props
     for (int unsigned key = 0; key < Keys; key++) begin
       result_in_time[key] = !pending_q[key] ||
           wait_for_result_q[key] <= hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait);
+      if (StarvingHold) begin
+        result_in_time[key] = !pending_q[key] ||
+            span_q[key] <= every_cycle(hold_t'(2) * intake_limit() + hold_t'(1));
+      end
     end
   end
 
@@ -627,6 +746,9 @@ module alp_walk_bound_props
       walk_in_time[walker] = !finish[walker] || hold_q[walker] <= walk_limit(ctx_i[walker]);
       calm_in_time[walker] = !finish[walker] ||
           since_calm_q[walker] <= walk_limit(ctx_i[walker]) + restart_limit(ctx_i[walker]);
+      held_in_time[walker] = !finish[walker] ||
+          reach_q[walker] <= every_cycle(held_limit(ctx_i[walker]));
+      lives_in_time[walker] = idle[walker] || lives_q[walker] <= life_t'(HeldLives);
     end
   end
 
@@ -656,6 +778,13 @@ module alp_walk_bound_props
     assume property (@(posedge clk_i) int'(result_stall_q) < ResultStall || result_ready_i);
     assume_mem_stall :
     assume property (@(posedge clk_i) int'(mem_stall_q) < MemStall || mem_req_ready_i);
+  end
+
+  // No operation starts while the starving output was up two cycles before: the controller's
+  // start rule (shootdown_start_not_starving) seen through the network register
+  if (StarvingHold) begin : gen_hold_environment
+    assume_starving_hold :
+    assume property (@(posedge clk_i) !rst_ni || !op_start || !starving_2q);
   end
 
   assume_walk_not_pending :
@@ -753,8 +882,16 @@ module alp_walk_bound_props
     end
   end
 
-  // Result queue: every pending walk is held in exactly one place
+  // Result queue: every pending walk is held in exactly one place. Under the hold a context
+  // keeps its walk across restarts, so its whole hold counts.
   logic results_ok;
+  hold_t held[Walkers];
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      held[walker] = StarvingHold ? since_calm_q[walker] : hold_q[walker];
+    end
+  end
 
   always_comb begin
     int unsigned holders;
@@ -783,16 +920,16 @@ module alp_walk_bound_props
       if (holders != int'(pending_q[key])) results_ok = 1'b0;
 
       // Waits of a pending walk by its place, which invalidations and stalls stretch
-      if (Invalidations || (Stalls && !StallBudgets)) continue;
+      if ((Invalidations && !StarvingHold) || (Stalls && !StallBudgets)) continue;
       if (intake_valid_i && {intake_i.slice, intake_i.miss_id} == key_t'(key)) begin
         if (wait_for_result_q[key] > intake_limit()) results_ok = 1'b0;
         for (int unsigned walker = 0; walker < Walkers; walker++) begin
-          if (!idle[walker] && wait_for_result_q[key] > hold_q[walker]) results_ok = 1'b0;
+          if (!idle[walker] && wait_for_result_q[key] > held[walker]) results_ok = 1'b0;
         end
       end
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
         if (!idle[walker] && {ctx_i[walker].slice, ctx_i[walker].miss_id} == key_t'(key) &&
-            wait_for_result_q[key] > hold_q[walker] + intake_limit()) begin
+            wait_for_result_q[key] > held[walker] + intake_limit()) begin
           results_ok = 1'b0;
         end
       end
@@ -929,8 +1066,11 @@ module alp_walk_bound_props
       else cycles = cost_t'(position[walker]);
       if (stage != '0 || phase_steps(walk.phase)) cycles = cycles + cost_t'(QueueWait);
       segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantWait) &&
-          (StallBudgets || wait_q[walker] == '0 ||
+          (StallBudgets || StarvingHold || wait_q[walker] == '0 ||
            (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&
+          (!StarvingHold || !step_ready_i[walker] || (credits_ok &&
+           int'(alp_walk_sched.passes_q[walker]) == int'(wait_q[walker]))) &&
+          (!StarvingHold || $countones(alp_walk_sched.overdue) <= 1) &&
           segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
           (!segment_q[walker] || (steps_left(walk) != '0 || !phase_steps(walk.phase)) &&
           cost_t'(segment_age_q[walker]) + cycles <= segment_limit(walk)) &&
@@ -955,6 +1095,13 @@ module alp_walk_bound_props
       end else begin
         calm_ok[walker] = since_calm_q[walker] <= hold_q[walker] + restart_limit(walk) &&
             (Invalidations || since_calm_q[walker] == hold_q[walker]);
+      end
+
+      // Under the hold the whole hold is the restarts so far, each within the busy limit, and the
+      // current walk
+      if (StarvingHold) begin
+        calm_ok[walker] = idle[walker] || (since_calm_q[walker] != '0 &&
+            since_calm_q[walker] <= lived(lives_q[walker], busy_limit(walk)) + hold_q[walker]);
       end
 
       // With stalled ports only the grant wait is bounded, so the time budgets are left out
@@ -1014,22 +1161,27 @@ module alp_walk_bound_props
   // cycle follows at most four operation cycles. The scheduler's own count of lost grants
   // follows the lost count up to its mark.
   logic grant_split_ok;
+  logic operation_ok;
 
   always_comb begin
     automatic int unsigned stage = 0;
-    grant_split_ok = run_q <= split_t'(4);
+    operation_ok = run_q <= split_t'(4);
     if (alp_walk_sched.inv_drain_q[0]) stage = 1;
     if (alp_walk_sched.inv_drain_q[1]) stage = 2;
     if (alp_walk_sched.inv_ack_q) stage = 3;
     if (int'(alp_walk_sched.inv_drain_q[0]) + int'(alp_walk_sched.inv_drain_q[1]) +
         int'(alp_walk_sched.inv_ack_q) > 1) begin
-      grant_split_ok = 1'b0;
+      operation_ok = 1'b0;
     end
     if (inv_busy_i && (alp_walk_sched.inv_seen_q ? (stage == 0 || int'(run_q) != stage) :
                        (stage != 0 || run_q != '0))) begin
-      grant_split_ok = 1'b0;
+      operation_ok = 1'b0;
     end
-    if (!inv_busy_i && stage != 0) grant_split_ok = 1'b0;
+    if (!inv_busy_i && stage != 0) operation_ok = 1'b0;
+  end
+
+  always_comb begin
+    grant_split_ok = operation_ok;
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
       if (int'(alp_walk_sched.passes_q[walker]) !=
           ((int'(lost_q[walker]) < Walkers - 1) ? int'(lost_q[walker]) : Walkers - 1)) begin
@@ -1094,6 +1246,79 @@ module alp_walk_bound_props
 
     helper_grant_stall :
     assert property (@(posedge clk_i) !rst_ni || grant_stall_ok);
+  end
+
+  // Restarts under the hold. Below the starving mark the scheduler's count follows the walk's
+  // restarts. An operation can still start in the cycle of the restart that reaches the mark or
+  // in the two cycles after it, before the raised output reaches the controller and back, and
+  // that one operation holds the channel until the hold has arrived.
+  logic [Walkers-1:0] lives_ok;
+  logic               span_ok;
+
+  always_comb begin
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      lives_ok[walker] = 1'b1;
+      if (!idle[walker]) begin
+        if (lives_q[walker] > life_t'(HeldLives) || late_q[walker] > late_t'(1)) begin
+          lives_ok[walker] = 1'b0;
+        end
+        if (lives_q[walker] < StarvingMark) begin
+          if (restarts[walker] != lives_q[walker] || starved_q[walker] != '0 ||
+              late_q[walker] != '0) begin
+            lives_ok[walker] = 1'b0;
+          end
+        end else if (restarts[walker] != StarvingMark ||
+                     int'(lives_q[walker]) + int'(marked_i[walker]) >
+                     StarvingRestarts + int'(late_q[walker])) begin
+          lives_ok[walker] = 1'b0;
+        end
+        if ((starved_q[walker] >= late_t'(1) && !alp_walk_sched.walk_starving_o) ||
+            (starved_q[walker] >= late_t'(2) && !starving_q) ||
+            (starved_q[walker] == late_t'(3) && !starving_2q)) begin
+          lives_ok[walker] = 1'b0;
+        end
+        if (late_q[walker] == late_t'(1) && starved_q[walker] != late_t'(3) &&
+            (!inv_busy_i || run_q == '0 || int'(run_q) > int'(starved_q[walker]) + 1)) begin
+          lives_ok[walker] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every cycle against the cycles outside operations: at most five for each of those after
+  // the first, plus the current operation run
+  typedef logic [HoldWidth+3:0] wide_t;
+
+  function automatic logic spread(hold_t every, hold_t outside, split_t run);
+    return outside != '0 && wide_t'(every) + wide_t'(4) <=
+        (wide_t'(outside) << 2) + wide_t'(outside) + wide_t'(run);
+  endfunction
+
+  always_comb begin
+    span_ok = 1'b1;
+    for (int unsigned key = 0; key < Keys; key++) begin
+      if (pending_q[key] && !spread(span_q[key], wait_for_result_q[key], run_q)) span_ok = 1'b0;
+    end
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (!idle[walker] && !spread(reach_q[walker], since_calm_q[walker], run_q)) span_ok = 1'b0;
+    end
+  end
+
+  if (StarvingHold) begin : gen_hold
+    if (Walkers != 2 || !Invalidations || Stalls || Cfg.NumSlices != 1) begin : gen_size
+      $error("the hold bounds are written for two contexts, one slice and ready ports");
+    end
+
+    helper_operation_run :
+    assert property (@(posedge clk_i) !rst_ni || operation_ok);
+    helper_lives :
+    assert property (@(posedge clk_i) !rst_ni || lives_ok == '1);
+    helper_span :
+    assert property (@(posedge clk_i) !rst_ni || span_ok);
+    restarts_in_bound :
+    assert property (@(posedge clk_i) !rst_ni || lives_in_time == '1);
+    held_in_bound :
+    assert property (@(posedge clk_i) !rst_ni || held_in_time == '1);
   end
 
   if (EveryCycle) begin : gen_every_cycle
@@ -1344,6 +1569,102 @@ module alp_walk_bound_props
         result_take && rules_kept_q && !rules_broken |->
         wait_for_result_q[result_key] <=
         hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait));
+  end
+
+  if (StarvingHold) begin : gen_hold_checks
+    // The hold bounds count only while the environment keeps the rules of the proof, from the
+    // last cycle in which the scheduler held nothing, as the stall checks do
+    logic rules_broken;
+    logic drained;
+    logic rules_kept_q;
+    int unsigned walks_checked;
+    int unsigned walks_skipped;
+    int unsigned results_checked;
+    int unsigned results_skipped;
+    int unsigned most_restarts;
+    int unsigned longest_walk;
+    int unsigned longest_result;
+    int unsigned held_starts;
+
+    always_comb begin
+      rules_broken = (result_valid_i && !result_ready_i) || (mem_req_valid_i && !mem_req_ready_i) ||
+          (op_start && starving_2q);
+      drained = pending_q == '0 && idle == '1 && owed_q == '0 && !intake_valid_i;
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        if (owed_q[walker] && int'(age_q[walker]) > MemLatency) rules_broken = 1'b1;
+        if (refusals_q[walker] > cost_t'(1)) rules_broken = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rules_kept_q <= 1'b1;
+      else if (rules_broken) rules_kept_q <= 1'b0;
+      else if (drained) rules_kept_q <= 1'b1;
+    end
+
+    // Count the checked and skipped walks and results
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walks_checked <= 0;
+        walks_skipped <= 0;
+        results_checked <= 0;
+        results_skipped <= 0;
+        most_restarts <= 0;
+        longest_walk <= 0;
+        longest_result <= 0;
+        held_starts <= 0;
+      end else begin
+        if (op_start && alp_walk_sched.walk_starving_o) held_starts <= held_starts + 1;
+        for (int unsigned walker = 0; walker < Walkers; walker++) begin
+          if (finish[walker] && rules_kept_q && !rules_broken) begin
+            if (int'(lives_q[walker]) > most_restarts) most_restarts <= int'(lives_q[walker]);
+            if (int'(reach_q[walker]) > longest_walk) longest_walk <= int'(reach_q[walker]);
+          end
+        end
+        if (finish != '0 && rules_kept_q && !rules_broken) walks_checked <= walks_checked + 1;
+        if (finish != '0 && !(rules_kept_q && !rules_broken)) walks_skipped <= walks_skipped + 1;
+        if (result_take && rules_kept_q && !rules_broken) begin
+          results_checked <= results_checked + 1;
+          if (int'(span_q[result_key]) > longest_result) begin
+            longest_result <= int'(span_q[result_key]);
+          end
+        end
+        if (result_take && !(rules_kept_q && !rules_broken)) begin
+          results_skipped <= results_skipped + 1;
+        end
+      end
+    end
+
+    final begin
+      $display("walk hold bounds: %0d walks and %0d results checked, %0d and %0d skipped",
+               walks_checked, results_checked, walks_skipped, results_skipped);
+      $display("walk hold bounds: most restarts of a checked walk %0d, longest walk %0d, %s %0d",
+               most_restarts, longest_walk, "longest request", longest_result);
+      $display("walk hold bounds: %0d operations started with the starving output up",
+               held_starts);
+    end
+
+    for (genvar walker = 0; walker < Walkers; walker++) begin : gen_walker
+      hold_t limit;
+
+      assign limit = every_cycle(held_limit(ctx_i[walker]));
+
+      // A walk restarts at most once past the starving mark
+      alp_walk_bound_hold_restarts :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !idle[walker] && rules_kept_q && !rules_broken |-> lives_q[walker] <= life_t'(HeldLives));
+
+      // The result is pushed within the held bound of the allocation, every cycle counted
+      alp_walk_bound_hold_walk :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          finish[walker] && rules_kept_q && !rules_broken |-> reach_q[walker] <= limit);
+    end
+
+    // A request gets its result within the held request bound, every cycle counted
+    alp_walk_bound_hold_result :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_take && rules_kept_q && !rules_broken |->
+        span_q[result_key] <= every_cycle(hold_t'(2) * intake_limit() + hold_t'(1)));
   end
 `endif
 

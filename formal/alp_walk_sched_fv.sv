@@ -24,7 +24,10 @@ module alp_walk_sched_fv
     parameter bit Narrow = 1'b0,
     // Let the slice send a walk only while no other walk is in flight
     parameter bit SingleWalk = 1'b0,
-    parameter int unsigned Slices = 1
+    parameter int unsigned Slices = 1,
+    // Tie the channel rule's registers to the scheduler's own, for proofs that count operation
+    // runs
+    parameter bit ChannelLink = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -347,6 +350,13 @@ module alp_walk_sched_fv
   assume property (@(posedge clk_i) !(inv_valid_q && inv_valid_i) || inv_i == inv_q);
   assume_inv_held :
   assume property (@(posedge clk_i) !inv_valid_q || inv_acked_q || inv_valid_i);
+
+  // The rule's registers and the scheduler's follow the same channel from reset
+  if (ChannelLink) begin : gen_channel_link
+    helper_channel_link :
+    assert property (@(posedge clk_i)
+        !rst_ni || (inv_valid_q == dut.inv_seen_q && inv_acked_q == dut.inv_acked_q));
+  end
 
 `ifdef ALP_WALK_HOLD_LINK
   // Tie the context hold count of the scheduler properties to the one of the progress
