@@ -485,8 +485,7 @@ module alp_walk_bound_props
         if (!step_ready_i[walker] || grant_i[walker] ||
             (inv_busy_i && !EveryCycle && !StarvingHold)) begin
           wait_q[walker] <= '0;
-        end
-        else if (wait_q[walker] != '1 && !(StarvingHold && inv_busy_i)) begin
+        end else if (wait_q[walker] != '1 && !(StarvingHold && inv_busy_i)) begin
           wait_q[walker] <= wait_q[walker] + wait_t'(1);
         end
 
@@ -561,13 +560,13 @@ module alp_walk_bound_props
 
   localparam life_t StarvingMark = life_t'(StarvingRestarts);
 
-  life_t              lives_q  [Walkers];
-  late_t              starved_q[Walkers];
-  late_t              late_q   [Walkers];
-  logic               starving_q;
-  logic               starving_2q;
-  logic               op_start;
-  life_t              restarts [Walkers];
+  life_t lives_q     [Walkers];
+  late_t starved_q   [Walkers];
+  late_t late_q      [Walkers];
+  logic  starving_q;
+  logic  starving_2q;
+  logic  op_start;
+  life_t restarts    [Walkers];
 
   assign op_start = alp_walk_sched.inv_start;
 
@@ -611,7 +610,7 @@ module alp_walk_bound_props
 
   // Cycles since acceptance of each pending walk and since allocation of each busy context,
   // operation cycles included
-  hold_t span_q [Keys];
+  hold_t span_q[Keys];
   hold_t reach_q[Walkers];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -660,13 +659,16 @@ module alp_walk_bound_props
       if (!inv_busy_i) run_q <= '0;
       else if (run_q != '1) run_q <= run_q + split_t'(1);
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
-        if (!step_ready_i[walker] || grant_i[walker]) begin
+        // Where the grant wait starts again at each operation, so does its split
+        if (!step_ready_i[walker] || grant_i[walker] ||
+            (inv_busy_i && !EveryCycle && !StarvingHold)) begin
           pops_q[walker] <= '0;
         end else if (result_take && pops_q[walker] != '1) begin
           pops_q[walker] <= pops_q[walker] + split_t'(1);
         end
 
-        if (!step_ready_i[walker] || grant_i[walker]) begin
+        if (!step_ready_i[walker] || grant_i[walker] ||
+            (inv_busy_i && !EveryCycle && !StarvingHold)) begin
           lost_q[walker] <= '0;
           blocked_q[walker] <= '0;
           busy_q[walker] <= '0;
@@ -1073,7 +1075,7 @@ module alp_walk_bound_props
           (!StarvingHold || $countones(alp_walk_sched.overdue) <= 1) &&
           segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
           (!segment_q[walker] || (steps_left(walk) != '0 || !phase_steps(walk.phase)) &&
-          cost_t'(segment_age_q[walker]) + cycles <= segment_limit(walk)) &&
+           cost_t'(segment_age_q[walker]) + cycles <= segment_limit(walk)) &&
           (!owed_q[walker] || (age_q[walker] != '0 && age_q[walker] <= age_t'(MemLatency)));
 
       // Whole walk: each answered access costs at most the latency and one segment
@@ -1215,8 +1217,15 @@ module alp_walk_bound_props
     grant_stall_ok = int'(result_stall_q) <= ResultStall && int'(mem_stall_q) <= MemStall &&
         (result_stall_q == '0 || result_valid_i) && (mem_stall_q == '0 || mem_req_valid_i);
     for (int unsigned walker = 0; walker < Walkers; walker++) begin
-      if (int'(alp_walk_sched.passes_q[walker]) !=
-          ((int'(lost_q[walker]) < Walkers - 1) ? int'(lost_q[walker]) : Walkers - 1)) begin
+      // An operation clears the lost count but not the scheduler's, so a context can stay
+      // overdue across it without a lost grant of its own
+      if (Invalidations) begin
+        if (lost_q[walker] != '0 && int'(alp_walk_sched.passes_q[walker]) != Walkers - 1) begin
+          grant_stall_ok = 1'b0;
+        end
+      end else if (int'(alp_walk_sched.passes_q[walker]) !=
+                   ((int'(lost_q[walker]) < Walkers - 1) ? int'(lost_q[walker]) : Walkers - 1))
+      begin
         grant_stall_ok = 1'b0;
       end
       if (lost_q[walker] != '0) losers++;
@@ -1237,11 +1246,12 @@ module alp_walk_bound_props
       end
     end
     if (losers > 1) grant_stall_ok = 1'b0;
+    if (Invalidations && $countones(alp_walk_sched.overdue) > 1) grant_stall_ok = 1'b0;
   end
 
   if (StallBudgets) begin : gen_stall_budgets
-    if (Walkers != 2 || Invalidations) begin : gen_size
-      $error("the stall budgets are written for two contexts with invalidations off");
+    if (Walkers != 2 || StarvingHold) begin : gen_size
+      $error("the stall budgets are written for two contexts, without the starving hold");
     end
 
     helper_grant_stall :
@@ -1640,8 +1650,7 @@ module alp_walk_bound_props
                walks_checked, results_checked, walks_skipped, results_skipped);
       $display("walk hold bounds: most restarts of a checked walk %0d, longest walk %0d, %s %0d",
                most_restarts, longest_walk, "longest request", longest_result);
-      $display("walk hold bounds: %0d operations started with the starving output up",
-               held_starts);
+      $display("walk hold bounds: %0d operations started with the starving output up", held_starts);
     end
 
     for (genvar walker = 0; walker < Walkers; walker++) begin : gen_walker
@@ -1664,7 +1673,9 @@ module alp_walk_bound_props
     alp_walk_bound_hold_result :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_take && rules_kept_q && !rules_broken |->
-        span_q[result_key] <= every_cycle(hold_t'(2) * intake_limit() + hold_t'(1)));
+        span_q[result_key] <= every_cycle(
+        hold_t'(2) * intake_limit() + hold_t'(1)
+    ));
   end
 `endif
 

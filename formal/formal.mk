@@ -64,13 +64,16 @@ FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
 FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
 
+# Walk bounds from acceptance with invalidations on, under the shootdown controller's hold
+FORMAL_PROOFS += walk_bound-progress_hold walk_bound-latency_hold
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
 
 # Start the longest proofs first, so that the last ones to finish are short. A name that is
 # not in the list above is skipped.
-FORMAL_LONGEST := slice-link_stall core_front-link_walk15 core_front-matched_walk15 \
+FORMAL_LONGEST := walk_bound-latency_hold walk_bound-progress_hold slice-link_stall core_front-link_walk15 core_front-matched_walk15 \
   core_front-link_walk2 core_front-matched_walk2 slice-retry_refuse15 slice-retry_walk15 \
   slice-retry_refuse2 slice-retry_walk2 slice-link l2_way-clear slice-link_inv slice-bound_inv \
   slice-park slice-merge_inv walk_bound-stall_inv walk_bound-grant_inv walk_bound-progress_slices \
