@@ -12,6 +12,10 @@ stall_inv
 grant_inv
 progress_hold hold
 latency_hold hold
+progress_stall_inv stall
+latency_stall_inv stall
+progress_stall_inv_tag stall
+latency_stall_inv_tag stall
 reach
 cover
 cover_stall
@@ -55,6 +59,10 @@ stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PR
 grant_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_EVERY_CYCLE=1 -D ALP_WALK_GRANT_BOUND=9 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
 progress_hold: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G ChannelLink=1
 latency_hold: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0 -G ChannelLink=1
+progress_stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
+latency_stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
+progress_stall_inv_tag: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=88 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=179 -D ALP_WALK_SEGMENT_BOUND=2047 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=88 -G MemReadyStall=6 -G Narrow=0
+latency_stall_inv_tag: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=114 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=231 -D ALP_WALK_SEGMENT_BOUND=2047 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=114 -G MemReadyStall=6 -G Narrow=0
 progress_stall: read_slang -D FORMAL -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
 latency_stall: read_slang -D FORMAL -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=14 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
 progress_stall_tag: read_slang -D FORMAL -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=88 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=179 -D ALP_WALK_SEGMENT_BOUND=2047 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=0 -G MemLatency=1 -G ReadyStall=88 -G MemReadyStall=6 -G Narrow=0
@@ -72,6 +80,10 @@ opt -fast
 progress_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 latency_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 hold: chformal -remove alp_walk_sched_fv/*calm_in_bound
+progress_stall_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
+latency_stall_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
+progress_stall_inv_tag: chformal -remove alp_walk_sched_fv/*result_in_bound
+latency_stall_inv_tag: chformal -remove alp_walk_sched_fv/*result_in_bound
 stall_inv: chformal -remove alp_walk_sched_fv/*result_in_bound alp_walk_sched_fv/*segment_in_bound alp_walk_sched_fv/*last_answer_in_bound alp_walk_sched_fv/*walk_in_bound alp_walk_sched_fv/*calm_in_bound alp_walk_sched_fv/*refusal_in_bound
 cover_stall: chformal -remove alp_walk_sched_fv/*cover_two_stage_result alp_walk_sched_fv/*cover_refused_result alp_walk_sched_fv/*cover_both_walking alp_walk_sched_fv/*cover_grant_wait alp_walk_sched_fv/*cover_slow_segment
 grant_inv: chformal -remove alp_walk_sched_fv/*result_in_bound alp_walk_sched_fv/*segment_in_bound alp_walk_sched_fv/*last_answer_in_bound alp_walk_sched_fv/*walk_in_bound alp_walk_sched_fv/*calm_in_bound alp_walk_sched_fv/*refusal_in_bound
