@@ -1482,7 +1482,7 @@ module alp_walk_bound_props
 
     always_comb begin
       rules_broken = int'(result_stall_q) > ResultStall || int'(mem_stall_q) > MemStall ||
-          inv_busy_i;
+          (inv_busy_i && !Invalidations);
       drained = pending_q == '0 && idle == '1 && owed_q == '0 && !intake_valid_i;
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
         if (owed_q[walker] && int'(age_q[walker]) > MemLatency) rules_broken = 1'b1;
@@ -1564,6 +1564,14 @@ module alp_walk_bound_props
       alp_walk_bound_stall_walk :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           finish[walker] && rules_kept_q && !rules_broken |-> hold_q[walker] <= limit);
+
+      // With invalidations, the result is pushed within the walk bound and the restart time of
+      // the later of the allocation and the last acknowledgment
+      if (Invalidations) begin : gen_calm
+        alp_walk_bound_stall_calm :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            rules_kept_q && !rules_broken |-> calm_in_time[walker]);
+      end
     end
 
     // A refused request is taken within the refusal bound
@@ -1573,12 +1581,15 @@ module alp_walk_bound_props
           rules_kept_q && !rules_broken |-> refused_q[slice] <= refusal_limit());
     end
 
-    // A request gets its result within the request bound
-    alp_walk_bound_stall_result :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        result_take && rules_kept_q && !rules_broken |->
-        wait_for_result_q[result_key] <=
-        hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait));
+    // A request gets its result within the request bound, which operations lengthen without
+    // limit
+    if (!Invalidations) begin : gen_result
+      alp_walk_bound_stall_result :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          result_take && rules_kept_q && !rules_broken |->
+          wait_for_result_q[result_key] <=
+          hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait));
+    end
   end
 
   if (StarvingHold) begin : gen_hold_checks

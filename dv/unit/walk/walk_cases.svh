@@ -1081,6 +1081,7 @@ task automatic run_test(string test);
     end
     "walk_starving": starving_cases();
     "walk_grant_ops": grant_ops_cases();
+    "walk_held_ops": held_ops_cases();
     "walk_gvma_leaf": gvma_leaf_cases();
     "walk_cache_fill": cache_fill_cases();
     "walk_terapage": terapage_cases();

@@ -226,6 +226,58 @@ task automatic grant_ops_cases();
   default_knobs();
 endtask
 
+// Walks under fences that restart every one of them, with the next fence held while the
+// starving flag is up, as the shootdown controller does
+task automatic held_ops_cases();
+  alp_pt_builder space;
+  asid_t asid;
+  xlate_ctx_t ctx;
+  vaddr_t base = 64'h0000_0052_0000_0000;
+  vaddr_t pages[$];
+  inv_t op;
+  localparam int unsigned Walks = 12;
+
+  space = new_space(AtpSv48, asid);
+  ctx = ctx_single(AtpSv48, space.root(), asid);
+  for (int unsigned index = 0; index < Walks; index++) begin
+    pages.push_back(base + vaddr_t'(index) * 64'h4000_0000 + vaddr_t'(index) * 64'h20_1000);
+    space.map(pages[index], data_page(SIZE_4K), SIZE_4K, flags("VRWAD"));
+  end
+
+  // Ready ports and memory within the proof's latency
+  axi_knobs.latency_min = 2;
+  axi_knobs.latency_max = 12;
+  axi_knobs.ar_ready_percent = 100;
+  axi_knobs.aw_ready_percent = 100;
+  axi_knobs.w_ready_percent = 100;
+  axi_knobs.rsp_percent = 100;
+  chk_knobs.latency_min = 1;
+  chk_knobs.latency_max = 1;
+  chk_knobs.ready_percent = 100;
+  walk_valid_percent = 100;
+  result_ready_percent = 100;
+
+  // Start the fences with the walks, so every walk is restarted until it starves
+  $display("  %0d walks under back-to-back fences of their own ASID, held while starving", Walks);
+  max_grant_wait = 0;
+  max_grant_lost = 0;
+  op = '0;
+  op.op = INV_SFENCE_VMA;
+  op.global_op = 1'b1;
+  op.asid_valid = 1'b1;
+  op.asid = asid;
+  stream_stop = 1'b0;
+  fork
+    op_stream(op, 1'b1, asid, 1'b1);
+  join_none
+  foreach (pages[index]) send_walk($sformatf("walk %0d", index), ctx, pages[index], ACC_LOAD);
+  stream_until("held", 0, 1'b1);
+  wait fork;
+  if (stream_starving == 0) fail("starving flag never raised under the fences");
+  wait_idle("held");
+  default_knobs();
+endtask
+
 // An HFENCE.GVMA drops the cached G-stage leaves of guest page-table pages
 task automatic gvma_leaf_cases();
   for (int variant = 0; variant < 2; variant++) begin
