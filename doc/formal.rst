@@ -1765,8 +1765,10 @@ restarts from the root when its step leaves P3 or its outstanding access
 returns, and the data of that access is dropped. While the operation is
 applied, from its first cycle to its acknowledgment, the scheduler grants
 no step and takes no walk into a context. Each operation that marks a walk
-costs it the whole walk, so a stream of such operations can delay it
-without limit. A walk that the operations do not mark loses only step
+costs it the whole walk, so a stream of such operations could delay it
+without limit if nothing held them back. The shootdown controller holds them
+once the walk starves, which gives a bound from acceptance (see "Walks held
+off by operations"). A walk that the operations do not mark loses only step
 grants, whose wait is bounded (see "Grant wait under operations").
 
 The tasks ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` run
@@ -1988,9 +1990,111 @@ because the request bound at these figures no longer fits in 16.
 The induction adds ``helper_grant_stall`` to the invariants above, and
 ``helper_result_holders`` then covers every queued result: its wait so far
 plus the refused cycles still possible ahead of it fits in the request
-bound. The helper forms are written for two contexts with invalidations
-off. The grant wait figure depends on the context count, and no stall task
-runs with invalidations on.
+bound. The helper forms are written for two contexts, and the grant wait
+figure depends on the context count.
+
+``walk_bound-progress_stall_inv`` (``N`` = 2) and
+``walk_bound-latency_stall_inv`` (``N`` = 15) run the same proofs at ``S`` =
+``M`` = 6 with invalidations on, under the channel rules of "Walks under
+invalidations". As in ``walk_bound-progress_inv``, every count starts again
+in each cycle in which an operation is applied, so the grant wait, the
+segment, the last segment and the walk bound of the table above hold
+counted from the later of the walk's allocation, its last restart and the
+last acknowledgment. ``calm_in_bound`` bounds the whole walk from the later
+of its allocation and the last acknowledgment by the walk bound plus ``R`` =
+``C`` + ``N``, and a refused request is taken within ``B`` + 1 + ``R``
+cycles of the later of its first refusal and the last acknowledgment, with
+``B`` and ``R`` of Sv48 over Sv48x4. The bound from a request to its result
+is left out, because operations hold a walk in the intake register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 19 10 19
+
+   * - Regime
+     - ``R`` at ``N`` = 2
+     - From the last acknowledgment at ``N`` = 2
+     - ``R`` at ``N`` = 15
+     - From the last acknowledgment at ``N`` = 15
+   * - Bare
+     - 49
+     - 68
+     - 62
+     - 81
+   * - Sv39, or Sv39x4 alone
+     - 49
+     - 362
+     - 62
+     - 453
+   * - Sv48, or Sv48x4 alone
+     - 49
+     - 411
+     - 62
+     - 515
+   * - Sv39 over Sv39x4
+     - 87
+     - 3,972
+     - 100
+     - 4,557
+   * - Sv48 over Sv48x4
+     - 87
+     - 5,277
+     - 100
+     - 6,057
+   * - refused request taken
+     -
+     - 5,306
+     -
+     - 6,086
+
+An operation clears the property module's count of lost grants but not the
+scheduler's pass count, so a context can stay overdue across an operation
+without a lost grant of its own. ``helper_grant_stall`` therefore asks in
+these tasks only that a context with a lost grant is overdue and that at
+most one context is overdue, and the split of the grant wait starts again
+with every operation, as the wait does. Both tasks are k-inductions of
+depth 3.
+
+``walk_bound-progress_stall_inv_tag`` (``N`` = 2, ``S`` = 88) and
+``walk_bound-latency_stall_inv_tag`` (``N`` = 15, ``S`` = 114) run the same
+proofs at the tag engine's refusal bounds, with ``M`` = 6. ``R`` is then 377
+and 494 cycles for one step between accesses, and 743 and 964 for three:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Regime, from the last acknowledgment
+     - ``N`` = 2, ``S`` = 88
+     - ``N`` = 15, ``S`` = 114
+   * - Bare
+     - 560
+     - 729
+   * - Sv39, or Sv39x4 alone
+     - 2,822
+     - 3,693
+   * - Sv48, or Sv48x4 alone
+     - 3,199
+     - 4,187
+   * - Sv39 over Sv39x4
+     - 33,984
+     - 44,085
+   * - Sv48 over Sv48x4
+     - 45,129
+     - 58,545
+   * - refused request taken
+     - 45,322
+     - 58,790
+
+With invalidations on, the simulation forms below run in
+``formal_sva_walk_stall_inv`` (the ``walk_inv`` test) and
+``formal_sva_walk_stall_inv_ops`` (the ``walk_held_ops`` test of "Walks held
+off by operations"), with ``N`` = 64. There an operation does not break the
+rules, the counts start again as in the proofs, the result check is left
+out, and ``alp_walk_bound_stall_calm`` checks ``calm_in_bound``. In the
+first 13 of 25 walks were checked, and in the second all 12. On a scratch
+copy of the property module with a calm bound of 30 cycles,
+``alp_walk_bound_stall_calm`` fails in ``formal_sva_walk_stall_inv``.
 
 The simulation forms run in the walk unit testbench at two contexts and one
 slice with ``S`` = ``M`` = 6 and ``N`` = 64 (``formal_sva_walk_stall_random``,
@@ -2116,6 +2220,184 @@ sixteen contexts. The walk unit testbench checks both figures for every
 wait in every walk test, counting the cycles without credits as a further
 five cycles each.
 
+Walks held off by operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler raises ``walk_starving_o`` one cycle after a busy walk has been
+restarted for the fourth time (``StarvingRestarts``), and keeps it up until
+that walk's result is pushed. The shootdown controller starts no operation
+while its starving input is high. ``shootdown-channel`` proves this as
+``shootdown_start_not_starving``: an operation appears at the controller's
+output only if the input was low in the cycle before. The input is the OR of
+this output and the cores' flags, and the network registers the operation once
+more, so at the walk scheduler an operation starts only if
+``walk_starving_o`` was low two cycles before. The tasks
+``walk_bound-progress_hold`` (``N`` = 2) and ``walk_bound-latency_hold``
+(``N`` = 15) assume exactly this (``assume_starving_hold``) and otherwise
+leave the channel free under the channel rules, so operations arrive at the
+highest rate and may mark either walk or none. The network register is read
+from the RTL and is not proved.
+
+An operation can still start in the cycle of the fourth restart or in the two
+cycles after it, before the raised output has reached the controller and come
+back. That operation is applied for four cycles, until the hold has arrived,
+so a walk is restarted at most five times (``restarts_in_bound``). After the
+last restart no operation starts until the walk has its result.
+
+In these tasks the budgets of "Walk bound" count only the cycles outside
+operations, in which grants and the intake are open. An operation that marks
+no walk then costs nothing in that count. Each life of a walk, from its
+allocation or restart to its next restart or its result, stays within the
+busy limit ``B`` = ``A`` x (``N`` + ``C``) + ``C`` of those cycles, and the
+last one within the walk bound ``W`` of "Walk bound", with the ``A``, ``C``
+and ``D`` of the table there. An operation is applied for exactly four cycles
+and the next one starts only after a cycle outside operations, so a count of
+every cycle is at most five times the count outside operations. The proofs
+assert this for every pending request and every busy context, and state
+their bounds in every cycle:
+
+* a context holds a walk for at most 5 x (5 x ``B`` + ``W``) cycles from
+  its allocation (``held_in_bound``),
+* a request gets its result within 5 x (2 x (6 x ``B`` + 1) + 1) cycles of
+  acceptance, with the ``B`` of Sv48 over Sv48x4 (``result_in_bound``),
+  because it waits in the intake register for at most one hold of a busy
+  context, which is 6 x ``B`` + 1 cycles outside operations, and then for
+  its own,
+* a refused request is taken within 6 x ``B`` + 1 cycles outside operations
+  (``refusal_in_bound``).
+
+The grant wait, the segment, the last segment and the walk bound of each
+life hold as with ready ports, counted outside operations
+(``grant_in_bound``, ``segment_in_bound``, ``last_answer_in_bound``,
+``walk_in_bound``). ``calm_in_bound`` is left out, because its count starts
+again at every operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 20 14 20
+
+   * - Regime
+     - ``B`` at ``N`` = 2
+     - Hold at ``N`` = 2
+     - ``B`` at ``N`` = 15
+     - Hold at ``N`` = 15
+   * - Bare
+     - 7
+     - 200
+     - 7
+     - 200
+   * - Sv39, or Sv39x4 alone
+     - 61
+     - 1,820
+     - 139
+     - 4,160
+   * - Sv48, or Sv48x4 alone
+     - 70
+     - 2,090
+     - 161
+     - 4,820
+   * - Sv39 over Sv39x4
+     - 853
+     - 25,580
+     - 1,425
+     - 42,740
+   * - Sv48 over Sv48x4
+     - 1,138
+     - 34,130
+     - 1,905
+     - 57,140
+   * - request to result
+     -
+     - 68,295
+     -
+     - 114,315
+   * - refused request taken, outside operations
+     -
+     - 6,829
+     -
+     - 11,431
+
+The figures are loose. The factor of five charges operations at the highest
+rate throughout, and each restart is charged a whole busy limit, although a
+walk that is restarted late in its life was marked by an operation that came
+late too.
+
+The induction has depth 3 and these invariants besides those of "How the
+induction works":
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``helper_operation_run``
+     - the current run of operation cycles matches the drain registers of the
+       invalidation logic and is at most four cycles
+   * - ``helper_lives``
+     - below the starving mark the scheduler's restart count equals the
+       walk's restarts. Past it the walk has met at most one operation that
+       started at the mark or in the cycle of the restart that reached it,
+       its restarts plus its mark are at most four plus that operation, and
+       until the raised output has been seen two cycles later that operation
+       is still being applied
+   * - ``helper_span``
+     - for every pending request and busy context, the count of every cycle
+       is at most five times the count outside operations, less four, plus
+       the current operation run
+   * - ``helper_segment_budget``
+     - as in "How the induction works", except that a waiting context has
+       lost exactly as many grants as the scheduler's pass count says, has
+       its step credits, and is not overdue together with the other context.
+       The older form (the other context's step in P1) does not survive an
+       operation between the lost grant and the next free cycle
+   * - ``helper_calm``
+     - the cycles outside operations since allocation are at most the
+       restarts times ``B`` plus the cycles of the current life
+   * - ``helper_channel_link``
+     - (harness) the registers of the channel rule match the scheduler's
+       own
+
+A scratch copy of the scheduler that drops the starving output while the
+starving walk is marked fails ``walk_bound-progress_hold`` in the induction
+on ``helper_lives`` (its base case passes). Such a copy lets an operation
+start while the walk waits to restart, so the walk can be restarted again.
+
+The simulation forms run in the walk unit testbench at two contexts and one
+slice with ``N`` = 32 (``formal_sva_walk_held_ops`` in
+``formal/sim/tests.list``), where twelve Sv48 walks run under back-to-back
+fences of their own ASID, each held while the starving flag is up:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Check
+   * - ``alp_walk_bound_hold_restarts``
+     - a busy walk has been restarted at most five times
+   * - ``alp_walk_bound_hold_walk``
+     - a result is pushed within 5 x (5 x ``B`` + ``W``) cycles of the
+       allocation
+   * - ``alp_walk_bound_hold_result``
+     - a request gets its result within the request bound
+
+Each check counts only while the rules of the proof have held since the
+scheduler last held nothing (ports ready, memory within ``N``, at most one
+refused compare a walk, and no operation started while the starving output
+was up two cycles before), and the run prints how many walks and results were
+checked and skipped. In the last run all 12 walks and results were checked
+over 44 fences. One walk was restarted five times, the longest walk took 150
+cycles and the longest request 252. Six fences started while
+``walk_starving_o`` was up, in the two cycles that the rule allows. Each
+check was seen to fail there on a scratch copy of the property module with a
+tighter figure: the restart check at four restarts, the walk check at 100
+cycles and the result check at 200 cycles. The test runs at the default
+size as ``walk_held_ops`` in the walk unit tests, without the properties.
+
+The hold bounds are written for two contexts, one slice and ready ports. With
+stalled ports and the hold together nothing is proved.
+
 Environment
 ~~~~~~~~~~~
 
@@ -2148,9 +2430,10 @@ environment:
        at a time, and in the stall tasks, where the result port may stall
        for up to ``S`` cycles and the memory-request port for up to ``M``
    * - invalidations
-     - off, except in the ``_inv`` tasks, where the channel presents one
-       operation at a time with a stable payload and holds it at least
-       through the acknowledgment
+     - off, except in the ``_inv`` and ``_hold`` tasks, where the channel
+       presents one operation at a time with a stable payload and holds it
+       at least through the acknowledgment. In the ``_hold`` tasks no
+       operation starts while the starving output was up two cycles before
 
 The task ``walk_bound-cover`` shows that both contexts can walk at once,
 that a ready context waits for the other, that a segment can take eight
@@ -2229,10 +2512,49 @@ Results
      - unbounded
      - 168 s
      - 244 s
+   * - ``walk_bound-progress_stall_inv`` (``N`` = 2, ``S`` = ``M`` = 6,
+       invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 143 s
+     - 168 s
+   * - ``walk_bound-latency_stall_inv`` (``N`` = 15, ``S`` = ``M`` = 6,
+       invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 142 s
+     - 139 s
+   * - ``walk_bound-progress_stall_inv_tag`` (``N`` = 2, ``S`` = 88,
+       ``M`` = 6, invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 156 s
+     - 159 s
+   * - ``walk_bound-latency_stall_inv_tag`` (``N`` = 15, ``S`` = 114,
+       ``M`` = 6, invalidations)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 181 s
+     - 362 s
+   * - ``walk_bound-progress_hold`` (``N`` = 2, invalidations under the
+       starving hold)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 570 s
+     - 663 s
+   * - ``walk_bound-latency_hold`` (``N`` = 15, invalidations under the
+       starving hold)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 614 s
+     - 669 s
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average of 20 to 30 (the stall tasks at 15 to
-25). Earlier runs of the first two,
+25). The ``_hold`` and ``_stall_inv`` tasks ran one at a time, at a load
+average of 16 to 29 from other work on the machine, except
+``walk_bound-latency_stall_inv_tag``, which ran beside one other proof at a
+load average near 33. Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:
@@ -2258,7 +2580,9 @@ a scratch copy of the RTL:
    * - a marked walk that restarts in P3 stays marked
      - ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` fail in
        the induction on ``helper_calm``, and a BMC run of the same setting with the
-       induction helpers reaches a failure of ``helper_calm`` at step 13
+       induction helpers reaches a failure of ``helper_calm`` at step 13.
+       ``walk_bound-progress_stall_inv`` fails in the induction on
+       ``helper_calm`` (its base case passes)
    * - a first-stage re-read after every compare, matching or not
      - ``walk_sched-sv39`` fails in the induction on ``accesses_in_bound``
        and ``helper_access_budget``, and ``walk_sched-sv48`` on
@@ -2298,6 +2622,9 @@ a scratch copy of the RTL:
        ``helper_grant_stall``, and BMC from reset with the same settings
        finds ``helper_memory_queue`` and ``helper_access_budget`` failing
        at step 10
+   * - the starving output dropped while the starving walk is marked
+     - ``walk_bound-progress_hold`` fails in the induction on
+       ``helper_lives`` (its base case, 3 cycles from reset, passes)
 
 Single walks
 ~~~~~~~~~~~~
@@ -3391,11 +3718,17 @@ discharges it, or says that none does.
        that stalls for up to ``M`` = 6 (see "Walk bounds with stalled
        ports"). That is 10,467 and 12,001 cycles at ``S`` = 6, and 89,515
        and 116,113 cycles at the tag engine's refusal bounds of 88 and 114
-       cycles.
+       cycles. With invalidations on and ready ports, under the shootdown
+       controller's starving hold, every walk request gets exactly one
+       result within 68,295 cycles of acceptance at ``N`` = 2 and 114,315
+       at ``N`` = 15, every cycle counted (see "Walks held off by
+       operations").
      - ``walk_bound-progress``, ``walk_bound-latency``, and with stalled
        ports ``walk_bound-progress_stall``, ``walk_bound-latency_stall``,
        ``walk_bound-progress_stall_tag`` and
-       ``walk_bound-latency_stall_tag``, without bound
+       ``walk_bound-latency_stall_tag``, and with invalidations on
+       ``walk_bound-progress_hold`` and ``walk_bound-latency_hold``, without
+       bound
      - the memory port answers within ``N`` = 15 cycles, which
        ``mem_port-bound`` proves when the AXI subordinate and the check port
        answer within one or two cycles and every ready is asserted. The
@@ -3404,11 +3737,12 @@ discharges it, or says that none does.
        invalidations off. The memory-request stall ``M`` = 6 is assumed of
        the memory port and not proved there. Memory refuses at most one
        compare a walk, which is a rule on software and no proof discharges.
-       Invalidations are off. With invalidations on and ready ports,
-       ``walk_bound-progress_inv`` and ``walk_bound-latency_inv`` prove at
-       most one result and the walk bound counted from the later of the
-       allocation and the last acknowledgment, but not the bound from
-       acceptance.
+       Invalidations are off, except in the ``_hold`` tasks. These assume
+       that an operation starts at the scheduler only if its starving
+       output was low two cycles before, which is
+       ``shootdown_start_not_starving`` of ``shootdown-channel`` through the
+       network register (read from the RTL). With invalidations on and
+       stalled ports no bound from acceptance is proved.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
@@ -3702,7 +4036,10 @@ Not covered by the response and walk proofs
   and memory-request ports they are proved at ``S`` = ``M`` = 6, and at
   ``S`` = 88 and 114 with ``M`` = 6, with invalidations off only. With invalidations on they count from the
   acknowledgment of the last operation, so they bound nothing while
-  operations keep arriving.
+  operations keep arriving, except with ready ports under the shootdown
+  controller's starving hold (``walk_bound-progress_hold``,
+  ``walk_bound-latency_hold``), where the bound counts every cycle from
+  acceptance.
 * The grant bounds hold for two contexts. Counted from the last
   acknowledgment the wait is one cycle, with the ports ready
   (``walk_bound-progress``) or stalled for up to two cycles

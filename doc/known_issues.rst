@@ -103,9 +103,14 @@ Features and checks not yet built
        stall of 6 cycles. In the walk unit tests at two contexts the
        result queue never filled and the memory port never stalled, so the
        simulation forms do not reach those cases. With invalidations on and
-       stalled ports only the step grant bound is proved without a depth
-       limit, counted from the last acknowledgment
-       (``walk_bound-stall_inv``). Counted in every cycle under operations at
+       ready ports, the bound from acceptance is proved only under the
+       shootdown controller's starving hold, with the network's register
+       read from the RTL (``walk_bound-progress_hold``,
+       ``walk_bound-latency_hold``), and its figures are loose (68,295 and
+       114,315 cycles). With invalidations on and stalled ports the walk
+       bounds are proved counted from the last acknowledgment
+       (``walk_bound-progress_stall_inv``, ``walk_bound-latency_stall_inv``
+       and their ``_tag`` forms), but no bound from acceptance is proved. Counted in every cycle under operations at
        the highest rate, the 9-cycle grant bound is proved without a depth
        limit with ready ports (``walk_bound-grant_inv``), and with stalled
        ports to 20 cycles only (``walk_sched-safety``). The wait of a

@@ -413,6 +413,10 @@ four.
        over six walks behind an older one that every fence restarts, with no
        hold for its starving flag. The younger walks must complete while the
        fences keep coming
+   * - ``walk_held_ops``
+     - twelve walks under fences back to back that restart every one of
+       them, with the next fence held while ``walk_starving`` is up. Every
+       walk must complete, and the flag must have been raised
    * - ``walk_gvma_leaf``
      - an HFENCE.GVMA drops the cached G-stage leaves of guest page-table
        pages

@@ -67,6 +67,10 @@ FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_b
 # Walk bounds from acceptance with invalidations on, under the shootdown controller's hold
 FORMAL_PROOFS += walk_bound-progress_hold walk_bound-latency_hold
 
+# Walk bounds with stalled ports and invalidations on, counted from the last acknowledgment
+FORMAL_PROOFS += walk_bound-progress_stall_inv walk_bound-latency_stall_inv
+FORMAL_PROOFS += walk_bound-progress_stall_inv_tag walk_bound-latency_stall_inv_tag
+
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
 # result, but its failure does not fail the target, in the way of dv/known_failing.txt.
 FORMAL_OPEN :=
