@@ -3742,7 +3742,9 @@ discharges it, or says that none does.
        output was low two cycles before, which is
        ``shootdown_start_not_starving`` of ``shootdown-channel`` through the
        network register (read from the RTL). With invalidations on and
-       stalled ports no bound from acceptance is proved.
+       stalled ports the walk bounds are proved only from the last
+       acknowledgment (``walk_bound-progress_stall_inv`` and the tasks
+       beside it), and no bound from acceptance.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its
