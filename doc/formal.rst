@@ -2540,8 +2540,8 @@ Results
        starving hold)
      - k-induction (Bitwuzla)
      - unbounded
-     - 570 s
-     - 663 s
+     - 635 s
+     - 742 s
    * - ``walk_bound-latency_hold`` (``N`` = 15, invalidations under the
        starving hold)
      - k-induction (Bitwuzla)
@@ -2551,10 +2551,8 @@ Results
 
 The times were measured with one other proof running beside each on a
 shared machine at a load average of 20 to 30 (the stall tasks at 15 to
-25). The ``_hold`` and ``_stall_inv`` tasks ran one at a time, at a load
-average of 16 to 29 from other work on the machine, except
-``walk_bound-latency_stall_inv_tag``, which ran beside one other proof at a
-load average near 33. Earlier runs of the first two,
+25). The ``_hold`` and ``_stall_inv`` tasks ran alone or beside one other
+proof, at a load average of 10 to 33 from other work on the machine. Earlier runs of the first two,
 before the invalidation and refusal properties were added, took 105 s and
 114 s of CPU time. The module was checked against these faults, each put into
 a scratch copy of the RTL:

@@ -85,8 +85,9 @@ module alp_walk_bound_props
   localparam int unsigned KeyWidth = SliceIdWidth + SliceMissIdWidth;
   localparam int unsigned Keys = 1 << KeyWidth;
   // Long result stalls push the request bound past 16 bits
-  localparam int unsigned CostWidth = (StallBudgets || StarvingHold) ? 18 : 16;
-  localparam int unsigned HoldWidth = (StallBudgets || StarvingHold) ? 18 : 16;
+  localparam int unsigned CostWidth = (StallBudgets && StarvingHold) ? 20 :
+      (StallBudgets || StarvingHold) ? 18 : 16;
+  localparam int unsigned HoldWidth = CostWidth;
   localparam int unsigned SegmentWidth = $clog2(SegmentBound + 2);
   localparam int unsigned WaitWidth = $clog2(GrantBound + 2);
   localparam int unsigned AgeWidth = $clog2(MemLatency + 2);
@@ -675,7 +676,7 @@ module alp_walk_bound_props
         end else if (grant_i != '0) begin
           if (lost_q[walker] != '1) lost_q[walker] <= lost_q[walker] + split_t'(1);
         end else if (inv_busy_i) begin
-          if (busy_q[walker] != '1) busy_q[walker] <= busy_q[walker] + split_t'(1);
+          if (busy_q[walker] != '1 && !StarvingHold) busy_q[walker] <= busy_q[walker] + split_t'(1);
         end else if (!credits_ok && blocked_q[walker] != '1) begin
           blocked_q[walker] <= blocked_q[walker] + split_t'(1);
         end
@@ -729,8 +730,8 @@ module alp_walk_bound_props
       result_in_time[key] = !pending_q[key] ||
           wait_for_result_q[key] <= hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait);
       if (StarvingHold) begin
-        result_in_time[key] = !pending_q[key] ||
-            span_q[key] <= every_cycle(hold_t'(2) * intake_limit() + hold_t'(1));
+        result_in_time[key] = !pending_q[key] || span_q[key] <=
+            every_cycle(hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait));
       end
     end
   end
@@ -954,6 +955,17 @@ module alp_walk_bound_props
             hold_t'(2) * intake_limit() + hold_t'(ResultWait)) begin
           results_ok = 1'b0;
         end
+
+        // Under the hold the wait alone is bounded too, so that the sum above cannot wrap
+        if (StarvingHold && slot < int'(alp_walk_sched.u_result_queue.count_q) &&
+            {alp_walk_sched.u_result_queue.slots_q[
+             (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth].slice,
+             alp_walk_sched.u_result_queue.slots_q[
+             (int'(alp_walk_sched.u_result_queue.head_q) + slot) % ResultQueueDepth].miss_id} ==
+            key_t'(key) &&
+            wait_for_result_q[key] > hold_t'(2) * intake_limit() + hold_t'(ResultWait)) begin
+          results_ok = 1'b0;
+        end
       end
     end
   end
@@ -1070,7 +1082,7 @@ module alp_walk_bound_props
       segment_budget_ok[walker] = wait_q[walker] <= wait_t'(GrantWait) &&
           (StallBudgets || StarvingHold || wait_q[walker] == '0 ||
            (p1_valid_i && p1_index_i != ContextWidth'(walker))) &&
-          (!StarvingHold || !step_ready_i[walker] || (credits_ok &&
+          (!StarvingHold || StallBudgets || !step_ready_i[walker] || (credits_ok &&
            int'(alp_walk_sched.passes_q[walker]) == int'(wait_q[walker]))) &&
           (!StarvingHold || $countones(alp_walk_sched.overdue) <= 1) &&
           segment_q[walker] == (!idle[walker] && !owed_q[walker]) &&
@@ -1250,8 +1262,8 @@ module alp_walk_bound_props
   end
 
   if (StallBudgets) begin : gen_stall_budgets
-    if (Walkers != 2 || StarvingHold) begin : gen_size
-      $error("the stall budgets are written for two contexts, without the starving hold");
+    if (Walkers != 2) begin : gen_size
+      $error("the stall budgets are written for two contexts");
     end
 
     helper_grant_stall :
@@ -1315,8 +1327,9 @@ module alp_walk_bound_props
   end
 
   if (StarvingHold) begin : gen_hold
-    if (Walkers != 2 || !Invalidations || Stalls || Cfg.NumSlices != 1) begin : gen_size
-      $error("the hold bounds are written for two contexts, one slice and ready ports");
+    if (Walkers != 2 || !Invalidations || (Stalls && !StallBudgets) || Cfg.NumSlices != 1)
+    begin : gen_size
+      $error("the hold bounds are written for two contexts, one slice and the stall budgets");
     end
 
     helper_operation_run :
@@ -1567,7 +1580,7 @@ module alp_walk_bound_props
 
       // With invalidations, the result is pushed within the walk bound and the restart time of
       // the later of the allocation and the last acknowledgment
-      if (Invalidations) begin : gen_calm
+      if (Invalidations && !StarvingHold) begin : gen_calm
         alp_walk_bound_stall_calm :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             rules_kept_q && !rules_broken |-> calm_in_time[walker]);
@@ -1608,8 +1621,12 @@ module alp_walk_bound_props
     int unsigned held_starts;
 
     always_comb begin
-      rules_broken = (result_valid_i && !result_ready_i) || (mem_req_valid_i && !mem_req_ready_i) ||
-          (op_start && starving_2q);
+      rules_broken = op_start && starving_2q;
+      if (StallBudgets) begin
+        if (int'(result_stall_q) > ResultStall || int'(mem_stall_q) > MemStall) rules_broken = 1'b1;
+      end else if ((result_valid_i && !result_ready_i) || (mem_req_valid_i && !mem_req_ready_i)) begin
+        rules_broken = 1'b1;
+      end
       drained = pending_q == '0 && idle == '1 && owed_q == '0 && !intake_valid_i;
       for (int unsigned walker = 0; walker < Walkers; walker++) begin
         if (owed_q[walker] && int'(age_q[walker]) > MemLatency) rules_broken = 1'b1;
@@ -1685,7 +1702,7 @@ module alp_walk_bound_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_take && rules_kept_q && !rules_broken |->
         span_q[result_key] <= every_cycle(
-        hold_t'(2) * intake_limit() + hold_t'(1)
+        hold_t'(2) * intake_limit() + hold_t'(1) + hold_t'(ResultWait)
     ));
   end
 `endif

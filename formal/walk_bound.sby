@@ -12,6 +12,7 @@ stall_inv
 grant_inv
 progress_hold hold
 latency_hold hold
+progress_hold_stall hold_stall
 progress_stall_inv stall
 latency_stall_inv stall
 progress_stall_inv_tag stall
@@ -41,6 +42,9 @@ grant_inv: timeout 1500
 hold: mode prove
 hold: depth 3
 hold: timeout 1500
+hold_stall: mode prove
+hold_stall: depth 3
+hold_stall: timeout 3000
 cover: depth 26
 cover_stall: mode cover
 cover_stall: depth 20
@@ -59,6 +63,7 @@ stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PR
 grant_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_EVERY_CYCLE=1 -D ALP_WALK_GRANT_BOUND=9 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0
 progress_hold: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G ChannelLink=1
 latency_hold: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0 -G ChannelLink=1
+progress_hold_stall: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0 -G ChannelLink=1
 progress_stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
 latency_stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
 progress_stall_inv_tag: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=88 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=179 -D ALP_WALK_SEGMENT_BOUND=2047 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=88 -G MemReadyStall=6 -G Narrow=0
@@ -80,6 +85,7 @@ opt -fast
 progress_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 latency_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 hold: chformal -remove alp_walk_sched_fv/*calm_in_bound
+hold_stall: chformal -remove alp_walk_sched_fv/*calm_in_bound
 progress_stall_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 latency_stall_inv: chformal -remove alp_walk_sched_fv/*result_in_bound
 progress_stall_inv_tag: chformal -remove alp_walk_sched_fv/*result_in_bound
