@@ -2395,8 +2395,50 @@ tighter figure: the restart check at four restarts, the walk check at 100
 cycles and the result check at 200 cycles. The test runs at the default
 size as ``walk_held_ops`` in the walk unit tests, without the properties.
 
-The hold bounds are written for two contexts, one slice and ready ports. With
-stalled ports and the hold together nothing is proved.
+``walk_bound-progress_hold_stall`` runs the hold proof with the result and
+memory-request ports stalling for up to ``S`` = ``M`` = 6 cycles, at ``N`` =
+2, with the ``C`` and ``D`` of "Walk bounds with stalled ports" and the
+grant wait ``G`` = 15. A queued result then waits up to 4 x (``S`` + 1) =
+28 cycles more, so a request gets its result within 5 x (2 x (6 x ``B`` +
+1) + 1 + 28) cycles of acceptance. The induction adds ``helper_grant_stall``,
+with the wait split counted outside operations, and bounds the wait of a
+queued result on its own, because the sum that bounds it otherwise can wrap.
+The counters are 20 bits wide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Regime, ``N`` = 2, ``S`` = ``M`` = 6
+     - ``B``
+     - Hold
+   * - Bare
+     - 47
+     - 1,270
+   * - Sv39, or Sv39x4 alone
+     - 341
+     - 10,090
+   * - Sv48, or Sv48x4 alone
+     - 390
+     - 11,560
+   * - Sv39 over Sv39x4
+     - 3,913
+     - 117,250
+   * - Sv48 over Sv48x4
+     - 5,218
+     - 156,400
+   * - request to result
+     -
+     - 313,235
+   * - refused request taken, outside operations
+     -
+     - 31,309
+
+It took 818 s of CPU time and 819 s of wall time alone at a load average of 5
+to 11, so it is not part of ``make formal``. ``formal_sva_walk_held_ops_stall``
+runs its simulation forms in the same test, whose ports are always ready, so
+the stalls are not reached there. The hold bounds are written for two
+contexts and one slice.
 
 Environment
 ~~~~~~~~~~~
@@ -3740,9 +3782,11 @@ discharges it, or says that none does.
        output was low two cycles before, which is
        ``shootdown_start_not_starving`` of ``shootdown-channel`` through the
        network register (read from the RTL). With invalidations on and
-       stalled ports the walk bounds are proved only from the last
+       stalled ports the walk bounds are proved from the last
        acknowledgment (``walk_bound-progress_stall_inv`` and the tasks
-       beside it), and no bound from acceptance.
+       beside it), and from acceptance under the hold only at ``N`` = 2
+       and ``S`` = ``M`` = 6 (``walk_bound-progress_hold_stall``, 313,235
+       cycles), outside ``make formal``.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its

@@ -13,6 +13,7 @@ grant_inv
 progress_hold hold
 latency_hold hold
 progress_hold_stall hold_stall
+latency_hold_stall hold_stall
 progress_stall_inv stall
 latency_stall_inv stall
 progress_stall_inv_tag stall
@@ -64,6 +65,7 @@ grant_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PR
 progress_hold: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_GRANT_BOUND=1 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=0 -G Narrow=0 -G ChannelLink=1
 latency_hold: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_GRANT_BOUND=1 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=0 -G Narrow=0 -G ChannelLink=1
 progress_hold_stall: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0 -G ChannelLink=1
+latency_hold_stall: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_HOLD=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0 -G ChannelLink=1
 progress_stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
 latency_stall_inv: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=6 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=15 -D ALP_WALK_MEM_LATENCY=15 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=14 -G ReadyStall=6 -G MemReadyStall=6 -G Narrow=0
 progress_stall_inv_tag: read_slang -D FORMAL -D ALP_WALK_PROOF_INVALIDATIONS=1 -D ALP_WALK_PROOF_STALLS=1 -D ALP_WALK_PROOF_STALL_BUDGETS=1 -D ALP_WALK_RESULT_STALL=88 -D ALP_WALK_MEM_STALL=6 -D ALP_WALK_GRANT_BOUND=179 -D ALP_WALK_SEGMENT_BOUND=2047 alp_pkg.sv alp_fv_pkg.sv alp_walk_pkg.sv alp_walk_age.sv alp_ram_sp.sv alp_walk_cache.sv alp_walk_queue.sv alp_walk_step.sv alp_walk_sched.sv alp_walk_bound_props.sv alp_walk_bound_bind.sv alp_walk_sched_fv.sv --top alp_walk_sched_fv -G Regime=0 -G Invalidations=1 -G MemLatency=1 -G ReadyStall=88 -G MemReadyStall=6 -G Narrow=0
