@@ -2578,6 +2578,12 @@ Results
      - unbounded
      - 181 s
      - 362 s
+   * - ``walk_bound-progress_hold_stall`` (``N`` = 2, ``S`` = ``M`` = 6,
+       invalidations under the starving hold)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 818 s
+     - 819 s
    * - ``walk_bound-progress_hold`` (``N`` = 2, invalidations under the
        starving hold)
      - k-induction (Bitwuzla)
@@ -2663,8 +2669,9 @@ a scratch copy of the RTL:
        finds ``helper_memory_queue`` and ``helper_access_budget`` failing
        at step 10
    * - the starving output dropped while the starving walk is marked
-     - ``walk_bound-progress_hold`` fails in the induction on
-       ``helper_lives`` (its base case, 3 cycles from reset, passes)
+     - ``walk_bound-progress_hold`` and ``walk_bound-progress_hold_stall``
+       fail in the induction on ``helper_lives`` (their base case, 3 cycles
+       from reset, passes)
 
 Single walks
 ~~~~~~~~~~~~
