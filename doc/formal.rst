@@ -2395,9 +2395,10 @@ tighter figure: the restart check at four restarts, the walk check at 100
 cycles and the result check at 200 cycles. The test runs at the default
 size as ``walk_held_ops`` in the walk unit tests, without the properties.
 
-``walk_bound-progress_hold_stall`` runs the hold proof with the result and
-memory-request ports stalling for up to ``S`` = ``M`` = 6 cycles, at ``N`` =
-2, with the ``C`` and ``D`` of "Walk bounds with stalled ports" and the
+``walk_bound-progress_hold_stall`` (``N`` = 2) and
+``walk_bound-latency_hold_stall`` (``N`` = 15) run the hold proof with the
+result and memory-request ports stalling for up to ``S`` = ``M`` = 6 cycles,
+with the ``C`` and ``D`` of "Walk bounds with stalled ports" and the
 grant wait ``G`` = 15. A queued result then waits up to 4 x (``S`` + 1) =
 28 cycles more, so a request gets its result within 5 x (2 x (6 x ``B`` +
 1) + 1 + 28) cycles of acceptance. The induction adds ``helper_grant_stall``,
@@ -2407,35 +2408,51 @@ The counters are 20 bits wide.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 32 14 20 14 20
 
-   * - Regime, ``N`` = 2, ``S`` = ``M`` = 6
-     - ``B``
-     - Hold
+   * - Regime, ``S`` = ``M`` = 6
+     - ``B`` at ``N`` = 2
+     - Hold at ``N`` = 2
+     - ``B`` at ``N`` = 15
+     - Hold at ``N`` = 15
    * - Bare
+     - 47
+     - 1,270
      - 47
      - 1,270
    * - Sv39, or Sv39x4 alone
      - 341
      - 10,090
+     - 419
+     - 12,430
    * - Sv48, or Sv48x4 alone
      - 390
      - 11,560
+     - 481
+     - 14,290
    * - Sv39 over Sv39x4
      - 3,913
      - 117,250
+     - 4,485
+     - 134,410
    * - Sv48 over Sv48x4
      - 5,218
      - 156,400
+     - 5,985
+     - 179,410
    * - request to result
      -
      - 313,235
+     -
+     - 359,255
    * - refused request taken, outside operations
      -
      - 31,309
+     -
+     - 35,911
 
-It took 818 s of CPU time and 819 s of wall time alone at a load average of 5
-to 11, so it is not part of ``make formal``. ``formal_sva_walk_held_ops_stall``
+They took 818 s and 915 s of CPU time (819 s and 919 s of wall time), so
+they are not part of ``make formal``. ``formal_sva_walk_held_ops_stall``
 runs its simulation forms in the same test, whose ports are always ready, so
 the stalls are not reached there. The hold bounds are written for two
 contexts and one slice.
@@ -2584,6 +2601,12 @@ Results
      - unbounded
      - 818 s
      - 819 s
+   * - ``walk_bound-latency_hold_stall`` (``N`` = 15, ``S`` = ``M`` = 6,
+       invalidations under the starving hold)
+     - k-induction (Bitwuzla)
+     - unbounded
+     - 915 s
+     - 919 s
    * - ``walk_bound-progress_hold`` (``N`` = 2, invalidations under the
        starving hold)
      - k-induction (Bitwuzla)
@@ -3791,9 +3814,10 @@ discharges it, or says that none does.
        network register (read from the RTL). With invalidations on and
        stalled ports the walk bounds are proved from the last
        acknowledgment (``walk_bound-progress_stall_inv`` and the tasks
-       beside it), and from acceptance under the hold only at ``N`` = 2
-       and ``S`` = ``M`` = 6 (``walk_bound-progress_hold_stall``, 313,235
-       cycles), outside ``make formal``.
+       beside it), and from acceptance under the hold at ``S`` = ``M`` = 6
+       (``walk_bound-progress_hold_stall`` and
+       ``walk_bound-latency_hold_stall``, 313,235 and 359,255 cycles),
+       outside ``make formal``.
    * - 8
      - Every result of a store walk faults, carries a store fault, has a
        leaf that refuses the store, or has D set in every stage that its

@@ -111,10 +111,10 @@ Features and checks not yet built
        bounds are proved counted from the last acknowledgment
        (``walk_bound-progress_stall_inv``, ``walk_bound-latency_stall_inv``
        and their ``_tag`` forms). The bound from acceptance under the hold
-       is proved with ports stalling for up to 6 cycles at a memory latency
-       of 2 only (``walk_bound-progress_hold_stall``, 313,235 cycles), which
-       takes over 13 minutes and is not part of ``make formal``, and not at
-       the tag engine's refusal bounds. Counted in every cycle under operations at
+       is proved with ports stalling for up to 6 cycles
+       (``walk_bound-progress_hold_stall``, ``walk_bound-latency_hold_stall``,
+       313,235 and 359,255 cycles), which take 13 and 15 minutes and are not
+       part of ``make formal``, and not at the tag engine's refusal bounds. Counted in every cycle under operations at
        the highest rate, the 9-cycle grant bound is proved without a depth
        limit with ready ports (``walk_bound-grant_inv``), and with stalled
        ports to 20 cycles only (``walk_sched-safety``). The wait of a
