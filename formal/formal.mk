@@ -76,6 +76,13 @@ FORMAL_PROOFS += slice_epoch-fill slice_epoch-fill_stall
 FORMAL_PROOFS += walk_bound-progress_stall walk_bound-latency_stall walk_store-dirty_stall
 FORMAL_PROOFS += walk_bound-progress_slices walk_bound-progress_stall_tag walk_bound-latency_stall_tag
 
+# Walk bounds from acceptance with invalidations on, under the shootdown controller's hold
+FORMAL_PROOFS += walk_bound-progress_hold walk_bound-latency_hold
+
+# Walk bounds with stalled ports and invalidations on, counted from the last acknowledgment
+FORMAL_PROOFS += walk_bound-progress_stall_inv walk_bound-latency_stall_inv
+FORMAL_PROOFS += walk_bound-progress_stall_inv_tag walk_bound-latency_stall_inv_tag
+
 # Slice bounds at the walk time and refusals of the walk scheduler with the tag engine
 FORMAL_PROOFS += slice-bound_tag2 slice-bound_tag15 slice-retry_tag2 slice-retry_tag15
 FORMAL_PROOFS += slice-park_tag2 slice-park_tag15
@@ -124,7 +131,9 @@ FORMAL_LONGEST := slice-link_stall slice-retry_walk2 walk_bound-grant_inv slice-
   walk_bound-latency_inv walk_store-dirty_inv walk_sched-sv39x4 slice-bound_walk15 slice-bound \
   walk_bound-progress_inv slice-bound_walk2 slice-bound_stall walk_sched-sv48x4 walk_sched-sv48 \
   slice-bound_refuse15 walk_sched-sv39 slice-merge slice-bound_refuse2 slice-link slice-safety
-FORMAL_LONGEST := slice-retry_tag15 slice-retry_tag2 mem_port-refusal_ids mem_port-refusal_full $(FORMAL_LONGEST)
+FORMAL_LONGEST := walk_bound-latency_hold walk_bound-progress_hold slice-retry_tag15 mem_port-refusal_ids \
+  core_front-link_park_tag15 core_front-matched_park_tag15 core_front-link_tag15 core_front-matched_tag15 \
+  slice-retry_tag2 mem_port-refusal_full $(FORMAL_LONGEST)
 FORMAL_SHORTEST := l1_epoch-receipt l1_front-glue l2_way-after l2_way-receipt resp-safety \
   mem_port-bound tag_engine-stale shootdown-order shootdown-walk_ack mem_port-responses \
   walk_inv-closed mem_port-ids tag_engine-passthrough tag_engine-time_inv15 tag_engine-time_inv \
