@@ -26,6 +26,15 @@ Each proof writes its log to ``build/formal/<unit>-<task>.log`` and prints its
 engine, run time and result. An undecided proof, a timeout or a bounded run
 that stops short of its depth fails the target.
 
+Sixteen proofs run only by name or with ``make formal-extra``, not in ``make
+formal`` or CI. They repeat a proof of ``make formal`` at a smaller figure of
+the same environment: the slice tasks ending in ``_tag2`` and the front-end
+tasks ending in ``_refuse2``, ``_refuse15``, ``_park_refuse2``,
+``_park_refuse15`` and ``_tag2``, with ``core_front-link_inv_park_refuse15``.
+A slice or walk side that meets the smaller figure also meets the larger one,
+so the task at the larger figure (``_tag15`` or ``_park_tag15``) covers them
+with a looser bound. Their results below are from runs by name.
+
 Invalidation
 ------------
 
