@@ -1559,7 +1559,11 @@ module alp_l2_slice_fv
   // most the pick of the other link and its own. Its own pick waits for a park place while none is free, which frees within a head
   // wait and the three stages of the retry, and then for its fill space and an S1 slot.
   localparam int unsigned PlaceLead = HeadBound + 3;
-  localparam int unsigned LinkReadyBound = 12 + 3 * FillStall;
+  // A stalled link adds up to FillStall + 1 cycles for every fill that its core is still owed
+  localparam int unsigned OwedBound = QueueDepth + ParkSlots + MissEntries;
+  localparam int unsigned QuietBound = 12 + 3 * FillStall;
+  localparam int unsigned LinkReadyBound = FillStall == 0 ? QuietBound :
+      QuietBound + OwedBound * (FillStall + 1) + FillStall;
   localparam int unsigned PickBound = PlaceLead + LinkReadyBound;
   localparam int unsigned LinkAnyBound = 2 * PickBound + 1;
 
@@ -1608,6 +1612,65 @@ module alp_l2_slice_fv
       link_ready_in_time :
       assert property (@(posedge clk_i)
           !rst_ni || !pointed[core] || 32'(ready_wait_q) < LinkReadyBound);
+
+      if (FillStall > 0) begin : gen_owed
+        logic [4:0] owed;
+        count_t     taken_q;
+        count_t     quiet_q;
+
+        // Count the fills this core is still owed by the slice
+        always_comb begin
+          logic [1:0] count;
+          count = core ? dut.gen_queue[1].u_queue.count_q : dut.gen_queue[0].u_queue.count_q;
+          owed  = 5'(count);
+          if (s2_lookup && dut.s2_req_q.core == core_id_t'(core)) owed++;
+          if (s3_lookup && dut.s3_req_q.core == core_id_t'(core)) owed++;
+          if (dut.s4_valid_q && dut.s4_req_q.core == core_id_t'(core)) owed++;
+          for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+            logic [2:0] offset;
+            offset = 3'(slot) - dut.u_miss.park_head_q;
+            if (32'(offset) < 32'(dut.u_miss.park_count_q) &&
+                dut.u_miss.park_q[slot].core == core_id_t'(core)) begin
+              owed++;
+            end
+          end
+          for (int unsigned entry = 0; entry < MissEntries; entry++) begin
+            if (dut.u_miss.valid_q[entry] && dut.u_miss.waiters_q[entry][core] != '0 &&
+                !(hold_state == HoldSend && hold_index == slice_miss_id_t'(entry) &&
+                  dut.u_fill.sent_q[core])) begin
+              owed++;
+            end
+          end
+        end
+
+        // Count the fills taken and the cycles without an offered fill in the ready wait
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni || !in_pick) begin
+            taken_q <= '0;
+            quiet_q <= '0;
+          end else if (dut.park_space) begin
+            if (fill_valid[core] && fill_ready[core] && taken_q != '1) taken_q <= taken_q + 1'b1;
+            if (!fill_valid[core] && quiet_q != '1) quiet_q <= quiet_q + 1'b1;
+          end
+        end
+
+        // The link holds, so its core sends nothing new and every taken fill was owed
+        link_helper_owed :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] || 32'(taken_q) + 32'(owed) <= OwedBound);
+
+        // Every cycle of the ready wait either has no offered fill, stalls one or takes one
+        link_helper_drain :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] ||
+            (32'(quiet_q) + 32'(taken_q) <= 32'(ready_wait_q) &&
+             32'(ready_wait_q) <= 32'(quiet_q) + (FillStall + 1) * 32'(taken_q) +
+                                  32'(fill_stall[core])));
+
+        link_quiet_in_time :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] || 32'(quiet_q) < QuietBound);
+      end
 
       link_pick_in_time :
       assert property (@(posedge clk_i) !rst_ni || !pointed[core] || 32'(pick_wait_q) < PickBound);

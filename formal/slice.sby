@@ -17,7 +17,7 @@ bound_refuse2 bound_refuse15: bound
 park_walk2 park_walk15 park_refuse2 park_refuse15: park park_split
 retry_walk2 retry_walk15 retry_refuse2 retry_refuse15: retry
 stall_reach
-link_any link_any_walk2 link_any_walk15 link_any_refuse2 link_any_refuse15: linkany
+link_any link_any_stall link_any_walk2 link_any_walk15 link_any_refuse2 link_any_refuse15: linkany
 
 [options]
 safety: mode prove
@@ -87,7 +87,8 @@ chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
          "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
          "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
 # Walk refusals, counted as the walk scheduler's refusal bound counts them
-walk_side = {"walk2": " -G FillStall=6 -G WalkLatency=2279",
+walk_side = {"stall": " -G FillStall=6",
+             "walk2": " -G FillStall=6 -G WalkLatency=2279",
              "walk15": " -G FillStall=6 -G WalkLatency=3813",
              "refuse2": " -G FillStall=6 -G WalkLatency=2279 -G WalkRefusal=1139",
              "refuse15": " -G FillStall=6 -G WalkLatency=3813 -G WalkRefusal=1906"}
