@@ -3081,18 +3081,58 @@ The task takes as assumptions the properties that ``slice-bound`` and
 ``order_head_in_time`` among them, and leaves out the watched-miss
 invariants as the link tasks do. Invalidations are off.
 
-With stalled fill links the bound is not proved. The tasks
-``slice-link_any_walk2``, ``_walk15``, ``_refuse2`` and ``_refuse15`` run the
-same proof at ``S`` = 6 and the walk and refusal figures of the other slice
-tasks, with D = 12 + 3 x ``S``. ``slice-link_any_refuse2`` passes its base
-case to 33 cycles and fails the induction at ``link_ready_in_time`` at
-k = 33 (about 7 minutes). In its counterexample the waiting link has a free
-place, and the retried parked misses of its own core hit one after another
-and keep its fill queue full, each for up to ``S`` + 1 cycles, because retries
-go ahead of new lookups. D therefore grows by up to ``S`` + 1 cycles for each
-miss of that core in the slice, up to seven, and the wait for fill space needs
-a helper invariant that counts them. The four tasks are not part of ``make
-formal``.
+With stalled fill links the link at the pointer also waits for the fills of
+its own core. Its parked misses are retried ahead of its new lookup, hit one
+after another and keep its fill queue full, each for up to ``S`` + 1 cycles.
+Because the link is held, its core sends nothing new while it waits, and it
+can only wait for the fills that the slice already owes it: those in its fill
+queue, its lookups in S2 to S4, its parked misses and the miss entries that
+have not yet sent to it. These number at most 3 + 8 + 2 = 13. The harness
+splits the ready wait (the cycles with a free place) into quiet cycles, in
+which no fill is offered to the core, and cycles in which a fill is offered
+and either stalls or is taken. With at most Q = 12 + 3 x ``S`` quiet cycles the
+wait for fill space and an S1 slot is
+
+   D = Q + 13 x (``S`` + 1) + ``S``
+
+cycles, 127 at ``S`` = 6. Without stalls D stays at 12 and the helpers below
+are not generated. The target bounds at ``S`` = 6 are then P = 473 at
+``W`` = 2 and ``R`` = 0 (``slice-link_any_stall``), 5,027 for ``_walk2``, 8,095
+for ``_walk15``, 9,583 for ``_refuse2`` and 15,719 for ``_refuse15``, with the
+walk and refusal figures of the other slice tasks. They are not proved. The
+tasks add these helper invariants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``link_helper_owed``
+     - The fills taken by the core at the pointer during its ready wait and
+       the fills still owed to it number at most 13.
+   * - ``link_helper_drain``
+     - The quiet and taken cycles of the ready wait are no more than its
+       length, and its length is at most the quiet cycles plus ``S`` + 1 for
+       each taken fill plus the stall of the offered fill.
+   * - ``link_quiet_in_time``
+     - The ready wait has fewer than Q quiet cycles. This part has no helper,
+       so the task runs past the bound (depth 33).
+
+``link_ready_in_time`` follows from the first two and the bound on quiet
+cycles. ``slice-link_any_stall`` passes its base case to step 27 within the
+8 minutes that the induction takes, and fails the induction at k = 33 at
+``link_quiet_in_time`` alone, at a load average near 30. Its counterexample
+starts with 29 quiet cycles already counted and ends in a 30th: the core's
+seven parked misses are retried and hit, its queue drains empty, and in that
+cycle a walk fill waiting to send to the core holds the link back. Quiet cycles are spent on retries of either
+core, on installs and on walk fills waiting to send to the core. A quiet
+count that does not rise in every cycle cannot be closed by running past its
+bound, so it needs a helper that ranks these pending operations as the owed
+count ranks the drain. Note that between two drains of the queue the other
+link can be popped while no miss is parked, and its misses can allocate
+entries whose installs cost quiet cycles later, so Q may also have to grow
+with the owed fills. The stalled tasks are not part of ``make formal``.
 
 A scratch copy of the RTL with the pick of the design before this rule (the
 first link at or above the pointer that can take a lookup, in every cycle)
