@@ -1559,11 +1559,12 @@ module alp_l2_slice_fv
   // most the pick of the other link and its own. Its own pick waits for a park place while none is free, which frees within a head
   // wait and the three stages of the retry, and then for its fill space and an S1 slot.
   localparam int unsigned PlaceLead = HeadBound + 3;
-  // A stalled link adds up to FillStall + 1 cycles for every fill that its core is still owed
+  // A stalled link adds up to FillStall + 1 cycles for every fill that its core is still owed,
+  // and one run of cycles without an offered fill before each of them and after the last
   localparam int unsigned OwedBound = QueueDepth + ParkSlots + MissEntries;
   localparam int unsigned QuietBound = 12 + 3 * FillStall;
   localparam int unsigned LinkReadyBound = FillStall == 0 ? QuietBound :
-      QuietBound + OwedBound * (FillStall + 1) + FillStall;
+      (QuietBound - 1) * (OwedBound + 1) + OwedBound * (FillStall + 1) + FillStall + 1;
   localparam int unsigned PickBound = PlaceLead + LinkReadyBound;
   localparam int unsigned LinkAnyBound = 2 * PickBound + 1;
 
@@ -1574,7 +1575,7 @@ module alp_l2_slice_fv
     for (genvar core = 0; core < NumCores; core++) begin : gen_core
       wide_t  wait_q;
       wide_t  pick_wait_q;
-      count_t ready_wait_q;
+      wide_t  ready_wait_q;
       logic   in_pick;
 
       assign pointed[core] = req_valid_q[core] && dut.rr_q == 1'(core);
@@ -1615,8 +1616,10 @@ module alp_l2_slice_fv
 
       if (FillStall > 0) begin : gen_owed
         logic [4:0] owed;
-        count_t     taken_q;
-        count_t     quiet_q;
+        wide_t      taken_q;
+        wide_t      quiet_q;
+        wide_t      run_q;
+        wide_t      runs_q;
 
         // Count the fills this core is still owed by the slice
         always_comb begin
@@ -1648,9 +1651,17 @@ module alp_l2_slice_fv
           if (!rst_ni || !in_pick) begin
             taken_q <= '0;
             quiet_q <= '0;
+            run_q   <= '0;
+            runs_q  <= '0;
           end else if (dut.park_space) begin
             if (fill_valid[core] && fill_ready[core] && taken_q != '1) taken_q <= taken_q + 1'b1;
-            if (!fill_valid[core] && quiet_q != '1) quiet_q <= quiet_q + 1'b1;
+            if (fill_valid[core]) begin
+              run_q <= '0;
+            end else begin
+              if (quiet_q != '1) quiet_q <= quiet_q + 1'b1;
+              if (run_q != '1) run_q <= run_q + 1'b1;
+              if (run_q == '0 && runs_q != '1) runs_q <= runs_q + 1'b1;
+            end
           end
         end
 
@@ -1667,9 +1678,18 @@ module alp_l2_slice_fv
              32'(ready_wait_q) <= 32'(quiet_q) + (FillStall + 1) * 32'(taken_q) +
                                   32'(fill_stall[core])));
 
+        // A new run starts only after a taken fill empties the queue
+        link_helper_runs :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] ||
+            (32'(runs_q) <= 32'(taken_q) + 1 && (run_q == '0 || runs_q != '0) &&
+             32'(run_q) <= 32'(quiet_q) &&
+             32'(quiet_q) + (run_q != '0 ? QuietBound - 1 : 0) <=
+                 32'(run_q) + (QuietBound - 1) * 32'(runs_q)));
+
         link_quiet_in_time :
         assert property (@(posedge clk_i)
-            !rst_ni || !pointed[core] || 32'(quiet_q) < QuietBound);
+            !rst_ni || !pointed[core] || 32'(run_q) < QuietBound);
       end
 
       link_pick_in_time :
