@@ -3090,17 +3090,20 @@ queue, its lookups in S2 to S4, its parked misses and the miss entries that
 have not yet sent to it. These number at most 3 + 8 + 2 = 13. The harness
 splits the ready wait (the cycles with a free place) into quiet cycles, in
 which no fill is offered to the core, and cycles in which a fill is offered
-and either stalls or is taken. With at most Q = 12 + 3 x ``S`` quiet cycles the
-wait for fill space and an S1 slot is
+and either stalls or is taken. A run of quiet cycles ends when a fill is
+offered, and a new run can start only after a taken fill empties the queue,
+so there is at most one run before each taken fill and one after the last.
+With runs shorter than Q = 12 + 3 x ``S`` cycles the wait for fill space and
+an S1 slot is
 
-   D = Q + 13 x (``S`` + 1) + ``S``
+   D = (Q - 1) x 14 + 13 x (``S`` + 1) + ``S`` + 1
 
-cycles, 127 at ``S`` = 6. Without stalls D stays at 12 and the helpers below
-are not generated. The target bounds at ``S`` = 6 are then P = 473 at
-``W`` = 2 and ``R`` = 0 (``slice-link_any_stall``), 5,027 for ``_walk2``, 8,095
-for ``_walk15``, 9,583 for ``_refuse2`` and 15,719 for ``_refuse15``, with the
-walk and refusal figures of the other slice tasks. They are not proved. The
-tasks add these helper invariants:
+cycles, 504 at ``S`` = 6. Without stalls D stays at 12 and the helpers below
+are not generated. The target bounds at ``S`` = 6 are then P = 1,227 at
+``W`` = 2 and ``R`` = 0 (``slice-link_any_stall``), 5,781 for ``_walk2``, 8,849
+for ``_walk15``, 10,337 for ``_refuse2`` and 16,473 for ``_refuse15``, with the
+walk and refusal figures of the other slice tasks. The tasks add these helper
+invariants:
 
 .. list-table::
    :header-rows: 1
@@ -3115,30 +3118,32 @@ tasks add these helper invariants:
      - The quiet and taken cycles of the ready wait are no more than its
        length, and its length is at most the quiet cycles plus ``S`` + 1 for
        each taken fill plus the stall of the offered fill.
+   * - ``link_helper_runs``
+     - The runs of quiet cycles number at most one more than the taken
+       fills, and every finished run was shorter than Q.
    * - ``link_quiet_in_time``
-     - The ready wait has fewer than Q quiet cycles. This part has no helper,
-       so the task runs past the bound (depth 33).
+     - The current run of quiet cycles is shorter than Q. This part has no
+       helper, so the task runs past the bound (depth 33).
 
-``link_ready_in_time`` follows from the first two and the bound on quiet
-cycles. ``slice-link_any_stall`` passes its base case to step 27 within the
-8 minutes that the induction takes, and fails the induction at k = 33 at
-``link_quiet_in_time`` alone, at a load average near 30. Its counterexample
-starts with 29 quiet cycles already counted and ends in a 30th: the core's
-seven parked misses are retried and hit, its queue drains empty, and in that
-cycle a walk fill waiting to send to the core holds the link back. Quiet cycles are spent on retries of either
-core, on installs and on walk fills waiting to send to the core. A quiet
-count that does not rise in every cycle cannot be closed by running past its
-bound, so it needs a helper that ranks these pending operations as the owed
-count ranks the drain. Note that between two drains of the queue the other
-link can be popped while no miss is parked, and its misses can allocate
-entries whose installs cost quiet cycles later, so Q may also have to grow
-with the owed fills. The stalled tasks are not part of ``make formal``.
+``link_ready_in_time`` follows from these. ``slice-link_any_stall`` proves
+P = 1,227 by k-induction at depth 33 (Yices) in 950 s of wall time at a load
+average near 30, most of it in the base case (the induction passed after
+5 minutes). Because that is longer than the other slice tasks take, it is not
+part of ``make formal``. Run it with ``sby -f slice.sby link_any_stall`` in
+the formal directory after you change the slice or its harness. The
+other four tasks are not proved and are not part of ``make formal`` either.
+``slice-link_any_walk2`` fails the induction at k = 33 at
+``link_helper_runs``, from a state that counts a run of quiet cycles but no
+quiet cycle, so the count of runs needs to be tied to the quiet cycles.
 
 A scratch copy of the RTL with the pick of the design before this rule (the
 first link at or above the pointer that can take a lookup, in every cycle)
 fails
 ``slice-link_any`` in the base case at ``link_helper_order`` at step 12, and
 with the other helper invariants removed at ``link_passed_once`` at step 13.
+A copy in which only the pick is changed to the first ready link in every
+cycle, with the pointer rule kept, fails ``slice-link_any_stall`` in the base
+case at ``link_helper_place`` at step 13.
 With the harness bound P cut to 12 cycles, ``slice-link_any`` fails in the
 induction at ``link_any_pop_in_time`` (its base case, 15 cycles deep,
 passes).
