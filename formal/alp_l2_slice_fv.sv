@@ -1682,7 +1682,8 @@ module alp_l2_slice_fv
         link_helper_runs :
         assert property (@(posedge clk_i)
             !rst_ni || !pointed[core] ||
-            (32'(runs_q) <= 32'(taken_q) + 1 && (run_q == '0 || runs_q != '0) &&
+            (32'(runs_q) <= 32'(taken_q) + 1 && 32'(runs_q) <= 32'(quiet_q) &&
+             (run_q == '0 || runs_q != '0) &&
              32'(run_q) <= 32'(quiet_q) &&
              32'(quiet_q) + (run_q != '0 ? QuietBound - 1 : 0) <=
                  32'(run_q) + (QuietBound - 1) * 32'(runs_q)));
