@@ -3125,16 +3125,32 @@ invariants:
      - The current run of quiet cycles is shorter than Q. This part has no
        helper, so the task runs past the bound (depth 33).
 
-``link_ready_in_time`` follows from these. ``slice-link_any_stall`` proves
-P = 1,227 by k-induction at depth 33 (Yices) in 950 s of wall time at a load
-average near 30, most of it in the base case (the induction passed after
-5 minutes). Because that is longer than the other slice tasks take, it is not
-part of ``make formal``. Run it with ``sby -f slice.sby link_any_stall`` in
-the formal directory after you change the slice or its harness. The
-other four tasks are not proved and are not part of ``make formal`` either.
-``slice-link_any_walk2`` fails the induction at k = 33 at
-``link_helper_runs``, from a state that counts a run of quiet cycles but no
-quiet cycle, so the count of runs needs to be tied to the quiet cycles.
+``link_ready_in_time`` follows from these. The tasks run by k-induction at
+depth 33 (Yices), with these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Task
+     - P (cycles)
+     - Result
+   * - ``slice-link_any_stall``
+     - 1,227
+     - Proved in 661 s of wall time, at a load average falling from 30
+       to 1.
+   * - ``slice-link_any_walk2``
+     - 5,781
+     - Proved in 658 s of wall time, at a load average falling from 30
+       to 3.
+   * - ``slice-link_any_walk15``, ``_refuse2``, ``_refuse15``
+     - 8,849, 10,337, 16,473
+     - Not run with these helpers.
+
+Neither task is part of ``make formal``, because each takes more than ten
+minutes under load. Run them with ``sby -f slice.sby link_any_stall`` (or
+``link_any_walk2``) in the formal directory after you change the slice or its
+harness.
 
 A scratch copy of the RTL with the pick of the design before this rule (the
 first link at or above the pointer that can take a lookup, in every cycle)
@@ -3142,8 +3158,9 @@ fails
 ``slice-link_any`` in the base case at ``link_helper_order`` at step 12, and
 with the other helper invariants removed at ``link_passed_once`` at step 13.
 A copy in which only the pick is changed to the first ready link in every
-cycle, with the pointer rule kept, fails ``slice-link_any_stall`` in the base
-case at ``link_helper_place`` at step 13.
+cycle, with the pointer rule kept, fails ``slice-link_any_stall`` (without
+the tie of runs to quiet cycles) in the base case at ``link_helper_place``
+at step 13.
 With the harness bound P cut to 12 cycles, ``slice-link_any`` fails in the
 induction at ``link_any_pop_in_time`` (its base case, 15 cycles deep,
 passes).
