@@ -26,10 +26,11 @@ Each proof writes its log to ``build/formal/<unit>-<task>.log`` and prints its
 engine, run time and result. An undecided proof, a timeout or a bounded run
 that stops short of its depth fails the target.
 
-Sixteen proofs run only by name or with ``make formal-extra``, not in ``make
-formal`` or CI. They repeat a proof of ``make formal`` at a smaller figure of
-the same environment: the slice tasks ending in ``_tag2`` and the front-end
-tasks ending in ``_refuse2``, ``_refuse15``, ``_park_refuse2``,
+Seventeen proofs run only by name or with ``make formal-extra``, not in
+``make formal`` or CI. They repeat a proof of ``make formal`` at a smaller
+figure of the same environment: the slice tasks ending in ``_tag2``,
+``slice-link_any_stall`` (covered by ``slice-link_any_walk2``), and the
+front-end tasks ending in ``_refuse2``, ``_refuse15``, ``_park_refuse2``,
 ``_park_refuse15`` and ``_tag2``, with ``core_front-link_inv_park_refuse15``.
 A slice or walk side that meets the smaller figure also meets the larger one,
 so the task at the larger figure (``_tag15`` or ``_park_tag15``) covers them
@@ -4109,24 +4110,86 @@ The task takes as assumptions the properties that ``slice-bound`` and
 ``order_head_in_time`` among them, and leaves out the watched-miss
 invariants as the link tasks do. Invalidations are off.
 
-With stalled fill links the bound is not proved. The tasks
-``slice-link_any_walk2``, ``_walk15``, ``_refuse2`` and ``_refuse15`` run the
-same proof at ``S`` = 6 and the walk and refusal figures of the other slice
-tasks, with D = 12 + 3 x ``S``. ``slice-link_any_refuse2`` passes its base
-case to 33 cycles and fails the induction at ``link_ready_in_time`` at
-k = 33 (about 7 minutes). In its counterexample the waiting link has a free
-place, and the retried parked misses of its own core hit one after another
-and keep its fill queue full, each for up to ``S`` + 1 cycles, because retries
-go ahead of new lookups. D therefore grows by up to ``S`` + 1 cycles for each
-miss of that core in the slice, up to seven, and the wait for fill space needs
-a helper invariant that counts them. The four tasks are not part of ``make
-formal``.
+With stalled fill links the link at the pointer also waits for the fills of
+its own core. Its parked misses are retried ahead of its new lookup, hit one
+after another and keep its fill queue full, each for up to ``S`` + 1 cycles.
+Because the link is held, its core sends nothing new while it waits, and it
+can only wait for the fills that the slice already owes it: those in its fill
+queue, its lookups in S2 to S4, its parked misses and the miss entries that
+have not yet sent to it. These number at most 3 + 8 + 2 = 13. The harness
+splits the ready wait (the cycles with a free place) into quiet cycles, in
+which no fill is offered to the core, and cycles in which a fill is offered
+and either stalls or is taken. A run of quiet cycles ends when a fill is
+offered, and a new run can start only after a taken fill empties the queue,
+so there is at most one run before each taken fill and one after the last.
+With runs shorter than Q = 12 + 3 x ``S`` cycles the wait for fill space and
+an S1 slot is
+
+   D = (Q - 1) x 14 + 13 x (``S`` + 1) + ``S`` + 1
+
+cycles, 504 at ``S`` = 6. Without stalls D stays at 12 and the helpers below
+are not generated. The target bounds at ``S`` = 6 are then P = 1,227 at
+``W`` = 2 and ``R`` = 0 (``slice-link_any_stall``), 5,781 for ``_walk2``, 8,849
+for ``_walk15``, 10,337 for ``_refuse2`` and 16,473 for ``_refuse15``, with the
+walk and refusal figures of the other slice tasks. The tasks add these helper
+invariants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - Statement
+   * - ``link_helper_owed``
+     - The fills taken by the core at the pointer during its ready wait and
+       the fills still owed to it number at most 13.
+   * - ``link_helper_drain``
+     - The quiet and taken cycles of the ready wait are no more than its
+       length, and its length is at most the quiet cycles plus ``S`` + 1 for
+       each taken fill plus the stall of the offered fill.
+   * - ``link_helper_runs``
+     - The runs of quiet cycles number at most one more than the taken
+       fills, and every finished run was shorter than Q.
+   * - ``link_quiet_in_time``
+     - The current run of quiet cycles is shorter than Q. This part has no
+       helper, so the task runs past the bound (depth 33).
+
+``link_ready_in_time`` follows from these. The tasks run by k-induction at
+depth 33 (Yices), with these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Task
+     - P (cycles)
+     - Result
+   * - ``slice-link_any_stall``
+     - 1,227
+     - Proved in 661 s of wall time, at a load average falling from 30
+       to 1.
+   * - ``slice-link_any_walk2``
+     - 5,781
+     - Proved in 658 s of wall time, at a load average falling from 30
+       to 3.
+   * - ``slice-link_any_walk15``, ``_refuse2``, ``_refuse15``
+     - 8,849, 10,337, 16,473
+     - Not run with these helpers.
+
+Neither task is part of ``make formal``, because each takes more than ten
+minutes under load. Run them with ``sby -f slice.sby link_any_stall`` (or
+``link_any_walk2``) in the formal directory after you change the slice or its
+harness.
 
 A scratch copy of the RTL with the pick of the design before this rule (the
 first link at or above the pointer that can take a lookup, in every cycle)
 fails
 ``slice-link_any`` in the base case at ``link_helper_order`` at step 12, and
 with the other helper invariants removed at ``link_passed_once`` at step 13.
+A copy in which only the pick is changed to the first ready link in every
+cycle, with the pointer rule kept, fails ``slice-link_any_stall`` (without
+the tie of runs to quiet cycles) in the base case at ``link_helper_place``
+at step 13.
 With the harness bound P cut to 12 cycles, ``slice-link_any`` fails in the
 induction at ``link_any_pop_in_time`` (its base case, 15 cycles deep,
 passes).

@@ -33,58 +33,80 @@ Features and checks not yet built
        next step is to prove the small top unit by unit against the routed
        netlist's hierarchy, which the layout flattens.
    * - Proof chain from a lookup to its answer
-     - ``slice-bound`` proves that a slice miss that is never parked is
-       filled within 44 cycles of its pop, and ``slice-park`` that every
-       miss, parked or not, is filled within 463 cycles, both with a walk
-       side that answers in two cycles and fill links that never stall.
-       ``slice-link`` proves that the head of a request link is popped within
-       16 cycles while no miss is parked or retried. With fill links that
-       stall for up to S = 6 cycles, a walk time W and walk requests refused
-       for up to R cycles, the stall, walk and refusal variants of
-       ``slice-bound`` prove 42 + W + 7 x S + 2 x R cycles for a miss that is
-       never parked, and the ``slice-retry`` and ``slice-park`` variants
-       445 + 9 x W + 79 x S + 18 x R for every miss (41,932 cycles at W =
-       2,279 and R = 1,139, 69,544 at W = 3,813 and R = 1,906).
-       ``slice-link_stall`` proves 34 cycles for the pop at S = 6. The
-       front-end bound takes these as parameters and was run at P = 1, F = 8,
-       P = 16, F = 44 and P = 34, F = 2,363 or 3,897, and the front end proves
-       that a fill link lacks a credit for at most S = 6 cycles in a row with
-       invalidations off (8 with them on) at four waiting entries and one
-       slice. ``slice-link_any`` proves that the head of a request link is
-       popped within 135 cycles in every cycle, parked or not, with fill
-       links that never stall, W = 2 and R = 0 (see "Parked misses" in the
-       formal proofs document). The chain is still open in these places:
-       the pop while a miss is parked with fill links that stall (the
-       ``slice-link_any`` tasks at S = 6 fail their induction, because the
-       wait of a link for its fill space grows with the parked misses of its
-       own core) or with invalidations on, the front-end bound at the
-       figures of parked misses and of the full walk side, the pop bound of
-       a request link at long walk times and refusals (``slice-link_stall``
-       runs with W = 2 and R = 0), and the loop of assumptions between the
-       slice, the tag engine and the walk scheduler, which is closed by
-       reasoning. The slice tasks ending in ``_tag2`` and ``_tag15`` take the
-       walk side as the walk scheduler followed by the tag engine (W =
-       89,664 and R = 44,579 at N = 2, W = 116,288 and R = 57,826 at N =
-       15) and give 178,906 or 232,024 cycles for a miss that is never
-       parked and 1,610,317 or 2,088,379 for every miss. The round-robin
-       pending pick is proved on the miss entry unit alone
-       (``l2_miss-fair``, ``l2_miss-time``), and its cycle bound only at R =
-       0, 1,139 and 1,906.
+     - Every step of the chain in "Chain from a lookup to its answer" of the
+       formal proofs document is proved at the harness sizes (one slice, two
+       request links, two walk and two tag contexts, four waiting entries),
+       with fill links that stall for up to S = 6 cycles and the walk side's
+       full time, the walk scheduler with a stalled result port followed by
+       the tag engine (W = 89,664 and R = 44,579 at N = 2, W = 116,288 and R
+       = 57,826 at N = 15). A slice miss that is never parked is then filled
+       within 178,906 or 232,024 cycles of its pop and every miss within
+       1,610,317 or 2,088,379 (``slice-bound_tag15``, ``slice-park_tag15``
+       and their ``_tag2`` forms), and the front end answers every lookup
+       within 150,367,970 cycles at P = 34 and F = 2,088,379
+       (``core_front-matched_park_tag15``). The chain is still open in these
+       places:
+
+       * The pop of a request link while a miss is parked, with fill links
+         that stall, is proved only at W = 2 (P = 1,227,
+         ``slice-link_any_stall``) and W = 2,279 with R = 0 (P = 5,781,
+         ``slice-link_any_walk2``). The tasks at N = 15 and with refused walk
+         requests (``slice-link_any_walk15``, ``_refuse2``, ``_refuse15``)
+         were not run to an end, and none at the tag engine's figures. The
+         front-end tasks at the parked figures use P = 34, the pop bound
+         while nothing is parked, and no front-end task runs at P = 5,781.
+         With fill links that never stall, ``slice-link_any`` proves P = 135
+         in every cycle. The helper invariants of the stalled-link tasks
+         (owed fills, quiet runs) are not written as assertions in
+         simulation, and only the pop bound itself is
+         (``alp_l2_slice_link_any_pop_in_time``, in the slice test rounds
+         whose fill links never stall).
+       * The pop bound while nothing is parked (``slice-link_stall``, P = 34)
+         is proved at W = 2 and R = 0 only.
+       * The slice tasks assume S = 6, which the front end proves at four
+         waiting entries and one slice. At the default sixteen waiting
+         entries and four slices the front end proves S = 21 (25 with
+         invalidations on, ``core_front-hold_s4_w16``,
+         ``core_front-hold_inv_s4_w16``), and no slice task runs at that
+         figure.
+       * The slice, the tag engine and the walk scheduler assume each
+         other's figures (the slice holds a fill for at most 30 cycles, the
+         engine refuses a result for at most 88 or 114, the walk side answers
+         within W). Each figure is proved under the others, and the loop is
+         closed by reasoning.
+       * A parked miss has no proved bound with invalidations on, and the
+         front-end bound at the default sixteen waiting entries
+         (``core_front-matched_inv_w16``) failed its induction, so the quiet
+         time Q of the interface's lookup bound is not proved at the default
+         size.
+       * The round-robin pending pick is proved on the miss entry unit alone
+         (``l2_miss-fair``, ``l2_miss-time``), and its cycle bound only at R =
+         0, 1,139 and 1,906.
+
+       The top-level tests ``sys_park_fill_busy``, ``sys_slow_walk_ops``,
+       ``sys_slice_fan_in`` and ``sys_store_priv_park`` exercise these cases
+       at the default size and check every lookup against the interface's
+       lookup bound.
    * - Front-end bound for every slice figure
      - ``core_front-figures`` lets the solver choose ``P`` and ``F`` and was
        not decided in 600 s (Bitwuzla) or 2,700 s (Yices, smaller ranges),
-       nor in 1,500 s with ``P`` held at 34.
-       The bound is proved only at the figures that the tasks set, so a new
-       slice figure needs its own run.
+       nor in 1,500 s with ``P`` held at 34. The bound is therefore proved
+       at the figures that the tasks set, which are every ``F`` that a slice
+       task proves (2,363 to 2,088,379 at ``P`` = 34, and 463 at ``P`` =
+       135). A new slice figure needs its own run.
    * - Bounds under invalidations count from the last operation
      - The front-end bound with invalidations on (``core_front-bound_inv``,
        ``core_front-matched_inv``, ``core_front-link_inv``) counts from the
        later of the lookup's acceptance and the last cycle in which any
        operation was on the channel. The slice and walk bounds with
        invalidations on count from the completion or acknowledgment of the
-       last operation. None of them bounds a lookup while operations keep
-       arriving, which only the interface specification's lookup bound under
-       operation streams covers, in simulation (``sys_walk_op_stream``). The
+       last operation. Only the walk request bound counts from acceptance
+       while operations keep arriving, under the shootdown controller's
+       starving hold (``walk_bound-progress_hold``,
+       ``walk_bound-latency_hold``). No proof bounds a lookup while
+       operations keep arriving, which the interface specification's lookup
+       bound under operation streams covers in simulation
+       (``sys_walk_op_stream``, ``sys_slow_walk_ops``). The
        front-end proof assumes that a fill naming a miss entry allocated since
        the last operation carries the epoch counter. ``slice_epoch-fill``
        and ``slice_epoch-fill_stall`` prove this on the slice for misses
@@ -240,10 +262,16 @@ Targets
        setup slack +167 ps (tag engine) and the least hold slack +3.6 ps
        (crossbar). The whole top at the smallest tested configuration, laid
        out as one block, meets setup by +377 ps and hold by +15 ps, and its
-       paths between units by at least +422 ps and +21.2 ps. The layouts
-       were made on the RTL before the latest changes to the slice miss key,
-       the starving hold and the per-core and per-slice arrays. Whole-top
-       synthesis was not run again on the current RTL.
+       paths between units by at least +422 ps and +21.2 ps. The README's
+       figures come from the RTL before the latest changes to the slice miss
+       key, the starving hold and the per-core and per-slice arrays. On the
+       RTL with those changes, but before the slice's lookup pick and the
+       fill intake were changed, ``make synth`` met by +93 ps for the whole
+       top (+7 ps for the core front end alone) and ``make pnr`` passed all
+       ten layouts, with the least setup slack +166.5 ps (tag engine), the
+       least hold slack +3.6 ps (crossbar), and +350.8 ps and +16.4 ps for
+       the small top. The current RTL, with the new pick and intake, was not
+       synthesized or laid out.
 
 Deviations from the ISA
 -----------------------

@@ -1559,7 +1559,12 @@ module alp_l2_slice_fv
   // most the pick of the other link and its own. Its own pick waits for a park place while none is free, which frees within a head
   // wait and the three stages of the retry, and then for its fill space and an S1 slot.
   localparam int unsigned PlaceLead = HeadBound + 3;
-  localparam int unsigned LinkReadyBound = 12 + 3 * FillStall;
+  // A stalled link adds up to FillStall + 1 cycles for every fill that its core is still owed,
+  // and one run of cycles without an offered fill before each of them and after the last
+  localparam int unsigned OwedBound = QueueDepth + ParkSlots + MissEntries;
+  localparam int unsigned QuietBound = 12 + 3 * FillStall;
+  localparam int unsigned LinkReadyBound = FillStall == 0 ? QuietBound :
+      (QuietBound - 1) * (OwedBound + 1) + OwedBound * (FillStall + 1) + FillStall + 1;
   localparam int unsigned PickBound = PlaceLead + LinkReadyBound;
   localparam int unsigned LinkAnyBound = 2 * PickBound + 1;
 
@@ -1570,7 +1575,7 @@ module alp_l2_slice_fv
     for (genvar core = 0; core < NumCores; core++) begin : gen_core
       wide_t  wait_q;
       wide_t  pick_wait_q;
-      count_t ready_wait_q;
+      wide_t  ready_wait_q;
       logic   in_pick;
 
       assign pointed[core] = req_valid_q[core] && dut.rr_q == 1'(core);
@@ -1608,6 +1613,85 @@ module alp_l2_slice_fv
       link_ready_in_time :
       assert property (@(posedge clk_i)
           !rst_ni || !pointed[core] || 32'(ready_wait_q) < LinkReadyBound);
+
+      if (FillStall > 0) begin : gen_owed
+        logic [4:0] owed;
+        wide_t      taken_q;
+        wide_t      quiet_q;
+        wide_t      run_q;
+        wide_t      runs_q;
+
+        // Count the fills this core is still owed by the slice
+        always_comb begin
+          logic [1:0] count;
+          count = core ? dut.gen_queue[1].u_queue.count_q : dut.gen_queue[0].u_queue.count_q;
+          owed  = 5'(count);
+          if (s2_lookup && dut.s2_req_q.core == core_id_t'(core)) owed++;
+          if (s3_lookup && dut.s3_req_q.core == core_id_t'(core)) owed++;
+          if (dut.s4_valid_q && dut.s4_req_q.core == core_id_t'(core)) owed++;
+          for (int unsigned slot = 0; slot < ParkSlots; slot++) begin
+            logic [2:0] offset;
+            offset = 3'(slot) - dut.u_miss.park_head_q;
+            if (32'(offset) < 32'(dut.u_miss.park_count_q) &&
+                dut.u_miss.park_q[slot].core == core_id_t'(core)) begin
+              owed++;
+            end
+          end
+          for (int unsigned entry = 0; entry < MissEntries; entry++) begin
+            if (dut.u_miss.valid_q[entry] && dut.u_miss.waiters_q[entry][core] != '0 &&
+                !(hold_state == HoldSend && hold_index == slice_miss_id_t'(entry) &&
+                  dut.u_fill.sent_q[core])) begin
+              owed++;
+            end
+          end
+        end
+
+        // Count the fills taken and the cycles without an offered fill in the ready wait
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni || !in_pick) begin
+            taken_q <= '0;
+            quiet_q <= '0;
+            run_q   <= '0;
+            runs_q  <= '0;
+          end else if (dut.park_space) begin
+            if (fill_valid[core] && fill_ready[core] && taken_q != '1) taken_q <= taken_q + 1'b1;
+            if (fill_valid[core]) begin
+              run_q <= '0;
+            end else begin
+              if (quiet_q != '1) quiet_q <= quiet_q + 1'b1;
+              if (run_q != '1) run_q <= run_q + 1'b1;
+              if (run_q == '0 && runs_q != '1) runs_q <= runs_q + 1'b1;
+            end
+          end
+        end
+
+        // The link holds, so its core sends nothing new and every taken fill was owed
+        link_helper_owed :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] || 32'(taken_q) + 32'(owed) <= OwedBound);
+
+        // Every cycle of the ready wait either has no offered fill, stalls one or takes one
+        link_helper_drain :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] ||
+            (32'(quiet_q) + 32'(taken_q) <= 32'(ready_wait_q) &&
+             32'(ready_wait_q) <= 32'(quiet_q) + (FillStall + 1) * 32'(taken_q) +
+                                  32'(fill_stall[core])));
+
+        // A new run starts only after a taken fill empties the queue
+        link_helper_runs :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] ||
+            (32'(runs_q) <= 32'(taken_q) + 1 && 32'(runs_q) <= 32'(quiet_q) &&
+             (run_q == '0 || runs_q != '0) &&
+             32'(run_q) <= 32'(quiet_q) &&
+             32'(quiet_q) + (run_q != '0 ? QuietBound - 1 : 0) <=
+                 32'(run_q) + (QuietBound - 1) * 32'(runs_q)));
+
+        link_quiet_in_time :
+        assert property (@(posedge clk_i)
+            !rst_ni || !pointed[core] || 32'(run_q) < QuietBound);
+      end
 
       link_pick_in_time :
       assert property (@(posedge clk_i) !rst_ni || !pointed[core] || 32'(pick_wait_q) < PickBound);

@@ -92,8 +92,9 @@ FORMAL_PROOFS += l2_miss-fair l2_miss-fair_pdr l2_miss-time l2_miss-time_refuse2
 FORMAL_PROOFS += l2_miss-time_refuse15 mem_port-refusal mem_port-refusal_room mem_port-refusal_full
 FORMAL_PROOFS += mem_port-refusal_ids
 
-# Pop of every request link, parked or not, with fill links that never stall
-FORMAL_PROOFS += slice-link_any
+# Pop of every request link, parked or not, with fill links that never stall and with fill
+# links that stall for up to six cycles under the walk scheduler's time
+FORMAL_PROOFS += slice-link_any slice-link_any_walk2
 # Held fills at one, two and four slices and at the default sixteen waiting entries, without and
 # with invalidations
 FORMAL_PROOFS += core_front-hold_s1 core_front-hold_s2 core_front-hold_s4 core_front-hold_s1_w16
@@ -108,7 +109,7 @@ FORMAL_EXTRA := core_front-matched_refuse2 core_front-matched_refuse15 core_fron
   core_front-link_refuse15 core_front-matched_park_refuse2 core_front-matched_park_refuse15 \
   core_front-link_park_refuse2 core_front-link_park_refuse15 core_front-link_inv_park_refuse15 \
   core_front-matched_tag2 core_front-link_tag2 core_front-matched_park_tag2 \
-  core_front-link_park_tag2 slice-bound_tag2 slice-retry_tag2 slice-park_tag2
+  core_front-link_park_tag2 slice-bound_tag2 slice-retry_tag2 slice-park_tag2 slice-link_any_stall
 FORMAL_PROOFS := $(filter-out $(FORMAL_EXTRA),$(FORMAL_PROOFS))
 
 # Open proofs, listed in doc/known_issues.rst. Each runs with the others and reports its
@@ -131,7 +132,7 @@ FORMAL_LONGEST := slice-link_stall slice-retry_walk2 walk_bound-grant_inv slice-
   walk_bound-latency_inv walk_store-dirty_inv walk_sched-sv39x4 slice-bound_walk15 slice-bound \
   walk_bound-progress_inv slice-bound_walk2 slice-bound_stall walk_sched-sv48x4 walk_sched-sv48 \
   slice-bound_refuse15 walk_sched-sv39 slice-merge slice-bound_refuse2 slice-link slice-safety
-FORMAL_LONGEST := walk_bound-latency_hold walk_bound-progress_hold slice-retry_tag15 mem_port-refusal_ids \
+FORMAL_LONGEST := walk_bound-latency_hold walk_bound-progress_hold slice-link_any_walk2 slice-retry_tag15 mem_port-refusal_ids \
   core_front-link_park_tag15 core_front-matched_park_tag15 core_front-link_tag15 core_front-matched_tag15 \
   slice-retry_tag2 mem_port-refusal_full $(FORMAL_LONGEST)
 FORMAL_SHORTEST := l1_epoch-receipt l1_front-glue l2_way-after l2_way-receipt resp-safety \

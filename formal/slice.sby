@@ -20,7 +20,7 @@ stall_reach
 bound_tag2 bound_tag15: bound
 retry_tag2 retry_tag15: retry
 park_tag2 park_tag15: park park_split
-link_any link_any_walk2 link_any_walk15 link_any_refuse2 link_any_refuse15: linkany
+link_any link_any_stall link_any_walk2 link_any_walk15 link_any_refuse2 link_any_refuse15: linkany
 
 [options]
 safety: mode prove
@@ -90,7 +90,8 @@ chain = {"bound_stall": " -G FillStall=6", "stall_reach": " -G FillStall=6",
          "bound_walk2": " -G FillStall=6 -G WalkLatency=2279",
          "bound_walk15": " -G FillStall=6 -G WalkLatency=3813"}.get(task, "")
 # Walk refusals, counted as the walk scheduler's refusal bound counts them
-walk_side = {"walk2": " -G FillStall=6 -G WalkLatency=2279",
+walk_side = {"stall": " -G FillStall=6",
+             "walk2": " -G FillStall=6 -G WalkLatency=2279",
              "walk15": " -G FillStall=6 -G WalkLatency=3813",
              "refuse2": " -G FillStall=6 -G WalkLatency=2279 -G WalkRefusal=1139",
              "refuse15": " -G FillStall=6 -G WalkLatency=3813 -G WalkRefusal=1906"}
