@@ -392,10 +392,16 @@ endtask
 function automatic fence_req_t slow_walk_fence(sys_space walk_space, sys_lookup walks[$],
                                                sys_page walk_pages[$], int kind);
   sys_lookup open[$];
+  sys_lookup chosen;
   sys_page page;
+  int pick;
   foreach (walks[i]) if (!walks[i].answered && walks[i].accept_cycle != 0) open.push_back(walks[i]);
   if (open.size() == 0) return walk_fence(walk_space, walk_pages[0], kind);
-  page = walk_pages[int'(open[$urandom_range(open.size() - 1, 0)].label.atoi())];
+
+  // Pick in steps, because Verilator stops on the index expression written as one
+  pick = int'($urandom_range(open.size() - 1, 0));
+  chosen = open[pick];
+  page = walk_pages[chosen.label.atoi()];
   return walk_fence(walk_space, page, kind);
 endfunction
 
