@@ -4727,8 +4727,12 @@ discharges it, or says that none does.
        ``slice-link_stall`` 34 at ``S`` = 6.
      - the slice harness rules ("Slice fills") with two links and
        invalidations off, and the head wait and retry wait that ``slice-park``
-       proves at the same parameters. With fill links that stall, nothing
-       bounds the pop of a new miss while a miss is parked. With
+       proves at the same parameters. With fill links that stall for up to
+       6 cycles, ``slice-link_any_stall`` and ``slice-link_any_walk2`` give
+       ``P`` = 1,227 at ``W`` = 2 and 5,781 at ``W`` = 2,279, both with ``R``
+       = 0, parked or not (see "Parked misses"). No pop bound is proved while
+       a miss is parked at ``N`` = 15, with refused walk requests or at the
+       tag engine's figures. With
        invalidations on, ``slice-link_inv`` proves ``P`` = 16 counted only
        while no miss is parked or retried and no operation is on the channel.
    * - 4
@@ -4829,10 +4833,12 @@ discharges it, or says that none does.
        again in the same run
 
 Step 4 covers parked misses with stalled links, long walks and refused
-walk requests, but with fill links that stall step 3 holds only while no
-miss is parked. Step 2 was run at the figures of step 4 for parked misses as
-well, with that ``P`` of step 3. The chain therefore closes for a lookup
-whose misses are never parked in the slice. At ``W`` = 2 and ``R`` = 0,
+walk requests, but with fill links that stall step 3 holds for parked
+misses only at ``N`` = 2 with walk requests that are never refused (``P`` =
+5,781). Step 2 was run at the figures of step 4 for parked misses with the
+``P`` = 34 of a slice where nothing is parked, and not at ``P`` = 5,781. The
+chain therefore closes for a lookup whose misses are never parked in the
+slice. At ``W`` = 2 and ``R`` = 0,
 ``core_front-matched_any`` and ``core_front-link_any`` take ``P`` = 135 and
 ``F`` = 463 from ``slice-link_any`` and ``slice-park``, which cover parked
 misses too, but those slice tasks assume fill links that never stall,
