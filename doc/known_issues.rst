@@ -314,34 +314,23 @@ Weaknesses
        its RAM macros, all before clock gating.
    * - CI run time
      - The aim is half an hour for ``.ci/run`` on an eight-core machine with
-       23 GB. The last full run took 51 minutes 26 seconds. In it the
-       system and top-level coverage builds waited 21 and 15 minutes for job
-       slots, because make gave every freed slot to its next proof first,
-       then took 938 s and 926 s each, and the coverage runs started only
-       after the last build, at 45 minutes. Since then the coverage runner
-       translates and compiles each build in two steps, in eight compile units
-       of each kind, runs the tests of a build as soon as it is compiled, and
-       takes no job slot. Its builds and runs are held to the memory that the
-       slots leave and to ``JOBS`` runs, and ``make ci`` runs the proofs at
-       nice 10. The proofs start in the order of their CPU time in the last
-       run, and new ones before the short ones. No proof, test or mutant was
-       taken out. The work of the last run adds up to about 17,500 CPU
-       seconds: 8,840 in the proofs, about 5,150 in the coverage builds
-       (975 translating and 4,180 compiling), 1,900 in the coverage runs and
-       about 1,600 in the tests, ISA images, mutants, lint and elaboration.
-       That is 36.5 minutes on eight busy cores, so the aim cannot be met by
-       scheduling alone and is expected to stay missed. The coverage runner
-       keeps 1.25 GB for each job slot, because a deep slice proof passed
-       1 GB, and holds 4 GB for a translation, 3.5 GB for a compile job and
-       1 GB for a run, which leaves 13.5 GB for the coverage. From the step
-       times of the last run, the coverage is then estimated to end after
-       about 33 minutes, within the work of the whole run, so about 38
-       minutes are expected in all, and the 10 to
-       20 proofs that are being added will add 2 to 4 minutes. The time of
-       the changed run is measured at the release run by ``.ci/run``. The
-       3.5 GB of a compile job is the peak of the last run, whose compile
-       units were four times larger. It was not measured for the smaller
-       units and may hold back compile jobs that memory would allow.
+       23 GB (missed). The coverage runner now translates and compiles each
+       build in two steps, in eight compile units of each kind, runs the
+       tests of a build as soon as it is compiled, and takes no job slot. Its
+       builds and runs are held to the memory that the slots leave (1.25 GB
+       kept for each slot, 4 GB for a translation, 3.5 GB for a compile job,
+       1 GB for a run) and to ``JOBS`` runs, and ``make ci`` runs the proofs
+       at nice 10, longest first. No proof, test or mutant was taken out.
+       The last full run, on an otherwise idle machine with 119 proofs in
+       ``make formal`` (84 before), took 3,538 s (59 minutes). The coverage
+       finished within it, and the proofs set the time. The work of the run
+       before, 17,500 CPU seconds, was already 36.5 minutes on eight busy
+       cores, so scheduling alone cannot meet the aim. That run failed on
+       15 front-end proofs, whose task file a merge had left reading the
+       harness after choosing its top, and on three mutant rows whose lines
+       had moved. Both were mended after it, and those 15 proofs and three
+       mutants were run again by name and pass, but ``.ci/run`` was not run
+       again on the mended commit.
    * - ``make synth`` memory and time
      - With clock gating the whole top needs about 12 GB (a peak of 11,955
        MB by the tool's report), against 9.3 GB before. One run was stopped
