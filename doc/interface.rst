@@ -301,7 +301,12 @@ Request
 
 A lookup carries the request tag, the full virtual address, the access kind,
 the HLVX flag and the translation state of the core. The block keeps no CSR
-state of its own, so every lookup is translated with the state it carries.
+state of its own, so a lookup is translated with the state it carries, with
+one exception. After a core changes ``menvcfg.PBMTE`` or ``henvcfg.PBMTE``,
+entries made under the old value may answer its lookups until it sends the
+fence that the privileged specification names (SFENCE.VMA or HFENCE.GVMA
+without operands for ``menvcfg.PBMTE``, HFENCE.VVMA without address or ASID
+for ``henvcfg.PBMTE``) and that fence is acknowledged.
 
 .. list-table::
    :header-rows: 1
@@ -466,8 +471,9 @@ them is in reset and while the waiting-request buffer of the core could not
 hold a miss of every lookup in flight. Ready is also low in a cycle in
 which the port replays a waiting request, because a replay takes priority
 over a new lookup and a hit is always answered two cycles after acceptance.
-Ready may drop while misses are outstanding and never depends on the valid
-of the same port.
+From the first cycle after reset, while no lookup of the core waits on a miss,
+every lookup port of the core is ready. Ready may drop while misses are
+outstanding and never depends on the valid of the same port.
 
 Translation
 -----------
@@ -692,7 +698,9 @@ depends on ``fence_req_valid_i``.
      - ``addr`` (guest-physical) if ``addr_valid``, ``vmid`` if
        ``vmid_valid``
      - all entries with V = 1 of ``vmid`` (every VMID if none) that map
-       ``addr`` in the G stage (all if no address)
+       ``addr`` in the G stage (all if no address). An address does not
+       cover the G-stage mapping of a VS page-table page. After changing
+       that mapping, send the operation without an address
    * - ``FENCE_INVAL_IR``
      - none
      - none. It completes when every earlier operation of this core has
@@ -718,10 +726,12 @@ operation is acknowledged exactly once on the issuing core's
 ``fence_ack_valid_o`` with its ID, in the order the core sent them. When the
 acknowledgment is valid, no entry the operation covers remains anywhere in
 the block and no walk that began before the operation can install one, so a
-lookup accepted in or after the cycle of the acknowledgment sees the page
-tables as they were when the fence was sent, or newer. A lookup accepted
-before the acknowledgment may return the translation from before or after
-the change. The block may remove more than an operation covers.
+lookup accepted in or after the cycle of the acknowledgment sees the PTEs
+that the operation covers as they were when the fence was sent, or newer. A
+lookup accepted before the acknowledgment may return the translation from
+before or after the change. The block may remove more than an operation
+covers. An operation with an address covers changes of the leaf PTEs of that
+address only. After changing a non-leaf PTE, send one without an address.
 
 Fences and tag-policy commands do not starve lookups, and lookups do not starve
 them. A lookup that misses is starving once 8,192 cycles have passed since its
@@ -1020,17 +1030,18 @@ on every core. While it is 0 (the ISA's rule, and the reset value), the shared
 structures keep each core's translations apart. While it is 1, a walk, a slice
 entry and a walk-cache entry made for one core serve the others. The cores may
 still run with different ``ADUE`` and ``PBMTE`` bits, because misses whose
-bits differ never share a walk and a cached memory type other than PMA
-answers only a lookup whose stages all have ``PBMTE`` set. One rule remains:
-if the G stage of a VMID gives the guest's VS-stage page-table pages a PBMT
-other than 0, every core that runs that VMID must have the same
-``menvcfg.PBMTE``. Cached translations and walk-cache entries do not record
-the memory type of the table pages that their walk read, so a core with
-``PBMTE`` clear could otherwise skip a table read that faults for it. The
-block does not check this rule. Software changes ``SHARED_IDS`` only
-while the cores are not translating, and then removes every cached
-translation with a global SFENCE.VMA and a global HFENCE.GVMA, both without
-operands.
+bits differ never share a walk and a slice entry with a memory type other
+than PMA answers only a lookup whose stages all have ``PBMTE`` set. One rule
+remains: if the G stage of a VMID gives the guest's VS-stage page-table pages
+a PBMT other than 0, every core that runs that VMID must have the same
+``menvcfg.PBMTE``, and the same applies to one core before and after a change
+of its ``menvcfg.PBMTE`` until the fence named in `Request`_ is acknowledged.
+Cached translations and walk-cache entries do not record the memory type of
+the table pages that their walk read, so a core with ``PBMTE`` clear could
+otherwise skip a table read that faults for it. The block does not check this
+rule. Software changes ``SHARED_IDS`` only while the cores are not
+translating, and then removes every cached translation with a global
+SFENCE.VMA and a global HFENCE.GVMA, both without operands.
 
 Events
 ------
@@ -1082,7 +1093,8 @@ answers it from its own entries, and a miss otherwise. Misses that wait on
 one L1 miss entry reach the slice once. A miss that the slice parks behind
 busy miss entries is not counted again when it is retried, nor is a walk
 that is repeated after an invalidation. A miss that an L1 sends again after
-a discarded fill reaches the slice again and is counted again.
+a discarded fill, and a lookup that misses again on the answer of its fill,
+reach the slice again and are counted again.
 
 Reset
 -----
