@@ -700,7 +700,7 @@ depends on ``fence_req_valid_i``.
      - all entries with V = 1 of ``vmid`` (every VMID if none) that map
        ``addr`` in the G stage (all if no address). An address does not
        cover the G-stage mapping of a VS page-table page. After changing
-       that mapping, send the operation without an address
+       that mapping, send the operation without an address.
    * - ``FENCE_INVAL_IR``
      - none
      - none. It completes when every earlier operation of this core has
