@@ -33,4 +33,7 @@ status=$?
 if [ $status -eq 0 ] && grep -Eq '^ERROR:' "$log"; then
   status=1
 fi
+
+# Close the log with the count of error messages, for lines that must miss a target
+echo "simulator errors: $(grep -c '^ERROR:' "$log")" >>"$log"
 exit $status
