@@ -32,7 +32,7 @@ The tests are listed in ``dv/model/tests.list``, ``dv/unit/*/tests.list``,
 lists and runs every line through ``dv/run_tests.sh`` and the simulator
 wrapper in ``tools/``. A line of a list reads::
 
-   name filelist top seed [+define+X=Y ...] [+plusarg ...]
+   name filelist top seed [+define+X=Y ...] [+plusarg ...] [expect_miss=TARGET]
 
 File lists hold paths relative to the repository root, and every command runs
 from there. To run one test, give the wrapper a log file and the rest of the
@@ -41,7 +41,7 @@ line::
    tools/sim_run.sh build/one.log dv/tb/tb.f tb 1 +test=guest_faults
 
 The test passes when the wrapper exits with 0 and the log has a ``PASS`` line
-and no ``FAIL`` line. ``make test`` then compiles the register header with
+and no ``FAIL`` line, unless the line is marked ``expect_miss`` (see below). ``make test`` then compiles the register header with
 the RISC-V compiler (``header_compile``) and runs the ISA agreement images of
 ``dv/isa/images.list`` through ``dv/isa/run_images.sh``, which reports
 ``PASS`` or ``FAIL`` for each image. Set ``ISA_LIST=`` to leave the images out
@@ -120,6 +120,28 @@ their first reset before the first clock edge.
 A failure that appears only from a random start state is a design fault
 (something relies on an initial value). It is listed in
 ``dv/known_failing.txt`` and ``doc/known_issues.rst``.
+
+Lines that must miss a target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A benchmark fails when it misses a target (see Targets below). To show that
+this check can fail, a list line can run a benchmark against a target that it
+cannot meet. The plusarg ``+target_NAME=VALUE`` replaces target ``NAME`` for
+that run only, and the word ``expect_miss=NAME`` marks the line as one that
+must fail on that target. The runner keeps the word from the simulator. The
+line passes only when all of the following hold:
+
+- The simulation exits non-zero, not at the time limit, and prints no
+  ``PASS`` line.
+- At least one error message reads ``target NAME missed:``.
+- The testbench's ``FAIL`` line counts exactly as many errors.
+- The wrapper's closing line ``simulator errors: N`` gives the same number,
+  so no failed assertion or other error is hidden behind the miss.
+
+A marked line that passes, crashes, times out or fails for any other reason
+fails. The mutant runner judges a row that names a marked line by the same
+rule. The coverage runner refuses a marked line, because the coverage build
+stops at its first error.
 
 Reference model
 ---------------

@@ -27,6 +27,10 @@ def read_list(path):
                 continue
             if len(words) < 4:
                 sys.exit(f"{path}:{number}: expected name, file list, top and seed")
+            # A line that must miss a target is judged by dv/run_tests.sh alone, because the
+            # coverage build stops at its first error, before the testbench counts its errors
+            if any(word.startswith("expect_miss=") for word in words[4:]):
+                sys.exit(f"{path}:{number}: a line marked expect_miss is no coverage run")
             name, filelist, top, seed = words[:4]
             defines = [word for word in words[4:] if word.startswith("+define+")]
             plusargs = [word for word in words[4:] if not word.startswith("+define+")]

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -15,13 +16,28 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
 
 def load_tests(lists):
+    """Each test's filelist, top, seed and arguments, and the target it must miss or None."""
     tests = {}
     lines = [line for path in lists for line in pathlib.Path(path).read_text().splitlines()]
     for line in lines:
         words = line.split()
         if words and not words[0].startswith("#"):
-            tests[words[0]] = words[1:]
+            marks = [word for word in words[1:] if word.startswith("expect_miss=")]
+            rest = [word for word in words[1:] if not word.startswith("expect_miss=")]
+            tests[words[0]] = (rest, marks[-1][len("expect_miss="):] if marks else None)
     return tests
+
+
+def missed_alone(text, status, target):
+    """The rule of dv/run_tests.sh for a line that must fail on one missed target."""
+    lines = text.splitlines()
+    misses = sum(1 for line in lines if f"target {target} missed:" in line)
+    counted = [match.group(1) for match in
+               (re.match(r"FAIL .*: (\d+) errors$", line) for line in lines) if match]
+    reported = [match.group(1) for match in
+                (re.match(r"simulator errors: (\d+)$", line) for line in lines) if match]
+    return (status not in (0, 124) and not any(line.startswith("PASS") for line in lines)
+            and misses > 0 and counted[-1:] == [str(misses)] and reported[-1:] == [str(misses)])
 
 
 def run_mutant(row, tests, files, build, sim, slots):
@@ -52,7 +68,8 @@ def apply_and_run(row, tests, files, build, sim):
 
     if row["test"] not in tests:
         return row, "test missing"
-    filelist, top, seed, *extra = tests[row["test"]]
+    words, target = tests[row["test"]]
+    filelist, top, seed, *extra = words
     log = work / "mutant.log"
     env = dict(os.environ, SIM_BUILD_ONLY="1")
     built = subprocess.run([sim, str(log), str(work / filelist), top, seed, *extra],
@@ -65,7 +82,10 @@ def apply_and_run(row, tests, files, build, sim):
     except subprocess.TimeoutExpired:
         return row, "time-out"
     text = log.read_text(errors="replace")
-    passed = status == 0 and "\nPASS" in "\n" + text and "\nFAIL" not in "\n" + text
+    if target is not None:
+        passed = missed_alone(text, status, target)
+    else:
+        passed = status == 0 and "\nPASS" in "\n" + text and "\nFAIL" not in "\n" + text
     return row, "survived" if passed else "killed"
 
 
