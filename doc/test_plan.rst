@@ -660,6 +660,9 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
        a random value
    * - ``top_bench_l2hit``
      - the L2-hit target and the unloaded 5-cycle latency
+   * - ``top_bench_l2hit_missed``
+     - the L2-hit benchmark against 100 fills per cycle, which must fail on
+       ``l2hit_rate`` alone
 
 Port rules
 ~~~~~~~~~~
@@ -985,7 +988,11 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
    * - ``sys_bench_walks``
      - walks over a 16 GiB guest footprint under Sv48x4 with 2 MiB G-stage
        pages and tables in one 64 MiB range, against one fill every 20
-       cycles, and the all-4 KiB reading reported beside it (R10)
+       cycles, and the per-core-ID and all-4 KiB readings reported beside it
+       (R10)
+   * - ``sys_bench_shootdown_missed``
+     - one round of the shootdown benchmark against an acknowledgment within
+       0 cycles, which must fail on ``shootdown_cycles`` alone
 
 The stream tests check the starving rules of the interface specification on
 every lookup. At most one operation may start after a lookup has waited
@@ -993,8 +1000,11 @@ every lookup. At most one operation may start after a lookup has waited
 the quiet time that the test's bound assumes, because the bound holds only
 under that quiet time.
 
-The benchmarks print each figure with ``MET`` or ``MISSED``. The figures of
-the last run are listed in ``doc/known_issues.rst``.
+The benchmarks print each figure beside its target with ``MET`` or
+``MISSED``, and a missed target fails the test. The walk benchmark's readings
+with per-core IDs and with 4 KiB pages in both stages are misses listed in
+``doc/known_issues.rst``, so they are printed and never fail. The figures of
+the last run are listed there too.
 
 ISA agreement
 ~~~~~~~~~~~~~
@@ -1473,7 +1483,7 @@ The cases are described in ``doc/design_review.rst``. The L1 cases run in
      - ``slice_inv_race``, ``top_smoke_unit``, ``sys_bench_shootdown``
      - none
    * - R10
-     - ``sys_bench_walks`` (both figures)
+     - ``sys_bench_walks`` (every reading)
      - none
    * - R11
      - ``slice_throughput``, ``sys_bench_tag_policy``
@@ -1534,22 +1544,33 @@ Targets
 ~~~~~~~
 
 The figures of the last run, and any target missed, are listed in
-``doc/known_issues.rst``.
+``doc/known_issues.rst``. The targets are constants of ``alp_tb_pkg``, and
+each carries the name that ``+target_NAME`` and ``expect_miss`` take.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 45 20 35
 
    * - Target
+     - Name
      - Test
-   * - L2 hits: 3.5 fills per cycle, median 8 cycles or less
+   * - L2 hits: 3.5 fills per cycle
+     - ``l2hit_rate``
+     - ``top_bench_l2hit``
+   * - L2 hits: median latency 8 cycles or less
+     - ``l2hit_latency``
      - ``top_bench_l2hit``
    * - walks: one fill every 20 cycles under Sv48x4
+     - ``walk_cycles``
      - ``sys_bench_walks``
    * - single-page global shootdown within 48 cycles
+     - ``shootdown_cycles``
      - ``sys_bench_shootdown``, ``top_smoke_unit`` (idle block)
-   * - 1 GiB tag-policy invalidation within 400 cycles at half the lookup
-       rate
+   * - 1 GiB tag-policy invalidation within 400 cycles
+     - ``tag_sweep_cycles``
+     - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
+   * - lookups at half their rate or more during that invalidation
+     - ``tag_lookup_share``
      - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
 
 Sign-off outside CI

@@ -509,9 +509,4 @@ package alp_sys_pkg;
                      fence.vmid_valid ? $sformatf(" vmid %h", fence.vmid) : "");
   endfunction
 
-  // Verdict of a target
-  function automatic string verdict(bit met);
-    return met ? "MET" : "MISSED";
-  endfunction
-
 endpackage

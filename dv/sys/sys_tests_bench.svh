@@ -1,8 +1,5 @@
 // Benchmarks
 
-localparam int ShootdownTarget = 48;
-localparam int TagSweepTarget = 400;
-localparam real WalkFillTarget = 20.0;
 localparam int MemoryLatency = 80;
 localparam real UpperReadBound = 0.05;
 
@@ -150,8 +147,9 @@ task automatic test_bench_shootdown();
   cyclic_on = 0;
   drain();
   for (int kind = 0; kind < 3; kind++) begin
-    $display("%s: single-page global %s acknowledged within %0d cycles, target %0d: %s", test_name,
-             kinds[kind], worst[kind], ShootdownTarget, verdict(worst[kind] <= ShootdownTarget));
+    check_target("shootdown_cycles", $sformatf("single-page global %s acknowledged within %0d cycles",
+                                               kinds[kind], worst[kind]),
+                 worst[kind], ShootdownTarget, AT_MOST);
   end
   $display("%s: HFENCE.GVMA while the guest walks again acknowledged within %0d cycles (reported, not a target)",
            test_name, busy_worst);
@@ -198,6 +196,7 @@ task automatic test_bench_tag_policy();
     answers_before = scoreboard.answered;
     start = cycle;
     while (shootdown_dones == dones_before && cycle - start < 5000) @(posedge clk);
+    check(shootdown_dones != dones_before, "1 GiB command not done 5000 cycles after its push");
     duration = int'(last_shootdown_done - command.push_cycle);
     lookups_during = real'(l2_lookups - lookups_before) / real'(cycle - start);
     answers_during = real'(scoreboard.answered - answers_before) / real'(cycle - start);
@@ -213,10 +212,12 @@ task automatic test_bench_tag_policy();
   end
   cyclic_on = 0;
   drain();
-  $display("%s: 1 GiB tag-policy invalidation finished within %0d cycles, target %0d: %s",
-           test_name, worst_cycles, TagSweepTarget, verdict(worst_cycles <= TagSweepTarget));
-  $display("%s: slice lookups kept %0.2f of their workload rate, target 0.50: %s", test_name,
-           worst_ratio, verdict(worst_ratio >= 0.5));
+  check_target("tag_sweep_cycles",
+               $sformatf("1 GiB tag-policy invalidation finished within %0d cycles", worst_cycles),
+               worst_cycles, TagSweepTarget, AT_MOST);
+  check_target("tag_lookup_share",
+               $sformatf("slice lookups kept %0.2f of their workload rate", worst_ratio),
+               worst_ratio, TagLookupShareTarget, AT_LEAST);
   $display("%s: responses kept %0.2f of their workload rate (%0.2f lookups per slice per cycle before)",
            test_name, worst_answer_ratio, peak_lookups / real'(NumSlices));
 endtask
@@ -383,18 +384,18 @@ task automatic test_bench_walks();
   scoreboard.forget_history();
   measure_walks("shared IDs", warm[0], measured[0], ctx, upper_pages, upper_names, 1'b1,
                 cycles_per_fill, reads_per_walk);
-  $display("%s: one fill every %0.1f cycles (%0.2f memory reads per walk), target %0.0f: %s",
-           test_name, cycles_per_fill, reads_per_walk, WalkFillTarget,
-           verdict(cycles_per_fill <= WalkFillTarget));
+  check_target("walk_cycles", $sformatf("one fill every %0.1f cycles (%0.2f memory reads per walk)",
+                                        cycles_per_fill, reads_per_walk),
+               cycles_per_fill, WalkFillTarget, AT_MOST);
 
   // Same guest with private IDs, where each core keeps its own walk-cache entries
   set_ctrl_reg(1'b1, 1'b0);
   scoreboard.forget_history();
   measure_walks("private IDs", warm[1], measured[1], ctx, upper_pages, upper_names, 1'b0,
                 private_cycles, private_reads);
-  $display("%s: private IDs, one fill every %0.1f cycles (%0.2f memory reads per walk), target %0.0f: %s (reported, not asserted)",
-           test_name, private_cycles, private_reads, WalkFillTarget,
-           verdict(private_cycles <= WalkFillTarget));
+  check_target("walk_cycles", $sformatf("private IDs, one fill every %0.1f cycles (%0.2f memory reads per walk)",
+                                        private_cycles, private_reads),
+               private_cycles, WalkFillTarget, AT_MOST, 1'b1);
 
   // Strictest reading: 4 KiB pages in both stages, tables spread over the footprint
   begin
@@ -438,8 +439,8 @@ task automatic test_bench_walks();
     phase("strictest reading: 4 KiB pages in both stages, tables spread over the footprint");
     run_walks(strict_warm, spread_ctx, strict_cycles, strict_reads);
     run_walks(strict_measured, spread_ctx, strict_cycles, strict_reads);
-    $display("%s: strictest reading, one fill every %0.1f cycles (%0.2f memory reads per walk), target %0.0f: %s (reported, not asserted)",
-             test_name, strict_cycles, strict_reads, WalkFillTarget,
-             verdict(strict_cycles <= WalkFillTarget));
+    check_target("walk_cycles", $sformatf("strictest reading, one fill every %0.1f cycles (%0.2f memory reads per walk)",
+                                          strict_cycles, strict_reads),
+                 strict_cycles, WalkFillTarget, AT_MOST, 1'b1);
   end
 endtask

@@ -628,6 +628,13 @@ module tb_sys;
     end
   endfunction
 
+  // Print a figure against its target, fail the test where it misses
+  function automatic void check_target(string name, string figure, real seen, real target,
+                                       target_bound_e bound, bit known_miss = 1'b0);
+    string miss = target_miss(test_name, name, figure, seen, target, bound, known_miss);
+    check(miss == "", miss);
+  endfunction
+
   // Print progress of a phase
   function automatic void phase(string text);
     $display("[%0d] %s: %s", cycle, test_name, text);

@@ -193,4 +193,35 @@ package alp_tb_pkg;
     logic atomic_ok;
   } chk_record_t;
 
+  // Performance targets of the requirements, all with 80-cycle memory
+  localparam real L2HitRateTarget = 3.5;
+  localparam int L2HitLatencyTarget = 8;
+  localparam int ShootdownTarget = 48;
+  localparam int TagSweepTarget = 400;
+  localparam real TagLookupShareTarget = 0.5;
+  localparam real WalkFillTarget = 20.0;
+
+  typedef enum bit {
+    AT_LEAST,
+    AT_MOST
+  } target_bound_e;
+
+  // Print a measured figure against its target, return the miss message or ""
+  // A plusarg +target_NAME=VALUE replaces the target for one run, so that a list
+  // line can show that a missed target fails its benchmark. A reading whose miss
+  // stands in the known-issues list is printed with its verdict and never fails.
+  function automatic string target_miss(string test, string name, string figure, real seen,
+                                        real target, target_bound_e bound,
+                                        bit known_miss = 1'b0);
+    real limit = target;
+    string source = "";
+    bit met;
+    if ($value$plusargs({"target_", name, "=%f"}, limit)) source = $sformatf(" (+target_%s)", name);
+    met = (bound == AT_MOST) ? (seen <= limit) : (seen >= limit);
+    $display("%s: %s, target %0g%s: %s%s", test, figure, limit, source, met ? "MET" : "MISSED",
+             known_miss ? " (reported, not asserted)" : "");
+    if (met || known_miss) return "";
+    return $sformatf("target %s missed: %s, target %0g%s", name, figure, limit, source);
+  endfunction
+
 endpackage

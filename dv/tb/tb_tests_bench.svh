@@ -29,8 +29,6 @@ task automatic test_bench_l2hit();
   int next_region = 1;
   real fills_per_cycle;
   real whole_run;
-  string rate_verdict;
-  string latency_verdict;
   longint all_busy_end;
   int median;
   int unloaded;
@@ -93,13 +91,14 @@ task automatic test_bench_l2hit();
   $display("%s: %0d misses, %0d fills in %0d cycles (%0.2f per cycle over the whole run)",
            test_name, alp_link_stats::misses, alp_link_stats::fills,
            alp_link_stats::last_cycle - alp_link_stats::first_cycle + 1, whole_run);
-  rate_verdict = (fills_per_cycle >= 3.5) ? "MET" : "MISSED";
-  latency_verdict = (median >= 0 && median <= 8) ? "MET" : "MISSED";
-  $display("%s: fills per cycle %0.2f while every core sends misses, target 3.5: %s", test_name,
-           fills_per_cycle, rate_verdict);
-  $display("%s: median miss-to-fill latency %0d cycles, target 8: %s", test_name, median,
-           latency_verdict);
   check(alp_link_stats::latencies.size() > 0, "no miss was measured on the links");
+  check_target("l2hit_rate",
+               $sformatf("fills per cycle %0.2f while every core sends misses", fills_per_cycle),
+               fills_per_cycle, L2HitRateTarget, AT_LEAST);
+  if (median >= 0) begin
+    check_target("l2hit_latency", $sformatf("median miss-to-fill latency %0d cycles", median),
+                 median, L2HitLatencyTarget, AT_MOST);
+  end
 
   phase("one miss alone");
   alp_link_stats::clear();
