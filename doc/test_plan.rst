@@ -32,7 +32,7 @@ The tests are listed in ``dv/model/tests.list``, ``dv/unit/*/tests.list``,
 lists and runs every line through ``dv/run_tests.sh`` and the simulator
 wrapper in ``tools/``. A line of a list reads::
 
-   name filelist top seed [+define+X=Y ...] [+plusarg ...]
+   name filelist top seed [+define+X=Y ...] [+plusarg ...] [expect_miss=TARGET]
 
 File lists hold paths relative to the repository root, and every command runs
 from there. To run one test, give the wrapper a log file and the rest of the
@@ -41,7 +41,7 @@ line::
    tools/sim_run.sh build/one.log dv/tb/tb.f tb 1 +test=guest_faults
 
 The test passes when the wrapper exits with 0 and the log has a ``PASS`` line
-and no ``FAIL`` line. ``make test`` then compiles the register header with
+and no ``FAIL`` line, unless the line is marked ``expect_miss`` (see below). ``make test`` then compiles the register header with
 the RISC-V compiler (``header_compile``) and runs the ISA agreement images of
 ``dv/isa/images.list`` through ``dv/isa/run_images.sh``, which reports
 ``PASS`` or ``FAIL`` for each image. Set ``ISA_LIST=`` to leave the images out
@@ -120,6 +120,28 @@ their first reset before the first clock edge.
 A failure that appears only from a random start state is a design fault
 (something relies on an initial value). It is listed in
 ``dv/known_failing.txt`` and ``doc/known_issues.rst``.
+
+Lines that must miss a target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A benchmark fails when it misses a target (see Targets below). To show that
+this check can fail, a list line can run a benchmark against a target that it
+cannot meet. The plusarg ``+target_NAME=VALUE`` replaces target ``NAME`` for
+that run only, and the word ``expect_miss=NAME`` marks the line as one that
+must fail on that target. The runner keeps the word from the simulator. The
+line passes only when all of the following hold:
+
+- The simulation exits non-zero, not at the time limit, and prints no
+  ``PASS`` line.
+- At least one error message reads ``target NAME missed:``.
+- The testbench's ``FAIL`` line counts exactly as many errors.
+- The wrapper's closing line ``simulator errors: N`` gives the same number,
+  so no failed assertion or other error is hidden behind the miss.
+
+A marked line that passes, crashes, times out or fails for any other reason
+fails. The mutant runner judges a row that names a marked line by the same
+rule. The coverage runner refuses a marked line, because the coverage build
+stops at its first error.
 
 Reference model
 ---------------
@@ -638,6 +660,9 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
        a random value
    * - ``top_bench_l2hit``
      - the L2-hit target and the unloaded 5-cycle latency
+   * - ``top_bench_l2hit_missed``
+     - the L2-hit benchmark against 100 fills per cycle, which must fail on
+       ``l2hit_rate`` alone
 
 Port rules
 ~~~~~~~~~~
@@ -963,7 +988,11 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
    * - ``sys_bench_walks``
      - walks over a 16 GiB guest footprint under Sv48x4 with 2 MiB G-stage
        pages and tables in one 64 MiB range, against one fill every 20
-       cycles, and the all-4 KiB reading reported beside it (R10)
+       cycles, and the per-core-ID and all-4 KiB readings reported beside it
+       (R10)
+   * - ``sys_bench_shootdown_missed``
+     - one round of the shootdown benchmark against an acknowledgment within
+       0 cycles, which must fail on ``shootdown_cycles`` alone
 
 The stream tests check the starving rules of the interface specification on
 every lookup. At most one operation may start after a lookup has waited
@@ -971,8 +1000,11 @@ every lookup. At most one operation may start after a lookup has waited
 the quiet time that the test's bound assumes, because the bound holds only
 under that quiet time.
 
-The benchmarks print each figure with ``MET`` or ``MISSED``. The figures of
-the last run are listed in ``doc/known_issues.rst``.
+The benchmarks print each figure beside its target with ``MET`` or
+``MISSED``, and a missed target fails the test. The walk benchmark's readings
+with per-core IDs and with 4 KiB pages in both stages are misses listed in
+``doc/known_issues.rst``, so they are printed and never fail. The figures of
+the last run are listed there too.
 
 ISA agreement
 ~~~~~~~~~~~~~
@@ -1451,7 +1483,7 @@ The cases are described in ``doc/design_review.rst``. The L1 cases run in
      - ``slice_inv_race``, ``top_smoke_unit``, ``sys_bench_shootdown``
      - none
    * - R10
-     - ``sys_bench_walks`` (both figures)
+     - ``sys_bench_walks`` (every reading)
      - none
    * - R11
      - ``slice_throughput``, ``sys_bench_tag_policy``
@@ -1512,22 +1544,33 @@ Targets
 ~~~~~~~
 
 The figures of the last run, and any target missed, are listed in
-``doc/known_issues.rst``.
+``doc/known_issues.rst``. The targets are constants of ``alp_tb_pkg``, and
+each carries the name that ``+target_NAME`` and ``expect_miss`` take.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 45 20 35
 
    * - Target
+     - Name
      - Test
-   * - L2 hits: 3.5 fills per cycle, median 8 cycles or less
+   * - L2 hits: 3.5 fills per cycle
+     - ``l2hit_rate``
+     - ``top_bench_l2hit``
+   * - L2 hits: median latency 8 cycles or less
+     - ``l2hit_latency``
      - ``top_bench_l2hit``
    * - walks: one fill every 20 cycles under Sv48x4
+     - ``walk_cycles``
      - ``sys_bench_walks``
    * - single-page global shootdown within 48 cycles
+     - ``shootdown_cycles``
      - ``sys_bench_shootdown``, ``top_smoke_unit`` (idle block)
-   * - 1 GiB tag-policy invalidation within 400 cycles at half the lookup
-       rate
+   * - 1 GiB tag-policy invalidation within 400 cycles
+     - ``tag_sweep_cycles``
+     - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
+   * - lookups at half their rate or more during that invalidation
+     - ``tag_lookup_share``
      - ``sys_bench_tag_policy``, ``slice_throughput`` (one slice)
 
 Sign-off outside CI
