@@ -32,6 +32,8 @@ module alp_axi_mem_model
   localparam logic [2:0] WordSize = 3'd3;
   localparam logic [2:0] AtomicSize = 3'd4;
   localparam logic [1:0] BurstWrap = 2'b10;
+  localparam int KindRead = 0;
+  localparam int KindWrite = 1;
 
   // Handles set by the testbench
   alp_mem_store store;
@@ -109,11 +111,13 @@ module alp_axi_mem_model
     end
   endfunction
 
-  // Error response by rule or at random
-  function automatic logic [1:0] decide_error(paddr_t addr);
+  // Error response by rule or at random, with the AtomicCompare responses that carry it
+  function automatic logic [1:0] decide_error(paddr_t addr, int kind, output int channels);
+    channels = -1;
     foreach (knobs.error_rules[i]) begin
-      if (knobs.error_rules[i].covers(addr)) begin
+      if (knobs.error_rules[i].covers(addr, 0, kind)) begin
         if (knobs.error_rules[i].count > 0) knobs.error_rules[i].count--;
+        channels = knobs.error_rules[i].channel_mask;
         return knobs.error_rules[i].resp;
       end
     end
@@ -179,7 +183,7 @@ module alp_axi_mem_model
   function automatic void execute_write(alp_axi_txn txn);
     txn.executed = 1;
     if (!txn.is_atomic) begin
-      txn.resp = decide_error(txn.addr);
+      txn.resp = decide_error(txn.addr, KindWrite, txn.error_channels);
       if (txn.resp == AxiRespOkay) begin
         foreach (txn.wdata[beat]) write_lanes(beat_addr(txn, beat), txn.wdata[beat], txn.wstrb[beat]);
       end
@@ -190,7 +194,7 @@ module alp_axi_mem_model
     fire_races(RACE_BEFORE_ATOMIC, txn.addr);
     txn.compare = txn.addr[3] ? txn.wdata[0][127:64] : txn.wdata[0][63:0];
     txn.swap = txn.addr[3] ? txn.wdata[0][63:0] : txn.wdata[0][127:64];
-    txn.resp = decide_error(txn.addr);
+    txn.resp = decide_error(txn.addr, KindWrite, txn.error_channels);
     if (txn.resp == AxiRespOkay && store != null) begin
       txn.old_data = store.compare_swap({txn.addr[PaWidth-1:3], 3'b000}, txn.compare, txn.swap);
     end else begin
@@ -215,7 +219,7 @@ module alp_axi_mem_model
   // Tell whether an error rule covers a read
   function automatic bit error_read(alp_axi_txn txn);
     if (txn.is_atomic) return 0;
-    foreach (knobs.error_rules[i]) if (knobs.error_rules[i].covers(txn.addr)) return 1;
+    foreach (knobs.error_rules[i]) if (knobs.error_rules[i].covers(txn.addr, 0, KindRead)) return 1;
     return 0;
   endfunction
 
@@ -266,15 +270,15 @@ module alp_axi_mem_model
     beat.id = axi_id_t'(txn.id);
     beat.last = (txn.beat == txn.len);
     if (txn.is_atomic) begin
-      beat.resp = txn.resp;
+      beat.resp = txn.error_channels[0] ? txn.resp : AxiRespOkay;
       beat.data = read_lanes(txn.addr, WordSize);
-      beat.data[txn.addr[3]*64+:64] = (txn.resp == AxiRespOkay) ? txn.old_data : word_t'({
+      beat.data[txn.addr[3]*64+:64] = (beat.resp == AxiRespOkay) ? txn.old_data : word_t'({
         $urandom, $urandom
       });
       return beat;
     end
     if (!txn.error_decided) begin
-      txn.resp = decide_error(txn.addr);
+      txn.resp = decide_error(txn.addr, KindRead, txn.error_channels);
       txn.error_decided = 1;
       read_count++;
       if (txn.resp != AxiRespOkay) error_count++;
@@ -291,7 +295,7 @@ module alp_axi_mem_model
     axi_b_t rsp;
     rsp = '0;
     rsp.id = axi_id_t'(txn.id);
-    rsp.resp = txn.resp;
+    rsp.resp = (!txn.is_atomic || txn.error_channels[1]) ? txn.resp : AxiRespOkay;
     return rsp;
   endfunction
 

@@ -43,6 +43,9 @@ package alp_tb_pkg;
   endclass
 
   // Address range with a response code and a use count (negative: unlimited)
+  // kind_mask selects check kinds at the check port, and at the subordinate bit 0 reads and
+  // bit 1 writes and AtomicCompares. channel_mask selects which responses of an AtomicCompare
+  // carry the error, bit 0 R and bit 1 B.
   class alp_addr_rule;
     paddr_t first;
     paddr_t last;
@@ -50,15 +53,17 @@ package alp_tb_pkg;
     int count;
     int core_mask;
     int kind_mask;
+    int channel_mask;
 
     function new(paddr_t first, paddr_t last, logic [1:0] resp = AxiRespSlverr, int count = -1,
-                 int core_mask = -1, int kind_mask = -1);
+                 int core_mask = -1, int kind_mask = -1, int channel_mask = -1);
       this.first = first;
       this.last = last;
       this.resp = resp;
       this.count = count;
       this.core_mask = core_mask;
       this.kind_mask = kind_mask;
+      this.channel_mask = channel_mask;
     endfunction
 
     function bit covers(paddr_t addr, int core = 0, int kind = 0);
@@ -69,8 +74,9 @@ package alp_tb_pkg;
   // Build an address rule
   function automatic alp_addr_rule alp_rule(paddr_t first, paddr_t last,
                                             logic [1:0] resp = AxiRespSlverr, int count = -1,
-                                            int core_mask = -1, int kind_mask = -1);
-    alp_addr_rule rule = new(first, last, resp, count, core_mask, kind_mask);
+                                            int core_mask = -1, int kind_mask = -1,
+                                            int channel_mask = -1);
+    alp_addr_rule rule = new(first, last, resp, count, core_mask, kind_mask, channel_mask);
     return rule;
   endfunction
 
@@ -169,6 +175,7 @@ package alp_tb_pkg;
     longint due;
     int beat;
     logic [1:0] resp;
+    int error_channels = -1;
     bit error_decided;
     bit held;
     bit executed;
