@@ -39,6 +39,7 @@ package alp_sys_pkg;
     bit strict;
     string label;
     bit matched_current;
+    lookup_rsp_t expected;
   endclass
 
   // A fence sent on a core's fence port
@@ -389,7 +390,10 @@ package alp_sys_pkg;
       expected = model.predict(lookup.req, ctrl, core_id_t'(core));
       ok = model.rsp_match(expected, seen, why);
       if (!$cast(entry, lookup)) entry = null;
-      if (entry != null) entry.matched_current = ok;
+      if (entry != null) begin
+        entry.matched_current = ok;
+        entry.expected = expected;
+      end
       if (!ok && entry != null && entry.strict) begin
         strict_answers++;
         errors++;
