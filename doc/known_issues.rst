@@ -216,6 +216,30 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
+   * - ``sys_fault_order_s1``
+     - A refused A update of the final G-stage leaf (``allow`` = 0,
+       ``atomic_ok`` = 0, or SLVERR or DECERR on the R or the B of its
+       AtomicCompare) answers the waiting requests that the leaf's R, W or
+       X refuses with an access fault (cause 1, 5 or 7, ``gpa`` 0) instead
+       of the guest-page fault that the ISA orders first (20, 21 or 23 with
+       the guest-physical address). It is seen G stage only and two-stage,
+       for stores, AMOs, fetches on either TLB, loads of execute-only pages
+       with MXR clear and HLVX of pages without X. 77 answers differ from
+       the model, in 42 kinds. The assertion
+       ``alp_walk_step_chain_address`` also fails 6 times, each on a
+       VS-stage D update over a Bare G stage.
+   * - ``sys_fault_order_s2``
+     - The same fault as in ``sys_fault_order_s1``, with 68 answers in 35
+       kinds and 11 failures of ``alp_walk_step_chain_address``.
+   * - ``sys_fault_order_s3``
+     - The same fault as in ``sys_fault_order_s1``, with 66 answers in 40
+       kinds and 13 failures of ``alp_walk_step_chain_address``.
+   * - ``sys_fault_order_c1s1w4d16``
+     - The same fault as in ``sys_fault_order_s1``, with 71 answers in 36
+       kinds and 7 failures of ``alp_walk_step_chain_address``.
+   * - ``sys_fault_order_c2s2w4d16``
+     - The same fault as in ``sys_fault_order_s1``, with 70 answers in 35
+       kinds and 9 failures of ``alp_walk_step_chain_address``.
 
 Targets
 -------
@@ -291,6 +315,14 @@ Deviations from the ISA
      - The walk sets VS-stage D only after the final G stage allows the
        store, so the G-stage fault is found first. The ISA reference
        simulator and QEMU report the access fault (``isa_vs_dirty_refused``).
+   * - A store whose VS-stage D update is refused or meets an AXI error
+       can leave the final G-stage D bit set
+     - For the same reason the final G-stage D bit is set before the
+       VS-stage D update, so the store ends with an access fault after
+       G-stage D was set. In the ISA's order the VS-stage update comes first
+       and the G stage is not reached. The model does the same, so
+       ``sys_fault_order`` accepts it (seen in round 620 of
+       ``sys_fault_order_s1``, G leaf 0x3dc4fc81f left as 0x3dc4fc8df).
 
 Weaknesses
 ----------

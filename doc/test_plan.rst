@@ -17,7 +17,9 @@ scheduler, walk caches and memory port), the memory port alone, the control
 block, the shootdown controller and the tag-attribute engine. The top-level
 testbench drives every core port of ``alp_top`` and answers its AXI5 manager
 and check port with models that add random latency, reorder responses by ID,
-refuse accesses and return errors. The memory model can hold the reads that
+refuse accesses and return errors. An error rule of the memory model can name
+reads or AtomicCompares, and for an AtomicCompare the R response, the B
+response or both. The memory model can hold the reads that
 an error rule fails until the test releases them, to place an error response
 in a chosen cycle. The system testbench adds the fence ports
 and the APB registers, so fences, tag-policy commands and resets meet lookups
@@ -954,6 +956,37 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        must still wait when the later ones are taken, and slice 0 must have
        more than 32 misses open at the first store. The rounds must include
        both outcomes
+   * - ``sys_fault_order_s1`` to ``_s3``, ``sys_fault_order_c1s1w4d16``,
+       ``sys_fault_order_c2s2w4d16``
+     - 1,500 rounds, each with fresh page tables, ASID and VMID, under Sv39
+       or Sv48, Sv39x4 or Sv48x4 alone, the four two-stage pairs or a VS
+       stage over a Bare G stage. The leaves of each stage get random R, W,
+       X (the reserved W-only and WX included), U, A, D, G and PBMT bits,
+       now and then reserved bits, a pointer at level 0, a Svnapot page or a
+       misaligned superpage, and the page that holds the VS leaf gets a G
+       leaf of its own with random bits. ``ADUE`` and ``PBMTE`` of both
+       levels are random. One or two refusals are placed on PTEs of the
+       walk: a PTE update refused with ``allow`` = 0 or ``atomic_ok`` = 0 or
+       answered with SLVERR or DECERR on the R or the B of its
+       AtomicCompare, or a PTE read refused or answered with SLVERR or
+       DECERR. One to six lookups of random kind (load, HLVX, store, AMO,
+       fetch on a DTLB port or the ITLB port), privilege, SUM and MXR go to
+       one 4 KiB page, most in the same cycle so that they merge, from other
+       cores too with ``CTRL.SHARED_IDS`` set in the second half. Every
+       answer must match the model (fault, cause, ``tval``, ``gpa``,
+       ``implicit`` and the translation), a translated access must leave A
+       set in each stage and a translated store D as well, and D may be set
+       only where the model sets it for one of the round's lookups. The test
+       prints the rounds of each regime, the lookups of each kind and
+       privilege, the expected and seen outcomes, and for each PTE the
+       rounds in which each refusal was met at the ports. It fails if a
+       regime, access kind, privilege or expected cause is never seen, if an
+       update refusal is never met at a leaf or a read refusal at any PTE,
+       or if no refused D update or no permission fault in a round with a
+       refused update is met at a leaf. The first failing answer of each
+       kind is printed with its stimulus. ``+rounds=N`` sets the number of
+       rounds, and ``+order_trace`` prints each round's tables and
+       refusals
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -1143,8 +1176,9 @@ Entries without defines use the default configuration (8 cores, 4 slices,
        DTLB entries
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
-       review, tag-policy, register and reset tests, and 1/1/4/16 for the
-       short directed test
+       review, tag-policy, register and reset tests, 1/1/4/16 for the
+       short directed test, and 1/1/4/16 and 2/2/4/16 for the fault order
+       test
 
 Cover points
 ------------
@@ -1221,7 +1255,8 @@ Fault causes
        final G-stage fault, G check before a refused G-stage A update or a
        tag-table fault)
      - ``ref_selftest``, ``ref_consistency``, ``walk_two_stage`` through
-       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals). A
+       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals),
+       ``sys_fault_order`` (random, every refusal kind in every stage). A
        directed test of the order in the response unit is not yet written.
 
 PTE checks
@@ -1286,7 +1321,8 @@ Accessed and dirty bits
    * - VS-stage A/D update sets G-stage D of the table page
      - ``sys_s2_gstage_dirty``
    * - refused A update (access fault), refused D update (store only)
-     - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``
+     - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``,
+       ``sys_fault_order`` (random)
    * - a store that would fault on permission never sets D
      - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
    * - AtomicCompare that loses to a software PTE write
