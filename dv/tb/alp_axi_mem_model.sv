@@ -123,6 +123,20 @@ module alp_axi_mem_model
     return AxiRespOkay;
   endfunction
 
+  // Split the response of an AtomicCompare into its R and B parts by rule
+  function automatic void decide_atomic_error(alp_axi_txn txn);
+    txn.b_resp = txn.resp;
+    foreach (knobs.atomic_error_rules[i]) begin
+      if (knobs.atomic_error_rules[i].covers(txn.addr)) begin
+        if (knobs.atomic_error_rules[i].count > 0) knobs.atomic_error_rules[i].count--;
+        knobs.atomic_error_rules[i].used++;
+        if (knobs.atomic_error_rules[i].on_r) txn.resp = knobs.atomic_error_rules[i].resp;
+        if (knobs.atomic_error_rules[i].on_b) txn.b_resp = knobs.atomic_error_rules[i].resp;
+        return;
+      end
+    end
+  endfunction
+
   // Address of one beat of an incrementing burst
   function automatic paddr_t beat_addr(alp_axi_txn txn, int beat);
     paddr_t aligned;
@@ -177,9 +191,11 @@ module alp_axi_mem_model
 
   // Execute a write or an AtomicCompare
   function automatic void execute_write(alp_axi_txn txn);
+    bit failed;
     txn.executed = 1;
     if (!txn.is_atomic) begin
       txn.resp = decide_error(txn.addr);
+      txn.b_resp = txn.resp;
       if (txn.resp == AxiRespOkay) begin
         foreach (txn.wdata[beat]) write_lanes(beat_addr(txn, beat), txn.wdata[beat], txn.wstrb[beat]);
       end
@@ -191,18 +207,21 @@ module alp_axi_mem_model
     txn.compare = txn.addr[3] ? txn.wdata[0][127:64] : txn.wdata[0][63:0];
     txn.swap = txn.addr[3] ? txn.wdata[0][63:0] : txn.wdata[0][127:64];
     txn.resp = decide_error(txn.addr);
-    if (txn.resp == AxiRespOkay && store != null) begin
+    decide_atomic_error(txn);
+
+    // Leave memory unchanged when either response is an error
+    failed = txn.resp != AxiRespOkay || txn.b_resp != AxiRespOkay;
+    if (!failed && store != null) begin
       txn.old_data = store.compare_swap({txn.addr[PaWidth-1:3], 3'b000}, txn.compare, txn.swap);
     end else begin
       txn.old_data = load_word(txn.addr);
     end
     atomic_count++;
-    if (txn.resp == AxiRespOkay && txn.old_data == txn.compare) atomic_swaps++;
-    if (txn.resp != AxiRespOkay) error_count++;
+    if (!failed && txn.old_data == txn.compare) atomic_swaps++;
+    if (failed) error_count++;
     if (observer != null) begin
       observer.atomic_done(cycle, txn.addr, txn.compare, txn.swap, txn.old_data,
-                           txn.resp == AxiRespOkay && txn.old_data == txn.compare,
-                           txn.resp != AxiRespOkay);
+                           !failed && txn.old_data == txn.compare, failed);
     end
   endfunction
 
@@ -291,7 +310,7 @@ module alp_axi_mem_model
     axi_b_t rsp;
     rsp = '0;
     rsp.id = axi_id_t'(txn.id);
-    rsp.resp = txn.resp;
+    rsp.resp = txn.b_resp;
     return rsp;
   endfunction
 

@@ -66,6 +66,23 @@ package alp_tb_pkg;
     endfunction
   endclass
 
+  // Error response on the R, the B or both of the AtomicCompares in a range
+  // Reads of the range are answered as usual, and used counts the
+  // AtomicCompares that the rule answered.
+  class alp_atomic_rule extends alp_addr_rule;
+    bit on_r;
+    bit on_b;
+    int used;
+
+    function new(paddr_t first, paddr_t last, logic [1:0] resp, bit on_r, bit on_b,
+                 int count = -1);
+      super.new(first, last, resp, count);
+      this.on_r = on_r;
+      this.on_b = on_b;
+      this.used = 0;
+    endfunction
+  endclass
+
   // Build an address rule
   function automatic alp_addr_rule alp_rule(paddr_t first, paddr_t last,
                                             logic [1:0] resp = AxiRespSlverr, int count = -1,
@@ -120,6 +137,7 @@ package alp_tb_pkg;
     int check_unique_ids = 1;
     int hold_error_reads = 0;
     alp_addr_rule error_rules[$];
+    alp_atomic_rule atomic_error_rules[$];
 
     function void set_fixed_latency(int cycles);
       read_latency_min = cycles;
@@ -169,6 +187,7 @@ package alp_tb_pkg;
     longint due;
     int beat;
     logic [1:0] resp;
+    logic [1:0] b_resp;
     bit error_decided;
     bit held;
     bit executed;
