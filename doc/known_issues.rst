@@ -216,6 +216,17 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
+   * - ``sys_gstage_refused_a``, ``sys_gstage_refused_a_c1s1w4d16``
+     - A refused A update of the final G-stage leaf is reported ahead of the
+       leaf's own R, W and X check, so a store or AMO without W, a fetch
+       without X and a load of an execute-only page take causes 7, 1 and 5
+       with ``gpa`` 0 instead of 23, 20 and 21 with the guest-physical
+       address, G-stage only and two-stage alike.
+   * - ``sys_bare_g_dirty``, ``sys_bare_g_dirty_c1s1w4d16``
+     - The assertion ``alp_walk_step_chain_address`` fires in the walk step
+       that resolves the final guest-physical address at once (Bare G stage,
+       or a hit in the G leaf cache) and goes on to the VS-stage D update.
+       The answers and the D updates are correct.
 
 Targets
 -------

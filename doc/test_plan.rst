@@ -19,7 +19,8 @@ testbench drives every core port of ``alp_top`` and answers its AXI5 manager
 and check port with models that add random latency, reorder responses by ID,
 refuse accesses and return errors. The memory model can hold the reads that
 an error rule fails until the test releases them, to place an error response
-in a chosen cycle. The system testbench adds the fence ports
+in a chosen cycle, and can answer an AtomicCompare with an error on its R,
+its B or both while reads of the same word succeed. The system testbench adds the fence ports
 and the APB registers, so fences, tag-policy commands and resets meet lookups
 in flight. Every test has a cycle watchdog, prints its progress, ends with a
 line that starts with ``PASS`` or ``FAIL`` and exits non-zero on failure.
@@ -954,6 +955,35 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        must still wait when the later ones are taken, and slice 0 must have
        more than 32 misses open at the first store. The rounds must include
        both outcomes
+   * - ``sys_gstage_refused_a``, ``sys_gstage_refused_a_c1s1w4d16``
+     - the A update of the final G-stage leaf refused in six ways: the check
+       port answers ``allow`` = 0 or ``atomic_ok`` = 0, or the AtomicCompare
+       gets SLVERR or DECERR on its R or on its B. Under each, G-stage only
+       (``vsatp`` Bare, ``hgatp`` Sv39x4) and two-stage (Sv39 over Sv39x4,
+       VS leaf with A and D set): a store and an AMO to a leaf without W
+       (cause 23), a fetch from a leaf without X (20) and a load of an
+       execute-only leaf with ``mxr`` clear (21), each with the
+       guest-physical address of the access and ``implicit`` = 0, then the
+       load with ``mxr`` set and a load, store and fetch of a leaf with R, W
+       and X, which take the access fault (5, 7, 1), and a load, a store and
+       a fetch of a leaf without W sent in the same cycle (5, 23, 1). It
+       begins with the store to ``4964e20548`` over the leaf ``6a50b81b``.
+       The model's answer must equal the cause given here before a lookup
+       is sent, every answer must match the model, and every case must meet
+       its refusal
+   * - ``sys_bare_g_dirty``, ``sys_bare_g_dirty_c1s1w4d16``
+     - VS-stage D updates in the step that resolves the final guest-physical
+       address at once. With ``hgatp`` Bare and ``vs_adue`` set: a VU-mode
+       store through the VS 2 MiB leaf ``13510005f`` (W and A set, D clear),
+       then a store and a load that hit, a store and an AMO sent together
+       through a 4 KiB leaf, and a store after a load has cached the clean
+       2 MiB leaf. With ``hgatp`` Sv39x4: a store to the guest page of the VS
+       root table, through a 4 KiB and a 2 MiB VS leaf, after a load has put
+       the G leaf of that page in the walk cache, which the store walk must
+       not read again. Every store must be answered as the model predicts,
+       the leaf must end with only D changed, by one AtomicCompare where one
+       store walks alone, and no assertion may fire, which the simulator's
+       exit status reports
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -1144,7 +1174,7 @@ Entries without defines use the default configuration (8 cores, 4 slices,
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
        review, tag-policy, register and reset tests, and 1/1/4/16 for the
-       short directed test
+       short directed test and the walk order tests
 
 Cover points
 ------------
@@ -1221,7 +1251,8 @@ Fault causes
        final G-stage fault, G check before a refused G-stage A update or a
        tag-table fault)
      - ``ref_selftest``, ``ref_consistency``, ``walk_two_stage`` through
-       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals). A
+       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals),
+       ``sys_gstage_refused_a`` (refused G-stage A update of the final leaf). A
        directed test of the order in the response unit is not yet written.
 
 PTE checks
@@ -1287,6 +1318,12 @@ Accessed and dirty bits
      - ``sys_s2_gstage_dirty``
    * - refused A update (access fault), refused D update (store only)
      - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``
+   * - refused G-stage A update of the final leaf, by the check port or by
+       an error on the AtomicCompare's R or B, behind the leaf's own check
+     - ``sys_gstage_refused_a``
+   * - VS-stage D update after a final guest-physical address that needs no
+       G-stage read (Bare G stage, G leaf cache hit)
+     - ``sys_bare_g_dirty``
    * - a store that would fault on permission never sets D
      - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
    * - AtomicCompare that loses to a software PTE write

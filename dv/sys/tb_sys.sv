@@ -789,6 +789,7 @@ module tb_sys;
   `include "sys_tests_enables.svh"
   `include "sys_tests_overlap.svh"
   `include "sys_tests_chain.svh"
+  `include "sys_tests_walk.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -832,6 +833,8 @@ module tb_sys;
       "slow_walk_ops": fork test_slow_walk_ops(); join_none
       "slice_fan_in": fork test_slice_fan_in(); join_none
       "store_priv_park": fork test_store_priv_park(); join_none
+      "gstage_refused_a": fork test_gstage_refused_a(); join_none
+      "bare_g_dirty": fork test_bare_g_dirty(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
