@@ -240,6 +240,17 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``sys_fault_order_c2s2w4d16``
      - The same fault as in ``sys_fault_order_s1``, with 70 answers in 35
        kinds and 9 failures of ``alp_walk_step_chain_address``.
+   * - ``sys_gstage_refused_a``, ``sys_gstage_refused_a_c1s1w4d16``
+     - A refused A update of the final G-stage leaf is reported ahead of the
+       leaf's own R, W and X check, so a store or AMO without W, a fetch
+       without X and a load of an execute-only page take causes 7, 1 and 5
+       with ``gpa`` 0 instead of 23, 20 and 21 with the guest-physical
+       address, G-stage only and two-stage alike.
+   * - ``sys_bare_g_dirty``, ``sys_bare_g_dirty_c1s1w4d16``
+     - The assertion ``alp_walk_step_chain_address`` fires in the walk step
+       that resolves the final guest-physical address at once (Bare G stage,
+       or a hit in the G leaf cache) and goes on to the VS-stage D update.
+       The answers and the D updates are correct.
 
 Targets
 -------

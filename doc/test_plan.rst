@@ -19,10 +19,10 @@ testbench drives every core port of ``alp_top`` and answers its AXI5 manager
 and check port with models that add random latency, reorder responses by ID,
 refuse accesses and return errors. An error rule of the memory model can name
 reads or AtomicCompares, and for an AtomicCompare the R response, the B
-response or both. The memory model can hold the reads that
-an error rule fails until the test releases them, to place an error response
-in a chosen cycle. The system testbench adds the fence ports
-and the APB registers, so fences, tag-policy commands and resets meet lookups
+response or both, so that reads of the same word still succeed. The memory
+model can hold the reads that an error rule fails until the test releases
+them, to place an error response in a chosen cycle. The system testbench adds
+the fence ports and the APB registers, so fences, tag-policy commands and resets meet lookups
 in flight. Every test has a cycle watchdog, prints its progress, ends with a
 line that starts with ``PASS`` or ``FAIL`` and exits non-zero on failure.
 
@@ -1012,6 +1012,35 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        kind is printed with its stimulus. ``+rounds=N`` sets the number of
        rounds, and ``+order_trace`` prints each round's tables and
        refusals
+   * - ``sys_gstage_refused_a``, ``sys_gstage_refused_a_c1s1w4d16``
+     - the A update of the final G-stage leaf refused in six ways: the check
+       port answers ``allow`` = 0 or ``atomic_ok`` = 0, or the AtomicCompare
+       gets SLVERR or DECERR on its R or on its B. Under each, G-stage only
+       (``vsatp`` Bare, ``hgatp`` Sv39x4) and two-stage (Sv39 over Sv39x4,
+       VS leaf with A and D set): a store and an AMO to a leaf without W
+       (cause 23), a fetch from a leaf without X (20) and a load of an
+       execute-only leaf with ``mxr`` clear (21), each with the
+       guest-physical address of the access and ``implicit`` = 0, then the
+       load with ``mxr`` set and a load, store and fetch of a leaf with R, W
+       and X, which take the access fault (5, 7, 1), and a load, a store and
+       a fetch of a leaf without W sent in the same cycle (5, 23, 1). It
+       begins with the store to ``4964e20548`` over the leaf ``6a50b81b``.
+       The model's answer must equal the cause given here before a lookup
+       is sent, every answer must match the model, and every case must meet
+       its refusal
+   * - ``sys_bare_g_dirty``, ``sys_bare_g_dirty_c1s1w4d16``
+     - VS-stage D updates in the step that resolves the final guest-physical
+       address at once. With ``hgatp`` Bare and ``vs_adue`` set: a VU-mode
+       store through the VS 2 MiB leaf ``13510005f`` (W and A set, D clear),
+       then a store and a load that hit, a store and an AMO sent together
+       through a 4 KiB leaf, and a store after a load has cached the clean
+       2 MiB leaf. With ``hgatp`` Sv39x4: a store to the guest page of the VS
+       root table, through a 4 KiB and a 2 MiB VS leaf, after a load has put
+       the G leaf of that page in the walk cache, which the store walk must
+       not read again. Every store must be answered as the model predicts,
+       the leaf must end with only D changed, by one AtomicCompare where one
+       store walks alone, and no assertion may fire, which the simulator's
+       exit status reports
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -1209,8 +1238,8 @@ Entries without defines use the default configuration (8 cores, 4 slices,
    * - system
      - 2/2/4/16, 1/1/4/16, 2/4/4/16, 2/1/4/16 and 1/2/4/64 for the fence,
        review, tag-policy, register and reset tests, 1/1/4/16 for the
-       short directed test, and 1/1/4/16 and 2/2/4/16 for the fault order
-       test
+       short directed test and the walk order tests, and 1/1/4/16 and
+       2/2/4/16 for the fault order test
 
 Cover points
 ------------
@@ -1288,7 +1317,8 @@ Fault causes
        tag-table fault)
      - ``ref_selftest``, ``ref_consistency``, ``walk_two_stage`` through
        ``fill_match``, ``top_merged_outcomes`` (G-stage refusals),
-       ``sys_fault_order`` (random, every refusal kind in every stage). A
+       ``sys_fault_order`` (random, every refusal kind in every stage),
+       ``sys_gstage_refused_a`` (refused G-stage A update of the final leaf). A
        directed test of the order in the response unit is not yet written.
 
 PTE checks
@@ -1355,6 +1385,12 @@ Accessed and dirty bits
    * - refused A update (access fault), refused D update (store only)
      - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``,
        ``sys_fault_order`` (random)
+   * - refused G-stage A update of the final leaf, by the check port or by
+       an error on the AtomicCompare's R or B, behind the leaf's own check
+     - ``sys_gstage_refused_a``
+   * - VS-stage D update after a final guest-physical address that needs no
+       G-stage read (Bare G stage, G leaf cache hit)
+     - ``sys_bare_g_dirty``
    * - a store that would fault on permission never sets D
      - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
    * - AtomicCompare that loses to a software PTE write

@@ -797,6 +797,7 @@ module tb_sys;
   `include "sys_tests_overlap.svh"
   `include "sys_tests_chain.svh"
   `include "sys_tests_faultorder.svh"
+  `include "sys_tests_walk.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -841,6 +842,8 @@ module tb_sys;
       "slice_fan_in": fork test_slice_fan_in(); join_none
       "store_priv_park": fork test_store_priv_park(); join_none
       "fault_order": fork test_fault_order(); join_none
+      "gstage_refused_a": fork test_gstage_refused_a(); join_none
+      "bare_g_dirty": fork test_bare_g_dirty(); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);

@@ -117,6 +117,7 @@ module alp_axi_mem_model
     foreach (knobs.error_rules[i]) begin
       if (knobs.error_rules[i].covers(addr, 0, kind)) begin
         if (knobs.error_rules[i].count > 0) knobs.error_rules[i].count--;
+        knobs.error_rules[i].used++;
         channels = knobs.error_rules[i].channel_mask;
         return knobs.error_rules[i].resp;
       end

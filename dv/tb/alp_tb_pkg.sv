@@ -45,7 +45,7 @@ package alp_tb_pkg;
   // Address range with a response code and a use count (negative: unlimited)
   // kind_mask selects check kinds at the check port, and at the subordinate bit 0 reads and
   // bit 1 writes and AtomicCompares. channel_mask selects which responses of an AtomicCompare
-  // carry the error, bit 0 R and bit 1 B.
+  // carry the error, bit 0 R and bit 1 B. used counts the accesses that the rule answered.
   class alp_addr_rule;
     paddr_t first;
     paddr_t last;
@@ -54,6 +54,7 @@ package alp_tb_pkg;
     int core_mask;
     int kind_mask;
     int channel_mask;
+    int used;
 
     function new(paddr_t first, paddr_t last, logic [1:0] resp = AxiRespSlverr, int count = -1,
                  int core_mask = -1, int kind_mask = -1, int channel_mask = -1);
@@ -64,10 +65,20 @@ package alp_tb_pkg;
       this.core_mask = core_mask;
       this.kind_mask = kind_mask;
       this.channel_mask = channel_mask;
+      this.used = 0;
     endfunction
 
     function bit covers(paddr_t addr, int core = 0, int kind = 0);
       return count != 0 && addr >= first && addr <= last && core_mask[core] && kind_mask[kind];
+    endfunction
+  endclass
+
+  // Error response on the R, the B or both of the AtomicCompares in a range
+  // Reads of the range are answered as usual.
+  class alp_atomic_rule extends alp_addr_rule;
+    function new(paddr_t first, paddr_t last, logic [1:0] resp, bit on_r, bit on_b,
+                 int count = -1);
+      super.new(first, last, resp, count, -1, 2, {on_b, on_r});
     endfunction
   endclass
 
