@@ -410,12 +410,20 @@ module alp_walk_step
       // Answer of an A/D update
       OP_AMO_CHECK: begin
         if (ctx_i.g_stage) begin
-          if (ctx_i.rsp_fault && !(ctx_i.purpose == GP_FINAL && !ctx_i.g_upd_a)) begin
+          if (ctx_i.rsp_fault && ctx_i.purpose != GP_FINAL) begin
             g_fail = 1'b1;
             g_fail_kind = FAULT_ACCESS;
           end else if (!ctx_i.rsp_fault && !amo_match_i) begin
             issue_read = 1'b1;
             issue_addr = ctx_i.mem_addr;
+          end else if (ctx_i.rsp_fault && ctx_i.g_upd_a) begin
+            // A was set ahead of each access's own check of the final leaf, so a refused A update
+            // faults only after that check and the result carries the leaf's permissions
+            finish = 1'b1;
+            finish_fault = make_fault(FAULT_ACCESS, FAULT_AFTER_LEAF, GP_FINAL, '0);
+            next.g_size = level_size(ctx_i.g_level, g_pte.n);
+            next.g_perm = '{r: g_pte.r, w: g_pte.w, x: g_pte.x, d: g_pte.d};
+            next.g_pbmt = g_pte.pbmt;
           end else begin
             // A refused D update leaves a clean leaf that fails stores only
             if (ctx_i.rsp_fault) begin
