@@ -660,10 +660,11 @@ module alp_walk_step
                            g_nonleaf_data_i, g_pte};
 
 `ifndef SYNTHESIS
-  // The scheduler looked up the same address in P1
+  // The scheduler looked up in P1 the address that the step resolves. Compare the copy taken
+  // before the resolution, because a VS-stage D update in the same step replaces next.gpa.
   always_comb begin
     if (valid_i && op_i == OP_DECODE && chain) begin
-      alp_walk_step_chain_address : assert final (next.gpa == decode_gpa(ctx_i));
+      alp_walk_step_chain_address : assert final (gctx.gpa == decode_gpa(ctx_i));
     end
   end
 
