@@ -4,11 +4,16 @@ package alp_walk_tb_pkg;
   import alp_ref_pkg::*;
   import alp_mem_tb_pkg::*;
 
-  // Ways a refused range is answered
+  // Ways a refused range is answered. An update-only range is refused with atomic_ok = 0
+  // (REFUSE_CHECK) or allow = 0 (REFUSE_DENY) at the check port, or with an error on B
+  // (REFUSE_SLVERR, REFUSE_DECERR) or on R (REFUSE_SLVERR_R, REFUSE_DECERR_R).
   typedef enum int {
     REFUSE_CHECK,
     REFUSE_SLVERR,
-    REFUSE_DECERR
+    REFUSE_DECERR,
+    REFUSE_DENY,
+    REFUSE_SLVERR_R,
+    REFUSE_DECERR_R
   } refuse_e;
 
   typedef struct {
@@ -87,38 +92,43 @@ package alp_walk_tb_pkg;
       foreach (ranges[i]) begin
         if (addr < ranges[i].first || addr > ranges[i].last) continue;
         if (!(ranges[i].access || (atomic && ranges[i].atomic))) continue;
-        if ((ranges[i].how == REFUSE_CHECK) == at_check) return i;
+        if ((ranges[i].how inside {REFUSE_CHECK, REFUSE_DENY}) == at_check) return i;
       end
       return -1;
+    endfunction
+
+    protected function logic [1:0] error_of(refuse_e how);
+      return (how inside {REFUSE_SLVERR, REFUSE_SLVERR_R}) ? AxiRespSlverr : AxiRespDecerr;
     endfunction
 
     virtual function bit allow(paddr_t addr, core_id_t core, chk_kind_e kind);
       int index = find(addr, kind == CHK_PTE_UPDATE, 1'b1);
       if (index < 0) return 1'b1;
-      return !ranges[index].access;
+      return !ranges[index].access && ranges[index].how != REFUSE_DENY;
     endfunction
 
+    // A denied update keeps atomic_ok set, so allow alone refuses it
     virtual function bit atomic_ok(paddr_t addr);
-      return find(addr, 1'b1, 1'b1) < 0;
+      int index = find(addr, 1'b1, 1'b1);
+      return index < 0 || ranges[index].how == REFUSE_DENY;
     endfunction
 
     virtual function logic [1:0] read_resp(paddr_t addr);
       int index = find(addr, 1'b0, 1'b0);
       if (index < 0) return AxiRespOkay;
-      return ranges[index].how == REFUSE_SLVERR ? AxiRespSlverr : AxiRespDecerr;
+      return error_of(ranges[index].how);
     endfunction
 
-    // An error on R for a refused read, on B for a refused update only
+    // An error on R for a refused read, on B for a refused update only unless asked for on R
     virtual function void atomic_resp(paddr_t addr, output logic [1:0] r_resp,
                                       output logic [1:0] b_resp);
       int index = find(addr, 1'b1, 1'b0);
-      logic [1:0] error;
       r_resp = AxiRespOkay;
       b_resp = AxiRespOkay;
       if (index < 0) return;
-      error = ranges[index].how == REFUSE_SLVERR ? AxiRespSlverr : AxiRespDecerr;
-      if (ranges[index].access) r_resp = error;
-      else b_resp = error;
+      if (ranges[index].access || ranges[index].how inside {REFUSE_SLVERR_R, REFUSE_DECERR_R})
+        r_resp = error_of(ranges[index].how);
+      else b_resp = error_of(ranges[index].how);
     endfunction
   endclass
 

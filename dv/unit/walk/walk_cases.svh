@@ -1089,6 +1089,14 @@ task automatic run_test(string test);
       gpa_cases(AtpSv39, AtpSv39);
       gpa_cases(AtpSv48, AtpSv48);
     end
+    "walk_gstage_a_refused": begin
+      gstage_a_refused_cases(AtpSv39, AtpSv39);
+      gstage_a_refused_cases(AtpSv48, AtpSv48);
+    end
+    "walk_vs_dirty_chain": begin
+      vs_dirty_chain_cases(AtpSv39);
+      vs_dirty_chain_cases(AtpSv48);
+    end
     default: fail($sformatf("unknown test %s", test));
   endcase
 endtask

@@ -492,3 +492,210 @@ task automatic gpa_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
   expect_gpa({tag, " store, G leaf D clear under Svade"}, svade, va + 64'h3000, ACC_STORE,
              FAULT_NONE, 1'b1, 64'h0000_0000_c000_9000);
 endtask
+
+// Answer of one waiter from the last result, against the cause and gpa worked out by hand
+task automatic expect_answer(string name, xlate_ctx_t ctx, vaddr_t va, access_e access, int cause,
+                             vaddr_t gpa = '0);
+  alp_walk_item item = board.last_queued;
+  lookup_req_t req = '0;
+  lookup_rsp_t want;
+  lookup_rsp_t seen;
+  bit guest = cause inside {20, 21, 23};
+  string what = $sformatf("%s, %s waiter mxr %0b", name, access.name(), ctx.mxr);
+  req.vaddr = va;
+  req.access = access;
+  req.ctx = ctx;
+
+  // Cross-check the reference model, then answer from the walk's own result
+  want = model.answer(req, item.expected.fill);
+  if (!want.fault || int'(want.cause) != cause ||
+      (guest && (want.gpa != gpa || want.implicit))) begin
+    $error("%0t: case %s: reference model gives cause %0d gpa %h, the specification %0d gpa %h",
+           $time, what, want.cause, want.gpa, cause, gpa);
+    board.model_errors++;
+  end
+  seen = model.answer(req, last_result.fill);
+  if (last_result.vpn != item.req.vpn) fail($sformatf("%s: no result seen", what));
+  else if (!seen.fault || int'(seen.cause) != cause ||
+           (guest && (seen.gpa != gpa || seen.implicit)))
+    fail($sformatf(
+         "%s: fault %0b cause %0d gpa %h implicit %0b, expected cause %0d gpa %h implicit 0",
+         what,
+         seen.fault,
+         seen.cause,
+         seen.gpa,
+         seen.implicit,
+         cause,
+         gpa
+         ));
+endtask
+
+// Refused A update of the final G-stage leaf: every access meets its own check of the leaf first
+task automatic gstage_a_refused_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
+  alp_page_pool guest_pool = new(44'h40000, 64'h1000);
+  alp_pt_builder gstage = new(mem, table_pool, g_mode, 1'b1);
+  alp_pt_builder vs = new(mem, guest_pool, vs_mode, 1'b0);
+  vmid_t vmid = next_vmid;
+  asid_t asid = next_asid;
+  xlate_ctx_t two;
+  xlate_ctx_t gonly;
+  xlate_ctx_t ctx;
+  xlate_ctx_t mxr;
+  ppn_t guest_page = 44'h0_4964_e1f;
+  vaddr_t va_page = 64'h0000_0000_3579_0000;
+  vaddr_t va;
+  vaddr_t gpa;
+  paddr_t addr;
+  pte_t after;
+  int unsigned atomics;
+  string tag = $sformatf(
+      "%s/%s", vs_mode == AtpSv48 ? "sv48" : "sv39", g_mode == AtpSv48 ? "sv48x4" : "sv39x4"
+  );
+  string name;
+  next_vmid++;
+  next_asid++;
+  vs.attach_gstage(gstage, flags("VRWUAD"));
+  two   = ctx_two(vs_mode, vs.root(), asid, g_mode, gstage.root(), vmid);
+  gonly = ctx_two(AtpBare, '0, asid, g_mode, gstage.root(), vmid);
+
+  // Map a fresh guest page with the given final G leaf, refuse the leaf's update
+  `define A_FRESH(STAGES, LEAF, HOW) \
+      guest_page++; \
+      va_page += 64'h1000; \
+      gpa = {guest_page, 12'h548}; \
+      gstage.map(vaddr_t'(guest_page) << 12, data_page(SIZE_4K), SIZE_4K, flags(LEAF)); \
+      addr = gstage.pte_addr(vaddr_t'(guest_page) << 12, 0); \
+      if (STAGES == 2) begin \
+        vs.map(va_page, guest_page, SIZE_4K, flags("VRWXAD")); \
+        ctx = two; \
+        va = va_page | 64'h548; \
+      end else begin \
+        ctx = gonly; \
+        va = gpa; \
+      end \
+      mxr = ctx; \
+      mxr.mxr = 1'b1; \
+      refuse(addr, addr + 7, 1'b0, 1'b1, refuse_e'(HOW)); \
+      atomics = memory.u_axi.atomics; \
+      name = $sformatf("%s %0d-stage %s leaf, refusal %s", tag, STAGES, LEAF, \
+                       refuse_e'(HOW).name());
+
+  // Check that the leaf keeps A clear, counting only updates that reached AXI
+  `define A_KEPT \
+      after = mem.read64(addr); \
+      if (after.a || after.d) fail($sformatf("%s: G leaf %h after the walk", name, after)); \
+      if (memory.u_axi.atomics - atomics != ((how inside {REFUSE_CHECK, REFUSE_DENY}) ? 0 : 1)) \
+        fail($sformatf("%s: %0d AtomicCompares", name, memory.u_axi.atomics - atomics)); \
+      clear_refusals();
+
+  $display("  %s refused A update of the final G leaf", tag);
+  for (int how = REFUSE_CHECK; how <= REFUSE_DECERR_R; how++) begin
+    for (int stages = 1; stages <= 2; stages++) begin
+      // Store to a leaf without W
+      `A_FRESH(stages, "VRXU", how)
+      expect_walk({name, " store"}, ctx, va, ACC_STORE, FAULT_ACCESS);
+      `A_KEPT
+      expect_answer(name, ctx, va, ACC_STORE, 23, gpa);
+      expect_answer(name, ctx, va, ACC_AMO, 23, gpa);
+      expect_answer(name, ctx, va, ACC_LOAD, 5);
+      expect_answer(name, ctx, va, ACC_FETCH, 1);
+
+      // Fetch from a leaf without X
+      `A_FRESH(stages, "VRWU", how)
+      expect_walk({name, " fetch"}, ctx, va, ACC_FETCH, FAULT_ACCESS);
+      `A_KEPT
+      expect_answer(name, ctx, va, ACC_FETCH, 20, gpa);
+      expect_answer(name, ctx, va, ACC_LOAD, 5);
+
+      // Load from an execute-only leaf, MXR clear and set
+      `A_FRESH(stages, "VXU", how)
+      expect_walk({name, " load"}, ctx, va, ACC_LOAD, FAULT_ACCESS);
+      `A_KEPT
+      expect_answer(name, ctx, va, ACC_LOAD, 21, gpa);
+      expect_answer(name, mxr, va, ACC_LOAD, 5);
+      expect_answer(name, ctx, va, ACC_FETCH, 1);
+      expect_answer(name, ctx, va, ACC_STORE, 23, gpa);
+
+      // Store that the leaf allows, A and D in one update
+      `A_FRESH(stages, "VRWXU", how)
+      expect_walk({name, " store"}, ctx, va, ACC_STORE, FAULT_ACCESS);
+      `A_KEPT
+      expect_answer(name, ctx, va, ACC_STORE, 7);
+      expect_answer(name, ctx, va, ACC_LOAD, 5);
+      expect_answer(name, ctx, va, ACC_FETCH, 1);
+    end
+  end
+  `undef A_FRESH
+  `undef A_KEPT
+endtask
+
+// VS-stage D update in the step that resolves the final address at once: a Bare G stage, or a
+// G leaf cache hit on a leaf that also maps the guest's tables
+task automatic vs_dirty_chain_cases(atp_mode_t vs_mode);
+  localparam ppn_t FlatBase = 44'h1c0000;
+  alp_page_pool flat_pool = new(FlatBase + ((vs_mode == AtpSv48) ? 44'h100 : 44'h0), 64'h100);
+  alp_pt_builder space;
+  alp_pt_builder identity_g;
+  asid_t asid;
+  vmid_t vmid;
+  xlate_ctx_t ctx;
+  vaddr_t va;
+  paddr_t addr;
+  pte_t after;
+  int unsigned atomics;
+  int unsigned reads;
+  string tag = (vs_mode == AtpSv48) ? "sv48" : "sv39";
+  string name;
+
+  // Check D set in memory by one AtomicCompare
+  `define D_SET \
+      after = mem.read64(addr); \
+      if (!after.a || !after.d || memory.u_axi.atomics - atomics != 1) \
+        fail($sformatf("%s: VS PTE %h after %0d AtomicCompares, expected A and D by one", name, \
+                       after, memory.u_axi.atomics - atomics));
+
+  // Bare G stage: a 2 MiB and a 4 KiB leaf, S-mode and U-mode stores
+  space = new_space(vs_mode, asid);
+  vmid  = next_vmid;
+  next_vmid++;
+  ctx = ctx_two(vs_mode, space.root(), asid, AtpBare, '0, vmid);
+  va  = 64'h0000_0000_3520_0000;
+  space.map(va, data_page(SIZE_2M), SIZE_2M, flags("VRWXA"));
+  addr = space.pte_addr(va, 1);
+  atomics = memory.u_axi.atomics;
+  name = {tag, " Bare G stage, 2 MiB VS leaf D=0 store"};
+  expect_walk(name, ctx, va + 64'h1_2548, ACC_STORE, FAULT_NONE);
+  `D_SET
+  va = 64'h0000_0000_3540_0000;
+  space.map(va, data_page(SIZE_4K), SIZE_4K, flags("VRWUA"));
+  addr = space.pte_addr(va, 0);
+  atomics = memory.u_axi.atomics;
+  name = {tag, " Bare G stage, 4 KiB user VS leaf D=0 user store"};
+  expect_walk(name, ctx_two(vs_mode, space.root(), asid, AtpBare, '0, vmid, PRIV_U), va, ACC_STORE,
+              FAULT_NONE);
+  `D_SET
+
+  // G leaf cache: a 1 GiB identity G leaf over the guest's tables and its data page
+  identity_g = new(mem, table_pool, AtpSv39, 1'b1);
+  space = new(mem, flat_pool, vs_mode, 1'b0);
+  asid = next_asid;
+  vmid = next_vmid;
+  next_asid++;
+  next_vmid++;
+  identity_g.map_level(vaddr_t'(FlatBase) << 12, FlatBase, 2, flags("VRWXUAD"));
+  ctx = ctx_two(vs_mode, space.root(), asid, AtpSv39, identity_g.root(), vmid);
+  va  = 64'h0000_0000_6100_0000;
+  space.map(va, flat_pool.alloc(), SIZE_4K, flags("VRWAD"));
+  space.map(va + 64'h1000, flat_pool.alloc(), SIZE_4K, flags("VRWA"));
+  expect_walk({tag, " G leaf cache, load to fill it"}, ctx, va, ACC_LOAD, FAULT_NONE);
+  addr = space.pte_addr(va + 64'h1000, 0);
+  atomics = memory.u_axi.atomics;
+  reads = memory.u_axi.reads;
+  name = {tag, " G leaf cache hit, VS leaf D=0 store"};
+  expect_walk(name, ctx, va + 64'h1000, ACC_STORE, FAULT_NONE);
+  `D_SET
+  if (memory.u_axi.reads - reads != 1)
+    fail($sformatf("%s: %0d PTE reads, expected the VS leaf alone", name,
+                   memory.u_axi.reads - reads));
+  `undef D_SET
+endtask
