@@ -537,7 +537,11 @@ Causes
 
 HLVX is a load and reports load causes. A failed D update that only stores
 meet (refused by the check port, or an AXI error on its AtomicCompare) is an
-access fault for the store and leaves loads to the page unaffected.
+access fault for the store and leaves loads to the page unaffected. A failed
+A update is an access fault only for an access that passes the permission
+check of the leaf it updates. An access that fails that check reports its
+page fault or guest-page fault instead, in either stage, as it would with A
+already set.
 
 Permission checks
 ~~~~~~~~~~~~~~~~~

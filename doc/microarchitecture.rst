@@ -672,10 +672,18 @@ update a store-only access fault. With ADUE clear, A = 0 is a page fault
 (guest-page fault in the G stage) and D = 0 a store-only fault. A walk
 checks the store's permission in both stages before any D update.
 
-The result is either a fault that all accesses meet or the leaf with its
-permissions, its A and D state, its guest-physical page and any failure that
-only stores meet. It carries the context's epoch and goes to the
-tag-attribute engine through the result queue, which frees the context.
+The result is a fault or the leaf with its permissions, its A and D state,
+its guest-physical page and any failure that only stores meet. A fault
+carries the point at which the response unit applies it: before every
+permission check (``FAULT_AT_WALK``), after the VS-stage check
+(``FAULT_AFTER_VS``) or after the G-stage check as well
+(``FAULT_AFTER_LEAF``). A fault applied after a check carries the
+permissions that the check reads. The walk sets A before the waiting
+accesses are checked, so a refused A update is applied after the check of
+the leaf it updates (``FAULT_AFTER_VS`` for a single-stage or VS-stage
+leaf, ``FAULT_AFTER_LEAF`` for the final G-stage leaf). The result carries
+the context's epoch and goes to the tag-attribute engine through the result
+queue, which frees the context.
 
 Walk caches
 ~~~~~~~~~~~

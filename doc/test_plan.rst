@@ -438,6 +438,16 @@ four.
    * - ``walk_gpa``
      - the exact guest-physical address of G-stage faults on the final
        address, Sv39 over Sv39x4 and Sv48 over Sv48x4
+   * - ``walk_gstage_a_refused``
+     - a refused A update of the final G-stage leaf (``atomic_ok`` = 0,
+       ``allow`` = 0, SLVERR or DECERR on R or on B), G-stage only and two
+       stages: each waiter's cause and ``gpa`` from the walk result (a store
+       without W, a fetch without X and a load of an execute-only page with
+       MXR clear give guest-page faults, permitted accesses access faults),
+       and A left clear
+   * - ``walk_vs_dirty_chain``
+     - a VS-stage D update in the step that resolves the final address at
+       once, with a Bare G stage and with a G leaf cache hit
    * - ``walk_reset``
      - reset with walks in flight, then a walk in the first cycle
    * - ``walk_bare``
@@ -1221,8 +1231,9 @@ Fault causes
        final G-stage fault, G check before a refused G-stage A update or a
        tag-table fault)
      - ``ref_selftest``, ``ref_consistency``, ``walk_two_stage`` through
-       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals). A
-       directed test of the order in the response unit is not yet written.
+       ``fill_match``, ``walk_gstage_a_refused``, ``top_merged_outcomes``
+       (G-stage refusals). A directed test of the order in the response
+       unit is not yet written.
 
 PTE checks
 ~~~~~~~~~~
@@ -1286,7 +1297,8 @@ Accessed and dirty bits
    * - VS-stage A/D update sets G-stage D of the table page
      - ``sys_s2_gstage_dirty``
    * - refused A update (access fault), refused D update (store only)
-     - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``
+     - ``top_pte_faults``, ``top_merged_outcomes``, ``walk_ad``,
+       ``walk_gstage_a_refused``
    * - a store that would fault on permission never sets D
      - ``walk_ad``, ``ref_selftest``, ``sys_s6_cow_store``
    * - AtomicCompare that loses to a software PTE write
