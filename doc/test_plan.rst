@@ -462,6 +462,16 @@ four.
    * - ``walk_gpa``
      - the exact guest-physical address of G-stage faults on the final
        address, Sv39 over Sv39x4 and Sv48 over Sv48x4
+   * - ``walk_gstage_a_refused``
+     - a refused A update of the final G-stage leaf (``atomic_ok`` = 0,
+       ``allow`` = 0, SLVERR or DECERR on R or on B), G-stage only and two
+       stages: each waiter's cause and ``gpa`` from the walk result (a store
+       without W, a fetch without X and a load of an execute-only page with
+       MXR clear give guest-page faults, permitted accesses access faults),
+       and A left clear
+   * - ``walk_vs_dirty_chain``
+     - a VS-stage D update in the step that resolves the final address at
+       once, with a Bare G stage and with a G leaf cache hit
    * - ``walk_reset``
      - reset with walks in flight, then a walk in the first cycle
    * - ``walk_bare``
@@ -1316,10 +1326,11 @@ Fault causes
        final G-stage fault, G check before a refused G-stage A update or a
        tag-table fault)
      - ``ref_selftest``, ``ref_consistency``, ``walk_two_stage`` through
-       ``fill_match``, ``top_merged_outcomes`` (G-stage refusals),
-       ``sys_fault_order`` (random, every refusal kind in every stage),
-       ``sys_gstage_refused_a`` (refused G-stage A update of the final leaf). A
-       directed test of the order in the response unit is not yet written.
+       ``fill_match``, ``walk_gstage_a_refused``, ``top_merged_outcomes``
+       (G-stage refusals), ``sys_fault_order`` (random, every refusal kind
+       in every stage), ``sys_gstage_refused_a`` (refused G-stage A update of
+       the final leaf). A directed test of the order in the response unit is
+       not yet written.
 
 PTE checks
 ~~~~~~~~~~
@@ -1387,7 +1398,7 @@ Accessed and dirty bits
        ``sys_fault_order`` (random)
    * - refused G-stage A update of the final leaf, by the check port or by
        an error on the AtomicCompare's R or B, behind the leaf's own check
-     - ``sys_gstage_refused_a``
+     - ``walk_gstage_a_refused``, ``sys_gstage_refused_a``
    * - VS-stage D update after a final guest-physical address that needs no
        G-stage read (Bare G stage, G leaf cache hit)
      - ``sys_bare_g_dirty``
