@@ -216,41 +216,6 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
    * - ``isa_table_no_write``
      - QEMU updates VS-stage A and D through a G-stage page without W. The
        implicit write needs G-stage W and faults in the design.
-   * - ``sys_fault_order_s1``
-     - A refused A update of the final G-stage leaf (``allow`` = 0,
-       ``atomic_ok`` = 0, or SLVERR or DECERR on the R or the B of its
-       AtomicCompare) answers the waiting requests that the leaf's R, W or
-       X refuses with an access fault (cause 1, 5 or 7, ``gpa`` 0) instead
-       of the guest-page fault that the ISA orders first (20, 21 or 23 with
-       the guest-physical address). It is seen G stage only and two-stage,
-       for stores, AMOs, fetches on either TLB, loads of execute-only pages
-       with MXR clear and HLVX of pages without X. 77 answers differ from
-       the model, in 42 kinds. The assertion
-       ``alp_walk_step_chain_address`` also fails 6 times, each on a
-       VS-stage D update over a Bare G stage.
-   * - ``sys_fault_order_s2``
-     - The same fault as in ``sys_fault_order_s1``, with 68 answers in 35
-       kinds and 11 failures of ``alp_walk_step_chain_address``.
-   * - ``sys_fault_order_s3``
-     - The same fault as in ``sys_fault_order_s1``, with 66 answers in 40
-       kinds and 13 failures of ``alp_walk_step_chain_address``.
-   * - ``sys_fault_order_c1s1w4d16``
-     - The same fault as in ``sys_fault_order_s1``, with 71 answers in 36
-       kinds and 7 failures of ``alp_walk_step_chain_address``.
-   * - ``sys_fault_order_c2s2w4d16``
-     - The same fault as in ``sys_fault_order_s1``, with 70 answers in 35
-       kinds and 9 failures of ``alp_walk_step_chain_address``.
-   * - ``sys_gstage_refused_a``, ``sys_gstage_refused_a_c1s1w4d16``
-     - A refused A update of the final G-stage leaf is reported ahead of the
-       leaf's own R, W and X check, so a store or AMO without W, a fetch
-       without X and a load of an execute-only page take causes 7, 1 and 5
-       with ``gpa`` 0 instead of 23, 20 and 21 with the guest-physical
-       address, G-stage only and two-stage alike.
-   * - ``sys_bare_g_dirty``, ``sys_bare_g_dirty_c1s1w4d16``
-     - The assertion ``alp_walk_step_chain_address`` fires in the walk step
-       that resolves the final guest-physical address at once (Bare G stage,
-       or a hit in the G leaf cache) and goes on to the VS-stage D update.
-       The answers and the D updates are correct.
 
 Targets
 -------
