@@ -22,7 +22,8 @@ timeout --signal=TERM "${SYNTH_TIMEOUT:-3600}" \
 status=$?
 echo "synth: $top ended with status $status after $(($(date +%s) - start)) s"
 
-# Take the run record as the verdict, and require it to agree with the status
+# Require a run record that agrees with the status. The run record passes a
+# netlist that misses the clock, so the summary judges the slack.
 if [ $status -eq 0 ]; then
   if ! grep -q '"exit_code": *0' "$out_dir/run.json" 2>/dev/null; then
     echo "synth: $top run record missing or not a pass"

@@ -22,6 +22,9 @@ GATED_PREFIX = "behind the clock gate "
 BIT_INDEX = re.compile(r"\[\d+\](?=(\$|/|$))")
 
 
+CLOCK_PERIOD = 2604
+
+
 class ParseError(Exception):
     pass
 
@@ -45,6 +48,8 @@ def read_unit(unit_dir):
     note = NOTE_RESULT.search(log)
     if not note:
         raise ParseError(f"{unit}: no result note in synth.log")
+    if int(note.group(4)) != CLOCK_PERIOD:
+        raise ParseError(f"{unit}: result note times a {note.group(4)} ps clock, not {CLOCK_PERIOD} ps")
     estimate = float(note.group(6))
     if note.group(5) == "missed by":
         estimate = -abs(estimate)
@@ -142,17 +147,25 @@ def main():
 
     rows = []
     failed = []
+    late = []
     for unit_dir in args.unit_dirs:
         try:
-            rows.append(read_unit(unit_dir))
-            print(f"synth summary: read {unit_dir.name}")
+            row = read_unit(unit_dir)
         except (OSError, ParseError) as error:
             failed.append(f"{unit_dir.name}: {error}")
             print(f"synth summary: FAILED {unit_dir.name}: {error}")
+            continue
+        rows.append(row)
+        print(f"synth summary: read {unit_dir.name}, slack {row['estimate']:.0f} ps")
+
+        # Fail a unit whose layout estimate misses the clock
+        if row["estimate"] < 0:
+            late.append(f"{row['unit']}: misses the clock by {-row['estimate']:.0f} ps")
+            print(f"synth summary: FAILED {row['unit']}: slack {row['estimate']:.0f} ps")
 
     header = ["unit", "slack ps", "speed headroom ps", "ideal slack ps", "ideal TNS ps", "cells", "flops", "gated flops", "clock gates", "area um2", "macros", "CPU s"]
     lines = [
-        "Synthesis at the slow corner, 2604 ps clock",
+        f"Synthesis at the slow corner, {CLOCK_PERIOD} ps clock",
         "slack: layout estimate (wires, port buffers), after area recovery, so a met unit sits near 0",
         "speed headroom: spare time of a build for speed (tight: none is noted)",
         "ideal: ideal clock, wires by fan-out",
@@ -190,11 +203,14 @@ def main():
         for slack, start, end in row["paths"][: args.paths]:
             lines.append(f"  {slack:7.0f}  {start} -> {end}")
 
+    if late:
+        lines += ["", "Units with negative slack", ""] + [f"  {text}" for text in late]
     if failed:
         lines += ["", "Units without figures", ""] + [f"  {text}" for text in failed]
     args.out.write_text("\n".join(lines) + "\n")
-    print(f"synth summary: {len(rows)} units in {args.out}")
-    return 1 if failed else 0
+    print(f"synth summary: {len(rows)} units in {args.out}, {len(late)} with negative slack, "
+          f"{len(failed)} without figures")
+    return 1 if failed or late else 0
 
 
 if __name__ == "__main__":
