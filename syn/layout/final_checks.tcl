@@ -12,7 +12,7 @@ proc worst_slack_in { scene delay } {
   return [sta::format_time [[[lindex $path_ends 0] path] slack] 1]
 }
 
-# Record setup at the slow corner and hold at the fast one
+# Record setup and hold at both corners
 puts $checks "setup_wns_ps WC [worst_slack_in WC max]"
 puts $checks "hold_wns_ps BC [worst_slack_in BC min]"
 puts $checks "setup_wns_ps BC [worst_slack_in BC max]"
@@ -54,6 +54,8 @@ foreach corner $::env(CORNERS) {
 set paths_file [file join $::env(REPORTS_DIR) 6_layout_paths.rpt]
 report_checks -path_delay max -scenes WC -group_path_count 5 -format end > $paths_file
 report_checks -path_delay min -scenes BC -group_path_count 5 -format end >> $paths_file
+report_checks -path_delay max -scenes BC -group_path_count 5 -format end >> $paths_file
+report_checks -path_delay min -scenes WC -group_path_count 5 -format end >> $paths_file
 report_checks -path_delay max -scenes WC -fields {slew cap fanout} >> $paths_file
 report_checks -path_delay min -scenes BC -fields {slew cap fanout} >> $paths_file
 report_check_types -recovery -removal -violators >> $paths_file

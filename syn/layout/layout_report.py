@@ -28,6 +28,7 @@ BOUNDARY_SINK = re.compile(r"^(early|late)_sink (\S+) (-?[\d.]+)$")
 HOLD_BUFFERS = re.compile(r"\[INFO RSZ-0032\] Inserted (\d+) hold buffers\.")
 REPAIR_STAGES = ["4_1_cts.log", "5_1_grt.log"]
 CORNERS = ["WC", "BC"]
+SLACK_CHECKS = [("setup_wns_ps", "WC"), ("hold_wns_ps", "WC"), ("setup_wns_ps", "BC"), ("hold_wns_ps", "BC")]
 CLOCK_PORT = "clk_i"
 
 
@@ -66,7 +67,7 @@ def read_checks(reports):
             core_area = float(match.group(1))
             continue
         raise ReportError(f"6_layout_checks.rpt line not understood: {line}")
-    for key in [("setup_wns_ps", "WC"), ("hold_wns_ps", "BC"), ("setup_wns_ps", "BC"), ("hold_wns_ps", "WC")]:
+    for key in SLACK_CHECKS:
         if key not in slack:
             raise ReportError(f"6_layout_checks.rpt has no {key[0]} at {key[1]}")
     for key in ["signal_nets", "unrouted_nets"]:
@@ -278,17 +279,15 @@ def report_unit(unit_dir):
         failures.append(f"{counts['unrouted_nets']} unrouted nets")
     if violations:
         failures.append(f"{violations} router DRC violations")
-    if slack[("setup_wns_ps", "WC")] < 0:
-        failures.append("negative setup slack at WC")
-    if slack[("hold_wns_ps", "BC")] < 0:
-        failures.append("negative hold slack at BC")
+    for kind, corner in SLACK_CHECKS:
+        if slack[(kind, corner)] < 0:
+            failures.append(f"negative {kind.split('_')[0]} slack at {corner}")
     if missing:
         failures.append(f"{len(missing)} of {ports} ports lack a min or max delay ({', '.join(missing[:4])})")
 
     return {
         "unit": unit,
-        "setup": slack[("setup_wns_ps", "WC")],
-        "hold": slack[("hold_wns_ps", "BC")],
+        "slack": slack,
         "unrouted": counts["unrouted_nets"],
         "violations": violations,
         "core_area": core_area,
@@ -314,7 +313,8 @@ def main():
     args = parser.parse_args()
 
     header = (
-        f"{'unit':16} {'setup WC ps':>11} {'hold BC ps':>10} {'unrouted':>8} {'DRC':>5} "
+        f"{'unit':16} {'setup WC ps':>11} {'hold WC ps':>11} {'setup BC ps':>11} {'hold BC ps':>11} "
+        f"{'unrouted':>8} {'DRC':>5} "
         f"{'core um2':>9} {'cells um2':>9} {'util %':>6} {'stages s':>8} {'wall s':>7} {'hold bufs':>9} "
         f"{'CTS BC ps':>11} {'CTS WC ps':>11} {'route BC ps':>11} {'route WC ps':>11}  verdict"
     )
@@ -331,8 +331,9 @@ def main():
         verdict = "pass" if not row["failures"] else "FAILED: " + "; ".join(row["failures"])
         if row["failures"]:
             failed += 1
+        slack = " ".join(f"{row['slack'][key]:11.1f}" for key in SLACK_CHECKS)
         lines.append(
-            f"{row['unit']:16} {row['setup']:11.1f} {row['hold']:10.1f} {row['unrouted']:8d} "
+            f"{row['unit']:16} {slack} {row['unrouted']:8d} "
             f"{row['violations']:5d} {row['core_area']:9.0f} {row['cell_area']:9.0f} "
             f"{row['utilization']:6.0f} {row['stage_time']:8.0f} {row['wall_time']:7d} {row['hold_buffers']:9d} "
             f"{span(row['tree']['BC']):>11} {span(row['tree']['WC']):>11} "
