@@ -24,6 +24,17 @@ set_output_delay -max $port_budget_max -clock clk [all_outputs]
 set_output_delay -min $output_budget_min -clock clk [all_outputs]
 
 # Reset
-# Time data pins only before placement. rst_ni is not buffered until the
-# layout builds its tree, so its recovery and removal paths are timed there.
-set_false_path -from [get_ports rst_ni]
+# rst_ni is released synchronously to clk_i, so it has the budgets of a
+# data input. The paths on which the logic reads it (lookup readies, pops and
+# grants, the walk step valid) are timed from these.
+set_input_delay -max $port_budget_max -clock clk [get_ports rst_ni]
+set_input_delay -min $input_budget_min -clock clk [get_ports rst_ni]
+
+# Leave the recovery and removal checks of the flops to the layout, which
+# times them once it has buffered rst_ni. The checks are disabled on the flop
+# cell rather than cut by a false path to its reset pins, because synthesis
+# builds almost no clock gates where a false path names register pins. This
+# covers every instance of the cell, and rst_ni is the only net that reaches
+# its RESETN and SETN pins.
+set_disable_timing -from CLK -to RESETN [get_lib_cells */DFFASRHQNx1_ASAP7_75t_R]
+set_disable_timing -from CLK -to SETN [get_lib_cells */DFFASRHQNx1_ASAP7_75t_R]
