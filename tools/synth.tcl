@@ -16,10 +16,9 @@ set_design_rules -same_polarity -keep_macros
 set_reset_inputs rst_ni
 
 # Gate the clocks of registers that an enable holds
-# Keep rst_ni out of every gate enable. The reset is a false path until the
-# layout buffers it, so a reset term in an enable would be an untimed path
-# into the gate latch, and shutting the gates in reset needs a reset timed to
-# the clock. A register whose enable is unknown in reset keeps its multiplexer.
+# Keep rst_ni out of every gate enable. A gate that reads the reset has to
+# release its flops in the same cycle as their reset pins do, which holds only
+# where recovery is met, and recovery is timed only in the layout.
 # Put at most 16 bits behind a gate so that each gate drives its flops with no
 # tree of its own. The gated flops then see the clock only one gate later than
 # the rest, which keeps small the skew for the clock tree to balance and the
