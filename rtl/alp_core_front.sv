@@ -13,7 +13,7 @@ module alp_core_front
     parameter type inv_t = alp_pkg::inv_t
 ) (
     input logic  clk_i,
-    // Assertions disabled in reset count as a synchronous use
+    // The fill pops and the assertions read the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
     input logic  rst_ni,
     /* verilator lint_on SYNCASYNCNET */

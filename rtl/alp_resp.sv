@@ -11,7 +11,7 @@ module alp_resp
     parameter type l1_answer_t = alp_l1_pkg::l1_answer_t
 ) (
     input logic clk_i,
-    // Assertions disabled in reset count as a synchronous use
+    // The lookup readies and the assertions read the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */

@@ -12,7 +12,7 @@ module alp_walk_sched
     parameter type inv_t = alp_pkg::inv_t
 ) (
     input logic  clk_i,
-    // Assertions sample the reset in their disable condition
+    // The step valid and the assertions read the reset synchronously
     // verilator lint_off SYNCASYNCNET
     input logic  rst_ni,
     // verilator lint_on SYNCASYNCNET
