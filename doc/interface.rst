@@ -1096,6 +1096,12 @@ Requests in flight are lost without a response, so the cores, the check port
 and the AXI subordinate must be reset together with the block, and must not
 drive a valid while ``rst_ni`` is low.
 
+``rst_ni`` may fall at any time. Its rise is timed like a data input, because
+the lookup readies and other logic follow it within the same cycle. It must
+rise no earlier than 40 ps and no later than 781 ps (30% of the 2,604 ps
+period) after a rising edge of ``clk_i``, which are its minimum and maximum
+input delays in the constraints in ``syn/``.
+
 In the first cycle after ``rst_ni`` rises, the lookup ports accept requests.
 The fence ports, ``axi_r_ready_o`` and ``axi_b_ready_o`` open in the second
 cycle, and an APB transfer whose setup phase is in the first cycle completes
