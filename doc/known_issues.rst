@@ -229,25 +229,22 @@ Targets
      - Met: 3.63 fills per cycle while all eight cores send misses and a
        median of 6 cycles (``top_bench_l2hit`` in ``make test``).
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
-     - Met with ASIDs and VMIDs shared across cores: one fill every 17.8
+     - Met with ASIDs and VMIDs shared across cores: one fill every 18.0
        cycles, 3.99 memory reads per walk (``sys_bench_walks``). With
        per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
        walk-cache entry matches only the core that walked it, eight copies
        of the upper levels do not fit, and the same guest gives one fill
-       every 27.5 cycles (missed, reported). The strictest reading, 4 KiB
-       pages in both stages with page tables spread over the footprint,
-       gives one fill every 64.1 cycles (missed, reported). It was 63.4
-       before parked slice misses were retried in pop order, because a
-       parked miss that could merge into an entry opened after it parked now
-       waits for a free entry in order. The per-read
-       overhead was cut by one step-pipeline pass for VS-stage reads of
-       two-stage walks; taking the next step straight from the R beat was
-       not done.
+       every 27.3 cycles, 5.72 reads per walk (missed, reported). The
+       strictest reading, 4 KiB pages in both stages with page tables spread
+       over the footprint, gives one fill every 63.5 cycles, 12.32 reads per
+       walk (missed, reported). A VS-stage read of a two-stage walk takes one
+       step-pipeline pass less than other reads, and no step is taken
+       straight from the R beat.
    * - Single-page global shootdown acknowledged within 48 cycles
      - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA within 12 cycles under
        the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Met: finished within 325 cycles while slice lookups kept 0.66 of
+     - Met: finished within 325 cycles while slice lookups kept 0.65 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
      - Met in synthesis, by the synthesis tool's layout estimate: +25

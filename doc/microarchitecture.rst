@@ -1236,9 +1236,9 @@ the top-level clock tree must meet between neighbouring units.
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
-     - one fill every 17.8 cycles with IDs shared across cores, 3.99 reads
-       per walk. With per-core IDs 27.5 cycles, and with 4 KiB pages in both
-       stages and spread tables 64.1 cycles, both reported as misses
+     - one fill every 18.0 cycles with IDs shared across cores, 3.99 reads
+       per walk. With per-core IDs 27.3 cycles, and with 4 KiB pages in both
+       stages and spread tables 63.5 cycles, both reported as misses
        (``sys_bench_walks``)
    * - single-page global shootdown
      - acknowledged within 48 cycles
@@ -1250,6 +1250,6 @@ the top-level clock tree must meet between neighbouring units.
      - within 400 cycles, lookups keeping half their peak rate
      - 128 set reads per slice in parallel, paced as described under
        Slices
-     - 325 cycles with slice lookups at 0.66 of their workload rate under
-       the L2-hit workload (``sys_bench_tag_policy``), and 320 cycles with
-       0.600 lookups per cycle in one slice (``slice_throughput``)
+     - 325 cycles with slice lookups at 0.65 of their workload rate under
+       the L2-hit workload (``sys_bench_tag_policy``), and 321 cycles with
+       0.601 lookups per cycle in one slice (``slice_throughput``)
