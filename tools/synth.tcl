@@ -16,15 +16,16 @@ set_design_rules -same_polarity -keep_macros
 set_reset_inputs rst_ni
 
 # Gate the clocks of registers that an enable holds
-# Keep rst_ni out of every gate enable. A gate that reads the reset has to
-# release its flops in the same cycle as their reset pins do, which holds only
-# where recovery is met, and recovery is timed only in the layout.
+# Let gate enables read rst_ni. The constraints time rst_ni as a data input,
+# so an enable that reads it is timed like any other, and the recovery of the
+# flops behind such a gate is checked in the layout. Gates are not shut in
+# reset (-shut_in_reset), because the flops clear through their reset pins.
 # Put at most 16 bits behind a gate so that each gate drives its flops with no
 # tree of its own. The gated flops then see the clock only one gate later than
 # the rest, which keeps small the skew for the clock tree to balance and the
 # hold buffers on paths into the gated flops. A gate has the area of two to
 # three hold multiplexers, so sets under 4 bits keep their multiplexers.
-set_clock_gating -min_bits 4 -max_bits 16 -not_by_async_resets
+set_clock_gating -min_bits 4 -max_bits 16
 
 # Read the sources named by the file list
 set root [file dirname [file dirname [file normalize $file_list]]]
