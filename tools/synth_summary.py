@@ -19,6 +19,7 @@ NOTE_GATING = re.compile(
 )
 GATE_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(ICG\S+)")
 GATED_PREFIX = "behind the clock gate "
+NOTE_SDC_SKIPPED = re.compile(r"^.*\[SDC-002\].*$", re.MULTILINE)
 BIT_INDEX = re.compile(r"\[\d+\](?=(\$|/|$))")
 
 
@@ -43,6 +44,11 @@ def read_unit(unit_dir):
     cells = (unit_dir / "cells.txt").read_text()
     endpoints = (unit_dir / "endpoints.txt").read_text()
     estimate_paths = (unit_dir / "estimate.txt").read_text()
+
+    # Refuse a run that skipped a constraint line, which gatesyn only warns about
+    skipped = NOTE_SDC_SKIPPED.search(log)
+    if skipped:
+        raise ParseError(f"{unit}: a constraint line was not applied: {skipped.group(0).strip()}")
 
     # Take the layout estimate from the closing note
     note = NOTE_RESULT.search(log)
