@@ -262,14 +262,14 @@ task automatic test_gstage_refused_a();
   gonly = new_guest(AtpBare, '0, AtpSv39, vmid_t'(14'h009));
   two = new_guest(AtpSv39, asid_t'(16'h0A17), AtpSv39, vmid_t'(14'h00C));
 
-  // Replay the reported walk: leaf 0x6a50b81b for guest-physical page 0x4964e20
+  // Build the leaf 0x6a50b81b for guest-physical page 0x4964e20
   phase("G-stage-only store to 4964e20548 over the leaf 6a50b81b, A update refused");
   page = refused_page(gonly, vaddr_t'(64'h49_64e2_0000), alp_pte_flags("VRXU"),
                       ppn_t'(44'h1a942e));
   check(mem.read64(gonly.g.pte_addr(page.gpa, 0)) == 64'h6a50b81b,
-        $sformatf("the leaf reads %h, not the reported 6a50b81b",
+        $sformatf("the leaf reads %h, not the planned 6a50b81b",
                   mem.read64(gonly.g.pte_addr(page.gpa, 0))));
-  refused_a_case(gonly, page, REFUSE_CHECK_DENY, "the reported store", '{ACC_STORE},
+  refused_a_case(gonly, page, REFUSE_CHECK_DENY, "the first store", '{ACC_STORE},
                  '{CAUSE_STORE_GUEST}, 0);
 
   foreach (kinds[k]) begin
@@ -332,12 +332,12 @@ task automatic test_bare_g_dirty();
   user = new_bare_g(asid_t'(16'h0B01), vmid_t'(14'h00D), PRIV_U);
   supervisor = new_bare_g(asid_t'(16'h0B02), vmid_t'(14'h00E), PRIV_S);
 
-  // Store through the reported 2 MiB leaf 0x13510005f
+  // Store through the 2 MiB leaf 0x13510005f
   va = vaddr_t'(64'h26_a000_0000);
   user.vs.map(va, ppn_t'(44'h4d4400), SIZE_2M, alp_pte_flags("VRWXUA"));
   leaf = user.vs.pte_addr(va, 1);
   clean_pte = mem.read64(leaf);
-  check(clean_pte == 64'h13510005f, $sformatf("the VS leaf reads %h, not the reported 13510005f",
+  check(clean_pte == 64'h13510005f, $sformatf("the VS leaf reads %h, not the planned 13510005f",
                                            clean_pte));
   updates_before = updates_of(leaf);
   scoreboard.forget_history();

@@ -74,11 +74,14 @@ package alp_tb_pkg;
   endclass
 
   // Error response on the R, the B or both of the AtomicCompares in a range
-  // Reads of the range are answered as usual.
+  // Reads of the range are answered as usual. Plain writes would take the error
+  // on B, but the block issues none. A rule on neither response would leave
+  // memory unchanged behind two OKAY responses, so it is refused.
   class alp_atomic_rule extends alp_addr_rule;
     function new(paddr_t first, paddr_t last, logic [1:0] resp, bit on_r, bit on_b,
                  int count = -1);
       super.new(first, last, resp, count, -1, 2, {on_b, on_r});
+      if (!on_r && !on_b) $fatal(1, "an AtomicCompare error rule names neither R nor B");
     endfunction
   endclass
 
