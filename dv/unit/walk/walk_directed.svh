@@ -552,6 +552,7 @@ task automatic gstage_a_refused_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
       "%s/%s", vs_mode == AtpSv48 ? "sv48" : "sv39", g_mode == AtpSv48 ? "sv48x4" : "sv39x4"
   );
   string name;
+  refuse_e refusal;
   next_vmid++;
   next_asid++;
   vs.attach_gstage(gstage, flags("VRWUAD"));
@@ -575,10 +576,10 @@ task automatic gstage_a_refused_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
       end \
       mxr = ctx; \
       mxr.mxr = 1'b1; \
-      refuse(addr, addr + 7, 1'b0, 1'b1, refuse_e'(HOW)); \
+      refusal = refuse_e'(HOW); \
+      refuse(addr, addr + 7, 1'b0, 1'b1, refusal); \
       atomics = memory.u_axi.atomics; \
-      name = $sformatf("%s %0d-stage %s leaf, refusal %s", tag, STAGES, LEAF, \
-                       refuse_e'(HOW).name());
+      name = $sformatf("%s %0d-stage %s leaf, refusal %s", tag, STAGES, LEAF, refusal.name());
 
   // Check that the leaf keeps A clear, counting only updates that reached AXI
   `define A_KEPT \
