@@ -16,22 +16,11 @@ Features and checks not yet built
      - Reason
    * - Layout of the whole top at the default configuration
      - Only the smallest tested configuration (one core, one slice, four
-       walkers, 16 DTLB entries, about 302,000 cells) is laid out whole. At
-       the default size (about 1.57 million cells) the paths between eight
+       walkers, 16 DTLB entries, about 297,000 cells after synthesis) is
+       laid out whole. At the default size (about 1.57 million cells) the paths between eight
        core front ends, four slices and the crossbar are timed only by the
        synthesis estimate, and each unit's layout assumes the 25 ps
        inter-unit skew allowance that the README states.
-   * - Routed small top not proved equivalent
-     - ``make equiv`` on the routed ``alp_gls_top`` (346,830 instances) gave
-       no answer in three runs: after 3,073 s with no reset named, after
-       5,404 s with ``rst_ni`` held low for two cycles (about 8 GB), and after
-       2,692 s with the reset and registers that it leaves unset taken as
-       any value after it. Each time the checker found no relation between
-       the registers of the two designs. ``make equiv`` therefore fails as a
-       whole. The nine routed units are proved, and the small top's netlist
-       passes the gate-level tests of ``make gls`` after synthesis only. The
-       next step is to prove the small top unit by unit against the routed
-       netlist's hierarchy, which the layout flattens.
    * - Proof chain from a lookup to its answer
      - Every step of the chain in "Chain from a lookup to its answer" of the
        formal proofs document is proved at the harness sizes (one slice, two
@@ -168,7 +157,7 @@ Features and checks not yet built
        ``mem_port-responses`` proves without bound at four AXI IDs and a
        check queue of four.
    * - Cover points reached only in unit tests
-     - ``make coverage`` measured 98.0% of lines and 97.3% of branches and
+     - ``make coverage`` measured 97.8% of lines and 97.2% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
        VS-stage address and a Bare address beyond the physical range, are
        hit only by the walk unit tests, because the L1 answers such a lookup
@@ -247,28 +236,20 @@ Targets
      - Met: finished within 325 cycles while slice lookups kept 0.65 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis, by the synthesis tool's layout estimate: +25
-       ps for the whole top and every unit met alone (``make synth``). With an
+     - Met in synthesis, by the synthesis tool's layout estimate: +3 ps for
+       the whole top, and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -220 ps and the core front end -271 ps. Layout must buffer these
-       wide nets. The estimate takes the clock behind each clock gate as
-       ideal like the rest, so the delay of the gate is left to the clock
-       tree of the layout. Hold is not timed before layout. In layout
-       (``make pnr``, figures in the README) all nine units meet setup at the
-       slow corner and hold at the fast corner after routing, with the least
-       setup slack +167 ps (tag engine) and the least hold slack +3.6 ps
-       (crossbar). The whole top at the smallest tested configuration, laid
-       out as one block, meets setup by +377 ps and hold by +15 ps, and its
-       paths between units by at least +422 ps and +21.2 ps. The README's
-       figures come from the RTL before the latest changes to the slice miss
-       key, the starving hold and the per-core and per-slice arrays. On the
-       RTL with those changes, but before the slice's lookup pick and the
-       fill intake were changed, ``make synth`` met by +93 ps for the whole
-       top (+7 ps for the core front end alone) and ``make pnr`` passed all
-       ten layouts, with the least setup slack +166.5 ps (tag engine), the
-       least hold slack +3.6 ps (crossbar), and +350.8 ps and +16.4 ps for
-       the small top. The current RTL, with the new pick and intake, was not
-       synthesized or laid out.
+       shows -227 ps, the slice -157 ps and the core front end -75 ps.
+       Layout must buffer these wide nets. The estimate takes the clock
+       behind each clock gate as ideal like the rest, so the delay of the
+       gate is left to the clock tree of the layout. Hold is not timed
+       before layout. In layout (``make pnr``, figures in the README) all
+       nine units meet setup and hold at both corners after routing, with
+       the least setup slack +115.5 ps (tag engine, WC) and the least hold
+       slack +3.6 ps (crossbar, BC). The whole top at the smallest tested
+       configuration, laid out as one block, meets setup by +366.7 ps and
+       hold by +15.0 ps, and its paths between units by at least +422.7 ps
+       and +19.8 ps.
 
 Deviations from the ISA
 -----------------------
@@ -294,8 +275,8 @@ Deviations from the ISA
        VS-stage D update, so the store ends with an access fault after
        G-stage D was set. In the ISA's order the VS-stage update comes first
        and the G stage is not reached. The model does the same, so
-       ``sys_fault_order`` accepts it (seen in round 620 of
-       ``sys_fault_order_s1``, G leaf 0x3dc4fc81f left as 0x3dc4fc8df).
+       ``sys_fault_order`` accepts it. No test compares the D bit left in
+       this case with the ISA's order.
 
 Weaknesses
 ----------
@@ -306,43 +287,33 @@ Weaknesses
    * - Item
      - Reason
    * - Area
-     - The whole top is about 1.57 million cells, 268,926 um2 of cells and
-       383,000 flops (``make synth``). Synthesis gates the clock of 86% of
-       the flops, which cut the cells by 27% and the cell area by 15%. The
-       flops left with a hold multiplexer are pipeline registers written
-       every cycle, single flags with enables of their own, PLRU trees, sets
-       of fewer than four bits and, in the whole top only, 19,160 bits whose
-       enables synthesis found late. The eight core front
-       ends are 59% of the cells, most of it the DTLB CAM compared for two
-       lookups a cycle. Since the first run the core front end was cut by 14%
-       and the walk scheduler by 12% in cells, and the slice by 19% before
-       its RAM macros, all before clock gating.
+     - The whole top is about 1.57 million cells, 267,938 um2 of cells and
+       385,230 flops (``make synth``). Synthesis gates the clock of 94% of
+       the flops. Of the 21,795 flops without a gate, 5,890 have an enable
+       that fewer than four bits share and keep a hold multiplexer, and the
+       rest have no enable, such as pipeline registers written every cycle.
+       The eight core front ends are 59% of the cells, most of it the DTLB
+       CAM compared for two lookups a cycle.
    * - CI run time
      - The aim is half an hour for ``.ci/run`` on an eight-core machine with
-       23 GB (missed). The coverage runner now translates and compiles each
-       build in two steps, in eight compile units of each kind, runs the
-       tests of a build as soon as it is compiled, and takes no job slot. Its
-       builds and runs are held to the memory that the slots leave (1.25 GB
-       kept for each slot, 4 GB for a translation, 3.5 GB for a compile job,
-       1 GB for a run) and to ``JOBS`` runs, and ``make ci`` runs the proofs
-       at nice 10, longest first. No proof, test or mutant was taken out.
-       The last full run, on an otherwise idle machine with 119 proofs in
-       ``make formal`` (84 before), took 3,538 s (59 minutes). The coverage
-       finished within it, and the proofs set the time. The work of the run
-       before, 17,500 CPU seconds, was already 36.5 minutes on eight busy
-       cores, so scheduling alone cannot meet the aim. That run failed on
-       15 front-end proofs, whose task file a merge had left reading the
-       harness after choosing its top, and on three mutant rows whose lines
-       had moved. Both were mended after it, and those 15 proofs and three
-       mutants were run again by name and pass, but ``.ci/run`` was not run
-       again on the mended commit.
+       23 GB (missed). The coverage runner translates and compiles each build
+       in two steps, in eight compile units of each kind, runs the tests of a
+       build as soon as it is compiled, and takes no job slot. Its builds and
+       runs are held to the memory that the slots leave (1.25 GB kept for
+       each slot, 4 GB for a translation, 3.5 GB for a compile job, 1 GB for
+       a run) and to ``JOBS`` runs, and ``make ci`` runs the proofs at nice
+       10, longest first. No proof, test or mutant was taken out. The last
+       full run, at commit 77b9231 beside a layout and an equivalence run,
+       took 41 minutes with 119 proofs. It failed in the coverage, because
+       the Verilator build of the walk unit testbench did not parse a cast
+       followed by a method call. That statement was mended in commit
+       15650f0, after which ``make coverage`` passes, but ``.ci/run`` was not
+       run again as a whole.
    * - ``make synth`` memory and time
-     - With clock gating the whole top needs about 12 GB (a peak of 11,955
-       MB by the tool's report), against 9.3 GB before. One run was stopped
-       by the kernel's out-of-memory killer at 12.2 GB resident while other
-       jobs held the rest of the machine's 23 GB. The run that finished took
-       24 minutes on a shared machine. Run it with nothing else holding the
-       machine's memory.
+     - The whole top needs about 13 GB (a peak of 12,708 MB by the synthesis
+       tool's report) and took 10 minutes on four threads, beside a layout
+       and a test run. Run it with no other job holding more than half of
+       the machine's memory.
    * - Proof run times
      - Under heavy load, ``walk_sched-safety`` has hit its limit. The walk
        proofs take about one to four minutes each at a load average near 30

@@ -1211,11 +1211,11 @@ the top-level clock tree must meet between neighbouring units.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - met by the synthesis estimate at the whole top (+25 ps, 1,572,999
-       cells, 383,328 flops of which 327,978 clock-gated, 268,926 um2,
+     - met by the synthesis estimate at the whole top (+3 ps, 1,574,898
+       cells, 385,230 flops of which 363,435 clock-gated, 267,938 um2,
        33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
        full size (``make synth``). In layout (``make pnr``) all nine units
-       meet setup at the slow corner and hold at the fast corner, and so does
+       meet setup and hold at both the slow and the fast corner, and so does
        the whole top at one core and one slice laid out as one block
    * - L1 hit
      - 2 D and 1 I lookups per cycle per core

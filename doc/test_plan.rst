@@ -2056,6 +2056,14 @@ or glitches on the clock and reset nets. Each unit keeps its job, log and
 report in ``build/equiv/U/``, and ``build/equiv/summary.txt`` lists the
 verdicts.
 
+The routed small top, ``alp_gls_top`` (one core, one slice, four walkers,
+16 DTLB entries), is compared in the same way with one difference: both
+designs start from ``rst_ni`` held low for two cycles
+(``EQUIV_TOP_RESET``, ``EQUIV_TOP_RESET_CYCLES``) instead of from every
+power-up state, because the whole top's behaviour after power-up without a
+reset is not defined by the interface. Its memory limit is 16 GB
+(``EQUIV_RSS_GB``).
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -2097,62 +2105,51 @@ reference model as in every system test.
 Netlist results
 ~~~~~~~~~~~~~~~
 
-The table gives the last run of ``make equiv`` on the routed netlists, which
-took 13 minutes for all nine units, and, for comparison, runs on the
-synthesized netlists (``EQUIV_NETLIST`` set as above). Times are wall-clock
-seconds of the whole check on two threads of a shared eight-core machine. Every routed netlist is proved equivalent to the
-current RTL. The routed crossbar is equivalent although its layout misses
-hold at the fast corner, which a functional proof does not see. A result
-holds only for the RTL that it was run on, so a change to a unit's RTL needs
-a new layout and a new proof, and a change anywhere in the top needs a new
-``make gls``.
+The table gives the last run of ``make equiv`` on the routed netlists of
+the nine units and of the small top. Times are wall-clock seconds of the whole check on two
+threads of a shared eight-core machine. A result holds only for the RTL that
+it was run on, so a change to a unit's RTL needs a new layout and a new
+proof, and a change anywhere in the top needs a new ``make gls``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Routed netlist (instances)
-     - Routed, result and time
-     - Synthesized, result and time
+     - Result and time
    * - ``alp_ctrl``
-     - 2,440
+     - 2,468
      - equivalent, 2 s
-     - equivalent, 7 s
    * - ``alp_inv_net``
-     - 14,052
-     - equivalent, 4 s
-     - equivalent, 7 s
+     - 9,539
+     - equivalent, 3 s
    * - ``alp_mem_port``
-     - 9,971
-     - equivalent, 7 s
-     - equivalent, 21 s
+     - 8,802
+     - equivalent, 6 s
    * - ``alp_shootdown``
-     - 13,320
-     - equivalent, 7 s
-     - equivalent, 25 s
+     - 8,814
+     - equivalent, 8 s
    * - ``alp_tag_engine``
-     - 51,830
-     - equivalent, 53 s
-     - equivalent, 82 s
+     - 40,229
+     - equivalent, 40 s
    * - ``alp_xbar``
-     - 356,370
-     - equivalent, 57 s
-     - equivalent, 135 s
+     - 259,845
+     - equivalent, 41 s
    * - ``alp_walk_sched``
-     - 128,506
-     - equivalent, 143 s
-     - equivalent, 248 s
+     - 123,696
+     - equivalent, 137 s
    * - ``alp_l2_slice``
-     - 135,796
-     - equivalent, 309 s
-     - equivalent, 327 s
+     - 130,062
+     - equivalent, 213 s
    * - ``alp_core_front``
-     - 150,697
-     - equivalent, 188 s
-     - equivalent, 211 s
+     - 139,517
+     - equivalent, 83 s
+   * - ``alp_gls_top`` (whole top, 1 core, 1 slice)
+     - 339,387
+     - equivalent from a two-cycle reset, 381 s
 
-The last ``make gls`` took 4.7 minutes, 3.8 of them in synthesis of the
-301,598-cell netlist (82,541 flops). Both tests passed on the RTL and on the
+The last ``make gls`` took 2.2 minutes, 1.7 of them in synthesis of the
+297,353-cell netlist (83,747 flops). Both tests passed on the RTL and on the
 netlist.
 
 .. list-table::
@@ -2164,10 +2161,9 @@ netlist.
      - Netlist run time
    * - ``short_paths``
      - pass
-     - pass: 20 lookups, 11 PTE reads for the cold two-stage walk, 5 L2
-       hits, 2 fences
-     - 12 s
+     - pass: 20 lookups, 31 PTE and tag reads, 5 L2 hits, 2 fences
+     - 5 s
    * - ``fence_random``
      - pass
-     - pass: 1,873 lookups, 190 fences, 150 shootdowns
-     - 31 s
+     - pass: 5,180 lookups, 230 fences, 175 shootdowns
+     - 20 s
