@@ -17,8 +17,8 @@ Features and checks not yet built
    * - Layout of the whole top at the default configuration
      - Only the smallest tested configuration (one core, one slice, four
        walkers, 16 DTLB entries, about 297,000 cells after synthesis) is
-       laid out whole. At the default size (about 1.57 million cells) the paths between eight
-       core front ends, four slices and the crossbar are timed only by the
+       laid out whole. At the default size (about 1.57 million cells) the
+       paths between eight core front ends, four slices and the crossbar are timed only by the
        synthesis estimate, and each unit's layout assumes the 25 ps
        inter-unit skew allowance that the README states.
    * - Proof chain from a lookup to its answer
@@ -303,12 +303,9 @@ Weaknesses
        each slot, 4 GB for a translation, 3.5 GB for a compile job, 1 GB for
        a run) and to ``JOBS`` runs, and ``make ci`` runs the proofs at nice
        10, longest first. No proof, test or mutant was taken out. The last
-       full run, at commit 77b9231 beside a layout and an equivalence run,
-       took 41 minutes with 119 proofs. It failed in the coverage, because
-       the Verilator build of the walk unit testbench did not parse a cast
-       followed by a method call. That statement was mended in commit
-       15650f0, after which ``make coverage`` passes, but ``.ci/run`` was not
-       run again as a whole.
+       full run, on a clean clone of commit a3d4494 with an empty
+       ``HOME``, passed in 30 minutes 16 seconds with 119 proofs, 16 seconds
+       over the aim.
    * - ``make synth`` memory and time
      - The whole top needs about 13 GB (a peak of 12,708 MB by the synthesis
        tool's report) and took 10 minutes on four threads, beside a layout

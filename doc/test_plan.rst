@@ -2106,8 +2106,8 @@ Netlist results
 ~~~~~~~~~~~~~~~
 
 The table gives the last run of ``make equiv`` on the routed netlists of
-the nine units and of the small top. Times are wall-clock seconds of the whole check on two
-threads of a shared eight-core machine. A result holds only for the RTL that
+the nine units and of the small top. Times are wall-clock seconds of the
+whole check on two threads of a shared eight-core machine. A result holds only for the RTL that
 it was run on, so a change to a unit's RTL needs a new layout and a new
 proof, and a change anywhere in the top needs a new ``make gls``.
 
