@@ -75,10 +75,11 @@ module alp_resp_check
       .dirty_ok_o(dirty_ok)
   );
 
-  // Put only a store page fault ahead of the G-stage check. A failed D update of either
-  // stage goes after it, because the walk updates D once both stages allow the store.
+  // A store fault of the first stage (Svade, or its failed D update) goes ahead of the G-stage
+  // check, and one of the G stage after it
   assign walk_fault = answer_i.fault.kind != FAULT_NONE;
-  assign vs_store_fault = answer_i.store_fault.kind == FAULT_PAGE;
+  assign vs_store_fault = answer_i.store_fault.kind != FAULT_NONE &&
+      answer_i.store_fault.stage == FAULT_AFTER_VS;
 
   // Apply the checks in the order of the ISA, a walk fault at the point where it arose
   always_comb begin

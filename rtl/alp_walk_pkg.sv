@@ -157,7 +157,6 @@ package alp_walk_pkg;
     logic g_upd_d;
 
     // Translation found so far
-    logic final_done;
     ppn_t final_ppn;
     vpn_t gpa_vpn;
     page_size_e g_size;
@@ -232,8 +231,13 @@ package alp_walk_pkg;
     return (leaf_ppn & ~wide_mask) | (ppn_t'(vpn) & wide_mask);
   endfunction
 
+  // Store permission of a first-stage leaf
+  function automatic logic store_allowed(pte_t pte, logic user, logic sum);
+    return pte.w && (user ? pte.u : (!pte.u || sum));
+  endfunction
+
   // Guest-physical address that a first-stage decode of a two-stage walk moves on to: the next
-  // table, the leaf's own PTE for its A update, or the final page
+  // table, the leaf's own PTE for its A or D update, or the final page
   function automatic vaddr_t decode_gpa(walk_ctx_t walk);
     pte_t pte;
     entry_vpn_t va_vpn;
@@ -242,7 +246,10 @@ package alp_walk_pkg;
     if (!pte.r && !pte.x) begin
       return vaddr_t'(pte_address(pte.ppn, table_index(va_vpn, walk.vs_level - 1'b1)));
     end
-    if (!pte.a) return vaddr_t'(walk.vs_pte_addr);
+    if (!pte.a || (walk.store && !pte.d && walk.vs_adue &&
+                   store_allowed(pte, walk.user, walk.sum))) begin
+      return vaddr_t'(walk.vs_pte_addr);
+    end
     return vaddr_t'({
       page_in_leaf(pte.ppn, va_vpn, level_mask(walk.vs_level, pte.n)), {PageOffsetWidth{1'b0}}
     });
@@ -264,11 +271,6 @@ package alp_walk_pkg;
   // Physical address inside the supported width
   function automatic logic pa_in_range(vaddr_t address);
     return (address >> PaWidth) == '0;
-  endfunction
-
-  // Store permission of a first-stage leaf
-  function automatic logic store_allowed(pte_t pte, logic user, logic sum);
-    return pte.w && (user ? pte.u : (!pte.u || sum));
   endfunction
 
   // PTE with A, and D if asked, set
@@ -359,7 +361,6 @@ package alp_walk_pkg;
     fresh.vs_upd_d = 1'b0;
     fresh.g_upd_a = 1'b0;
     fresh.g_upd_d = 1'b0;
-    fresh.final_done = 1'b0;
     fresh.final_ppn = '0;
     fresh.gpa_vpn = (walk.regime == REGIME_GONLY) ? walk.vpn : '0;
     fresh.g_size = SIZE_1G;

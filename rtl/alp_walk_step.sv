@@ -139,7 +139,6 @@ module alp_walk_step
   logic         vs_store_ok;
   logic         sf_clear;
   fault_stage_e g_stage_of_fault;
-  fault_stage_e final_stage;
   g_leaf_t      g_leaf;
   logic         g_done;
   logic         g_install;
@@ -176,9 +175,6 @@ module alp_walk_step
   assign va_vpn = ctx_i.vpn[EntryVpnWidth-1:0];
   assign gpa_vpn = ctx_i.gpa[PageOffsetWidth+:EntryVpnWidth];
   assign sf_clear = ctx_i.store_fault.kind == FAULT_NONE;
-
-  // A refused first-stage D update comes after both leaves in a two-stage walk
-  assign final_stage = (ctx_i.regime == REGIME_TWO) ? FAULT_AFTER_LEAF : FAULT_AFTER_VS;
 
   // Store permission of the first stage, open when there is none
   assign vs_store_ok = ctx_i.regime != REGIME_TWO || store_allowed(vs_leaf, ctx_i.user, ctx_i.sum);
@@ -388,16 +384,18 @@ module alp_walk_step
                 finish = 1'b1;
               end
             end else begin
-              // A is set before the final translation, as the privileged specification
-              // orders it, and D only once both stages allow the store
+              // A and D are set before the final translation, in the privileged
+              // specification's order, so the final G-stage leaf gets D only after a store
+              // that the first stage completed
               chain = 1'b1;
               next.gpa_vpn = vpn_t'(leaf_page);
-              next.final_done = 1'b0;
-              if (!pte.a) begin
+              need_a = !pte.a;
+              need_d = need_d && ctx_i.vs_adue;
+              if (need_a || need_d) begin
                 next.gpa = vaddr_t'(ctx_i.vs_pte_addr);
                 next.purpose = GP_TABLE_WRITE;
-                next.vs_upd_a = 1'b1;
-                next.vs_upd_d = 1'b0;
+                next.vs_upd_a = need_a;
+                next.vs_upd_d = need_d;
               end else begin
                 next.gpa = vaddr_t'({leaf_page, {PageOffsetWidth{1'b0}}});
                 next.purpose = GP_FINAL;
@@ -445,21 +443,22 @@ module alp_walk_step
             };
           end
         end else begin
-          if (ctx_i.rsp_fault) begin
+          if (ctx_i.rsp_fault && ctx_i.vs_upd_a) begin
             finish = 1'b1;
-            if (ctx_i.vs_upd_a) begin
-              finish_fault = make_fault(FAULT_ACCESS, FAULT_AFTER_VS, GP_FINAL, '0);
-            end else begin
-              next.store_fault = make_fault(FAULT_ACCESS, final_stage, GP_FINAL, '0);
-            end
-          end else if (!amo_match_i) begin
+            finish_fault = make_fault(FAULT_ACCESS, FAULT_AFTER_VS, GP_FINAL, '0);
+          end else if (!ctx_i.rsp_fault && !amo_match_i) begin
             // The PTE changed under the walk: read it again and redo the level
             issue_read = 1'b1;
             issue_addr = ctx_i.mem_addr;
             next.store_fault = '0;
           end else begin
-            next.vs_pte = pte_updated(ctx_i.vs_pte, ctx_i.vs_upd_a, ctx_i.vs_upd_d);
-            if (ctx_i.regime == REGIME_TWO && !ctx_i.final_done) begin
+            // A refused D update fails the store only, and the loads go on
+            if (ctx_i.rsp_fault) begin
+              next.store_fault = make_fault(FAULT_ACCESS, FAULT_AFTER_VS, GP_FINAL, '0);
+            end else begin
+              next.vs_pte = pte_updated(ctx_i.vs_pte, ctx_i.vs_upd_a, ctx_i.vs_upd_d);
+            end
+            if (ctx_i.regime == REGIME_TWO) begin
               to_glookup = 1'b1;
               next.gpa = vaddr_t'({ctx_i.gpa_vpn[PpnWidth-1:0], {PageOffsetWidth{1'b0}}});
               next.purpose = GP_FINAL;
@@ -565,7 +564,7 @@ module alp_walk_step
           next.g_stage = 1'b0;
         end
         default: begin
-          next.final_done = 1'b1;
+          finish = 1'b1;
           next.final_ppn = leaf_page;
           next.g_size = level_size(g_leaf.level, g_leaf.napot);
           next.g_perm = '{r: g_leaf.r, w: g_leaf.w, x: g_leaf.x, d: g_leaf.d};
@@ -574,28 +573,19 @@ module alp_walk_step
               !gctx.g_adue) begin
             next.store_fault = make_fault(FAULT_GUEST, FAULT_AFTER_LEAF, GP_FINAL, gctx.gpa);
           end
-
-          // First-stage D update goes last, once both stages allow the store
-          need_d = gctx.regime == REGIME_TWO && gctx.store && !g_vs_leaf.d && g_vs_store_ok &&
-              g_leaf.w && next.store_fault.kind == FAULT_NONE && gctx.vs_adue;
-          if (need_d) begin
-            to_glookup = 1'b1;
-            next.gpa = vaddr_t'(gctx.vs_pte_addr);
-            next.purpose = GP_TABLE_WRITE;
-            next.vs_upd_a = 1'b0;
-            next.vs_upd_d = 1'b1;
-          end else begin
-            finish = 1'b1;
-          end
         end
       endcase
     end
 
-    // Failed guest-physical translation
+    // Failed guest-physical translation. A failed store to the first-stage leaf for its D bit
+    // fails the store only, and the loads go on to the final address.
     if (g_fail) begin
       if (gctx.purpose == GP_TABLE_WRITE && !gctx.vs_upd_a) begin
-        next.store_fault = make_fault(g_fail_kind, FAULT_AFTER_LEAF, gctx.purpose, gctx.gpa);
-        finish = 1'b1;
+        next.store_fault = make_fault(g_fail_kind, FAULT_AFTER_VS, gctx.purpose, gctx.gpa);
+        to_glookup = 1'b1;
+        next.g_stage = 1'b0;
+        next.gpa = vaddr_t'({gctx.gpa_vpn[PpnWidth-1:0], {PageOffsetWidth{1'b0}}});
+        next.purpose = GP_FINAL;
       end else begin
         finish = 1'b1;
         finish_fault = make_fault(g_fail_kind, g_stage_of_fault, gctx.purpose, gctx.gpa);
@@ -661,7 +651,7 @@ module alp_walk_step
 
 `ifndef SYNTHESIS
   // The scheduler looked up in P1 the address that the step resolves. Compare the copy taken
-  // before the resolution, because a VS-stage D update in the same step replaces next.gpa.
+  // before the resolution, because a failed D update in the same step replaces next.gpa.
   always_comb begin
     if (valid_i && op_i == OP_DECODE && chain) begin
       alp_walk_step_chain_address : assert final (gctx.gpa == decode_gpa(ctx_i));
