@@ -205,11 +205,13 @@ class alp_ref_model;
 
   // Response of one waiting request answered from a fill
   // The checks run in the ISA's order: VS-stage permissions, a VS-stage
-  // store fault, a fault staged after the VS leaf, G-stage permissions, any
-  // other store fault, then a fault staged after both leaves. A fault found
-  // before the VS leaf (FAULT_AT_WALK) answers every waiter. last_replay is
-  // set for a store or AMO that meets D = 0 with no store fault, which
-  // misses again.
+  // store fault (Svade, or a failed D update of the VS leaf), a fault staged
+  // after the VS leaf, G-stage permissions, a G-stage store fault, then a
+  // fault staged after both leaves. A fault found before the VS leaf
+  // (FAULT_AT_WALK) answers every waiter. last_replay is set for a store or
+  // AMO that meets D = 0 with no store fault, which misses again. A
+  // two-stage store meets its VS D = 0 ahead of the checks that follow the
+  // VS leaf.
   function lookup_rsp_t answer(lookup_req_t req, fill_t fill);
     lookup_rsp_t rsp = '0;
     entry_t entry = fill.entry;
@@ -234,8 +236,15 @@ class alp_ref_model;
         fault.kind = FAULT_PAGE;
         return fault_rsp(req, fault, 1'b1);
       end
-      if (store && fill.store_fault.kind == FAULT_PAGE)
-        return fault_rsp(req, fill.store_fault, 1'b1);
+      if (store && vs_store_fault(fill.store_fault)) return fault_rsp(req, fill.store_fault, 1'b1);
+    end
+
+    // Send a two-stage store back to walk when its own VS D update is still to be made
+    // A merged store can have rights that the starting store lacked, and its D
+    // update, which the walk never made, comes ahead of every later check.
+    if (store && regime == REGIME_TWO && !entry.vs_perm.d) begin
+      last_replay = 1;
+      return rsp;
     end
     if (faulted && fill.fault.stage == FAULT_AFTER_VS) return fault_rsp(req, fill.fault, 1'b1);
 
@@ -683,6 +692,15 @@ class alp_ref_model;
     return expected.gpa[XlenWidth-1:PageOffsetWidth] == actual.gpa[XlenWidth-1:PageOffsetWidth];
   endfunction
 
+  // Tell whether a store fault belongs to the VS stage
+  // A refused G-stage D update is an access fault too and is taken here as
+  // well. That moves no answer, because it arises only where the final
+  // G-stage leaf was reached and allows the store.
+  protected function bit vs_store_fault(fault_t fault);
+    if (fault.kind == FAULT_GUEST) return fault.implicit;
+    return fault.kind != FAULT_NONE;
+  endfunction
+
   // Tell whether a cause is a guest-page fault
   protected function bit is_guest_cause(cause_e cause);
     return cause inside {CAUSE_FETCH_GUEST, CAUSE_LOAD_GUEST, CAUSE_STORE_GUEST};
@@ -817,7 +835,6 @@ class alp_ref_model;
     bit need_a;
     bit want_d;
     bit store_stopped = 0;
-    bit g_allowed;
     vaddr_t gpa;
     fault_t fault;
     fault_t d_fault;
@@ -857,10 +874,12 @@ class alp_ref_model;
     if (!two_stage) r_host_ppn = leaf_page(pte, level, va);
 
     // Accessed and dirty bits
-    // A two-stage walk sets A here, in the ISA's order, and D only once both
-    // stages allow the store, so two AtomicCompares may reach one VS PTE.
-    // Under Svade a store walk reports D = 0 whatever the starting store's
-    // rights, because a merged store with other rights meets it first.
+    // One AtomicCompare sets A, and D for a store the leaf allows, before the
+    // final guest-physical address goes through the G stage. A failed update
+    // that only sets D stops the store alone, as its own fault, and the final
+    // G-stage leaf then gets no D. Under Svade a store walk reports D = 0
+    // whatever the starting store's rights, because a merged store with other
+    // rights meets it first.
     need_a = !pte.a;
     want_d = is_store && !pte.d && allowed;
     if (need_a && !adue) return fail(FAULT_PAGE);
@@ -870,27 +889,23 @@ class alp_ref_model;
       store_stopped = 1;
       want_d = 0;
     end
-    if (!two_stage && (need_a || want_d)) begin
-      if (denied(pte_addr, 1'b1)) begin
+    if (need_a || want_d) begin
+      if (!pte_host(pte_gpa, two_stage, 1'b1, pte_addr)) begin
+        if (need_a || !walk_mode) return 1'b0;
+        r_store_fault = r_fault;
+        r_fault = '0;
+        store_stopped = 1;
+      end else if (denied(pte_addr, 1'b1)) begin
         if (need_a || !walk_mode) return fail(FAULT_ACCESS);
         r_store_fault = make_fault(FAULT_ACCESS, 0, 0, '0);
-        want_d = 0;
-      end
-      if (need_a || want_d) begin
+        store_stopped = 1;
+      end else begin
         updated   = pte;
         updated.a = 1'b1;
         if (want_d) updated.d = 1'b1;
         update_pte(pte_addr, pte, updated, 1'b0, level);
         pte = updated;
       end
-    end
-    if (two_stage && need_a) begin
-      if (!pte_host(pte_gpa, 1'b1, 1'b1, pte_addr)) return 1'b0;
-      if (denied(pte_addr, 1'b1)) return fail(FAULT_ACCESS);
-      updated   = pte;
-      updated.a = 1'b1;
-      update_pte(pte_addr, pte, updated, 1'b0, level);
-      pte = updated;
     end
     r_vs_leaf = pte;
     r_vs_size = leaf_size_of(pte, level);
@@ -925,28 +940,6 @@ class alp_ref_model;
         return 1'b0;
       end
       r_store_fault = d_fault;
-      want_d = 0;
-    end
-    g_allowed = r_g_bare || gstage_allows(r_g_leaf, need_of(acc, hlvx), ctx);
-    if (!g_allowed) want_d = 0;
-
-    // VS-stage D update, an implicit write through the G-stage
-    if (want_d) begin
-      if (!pte_host(pte_gpa, 1'b1, 1'b1, pte_addr)) begin
-        if (!walk_mode) return 1'b0;
-        r_store_fault = r_fault;
-        r_fault = '0;
-        return 1'b1;
-      end
-      if (denied(pte_addr, 1'b1)) begin
-        if (!walk_mode) return fail(FAULT_ACCESS);
-        r_store_fault = make_fault(FAULT_ACCESS, 0, 0, '0);
-        return 1'b1;
-      end
-      updated   = pte;
-      updated.d = 1'b1;
-      update_pte(pte_addr, pte, updated, 1'b0, level);
-      r_vs_leaf = updated;
     end
     return 1'b1;
   endfunction

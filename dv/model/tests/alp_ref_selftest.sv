@@ -696,7 +696,7 @@ module alp_ref_selftest;
     mem.write64(56'hA000_2018, pte(44'h10050, Leaf));
     mem.write64(56'h9000_4400, pte(44'hA0000, Leaf | FlagU));
 
-    // Store through both stages sets VS D after the G-stage check
+    // Store through both stages sets VS D before the final G-stage check
     mem.write64(56'hA000_2018, pte(44'h10050, FlagV | FlagR | FlagW | FlagA));
     expect_pa("two-stage store sets VS D", request(64'h4020_3abc, ACC_STORE, vs), 56'hA005_0abc);
     expect_true("VS D update only",
@@ -705,10 +705,39 @@ module alp_ref_selftest;
                 model.updates[0].new_pte == pte(
                 44'h10050, Leaf));
     mem.write64(56'h9000_4400, pte(44'hA0000, FlagV | FlagR | FlagU | FlagA | FlagD));
-    expect_fault("store to a G read-only page", request(64'h4020_3abc, ACC_STORE, vs),
-                 CAUSE_STORE_GUEST, 64'h1005_0abc);
-    expect_true("no D set when the G-stage refuses", model.updates.size() == 0);
+    expect_fault("VS D update into a G read-only table page", request(64'h4020_3abc, ACC_STORE, vs),
+                 CAUSE_STORE_GUEST, 64'h1000_2018, 1'b1, 1'b1);
+    expect_true("no update when the VS D update faults", model.updates.size() == 0);
     mem.write64(56'h9000_4400, pte(44'hA0000, Leaf | FlagU));
+
+    // Data page 0x1020_0000 in a G-stage 2 MiB page of its own
+    mem.write64(56'hA000_2020, pte(44'h10200, FlagV | FlagR | FlagW | FlagA));
+    mem.write64(56'h9000_4408, pte(44'hA0200, FlagV | FlagR | FlagU | FlagA | FlagD));
+    expect_fault("store to a G read-only page", request(64'h4020_4abc, ACC_STORE, vs),
+                 CAUSE_STORE_GUEST, 64'h1020_0abc);
+    expect_true("VS D set before the G-stage refuses",
+                model.updates.size() == 1 &&
+                model.updates[0].addr == 56'hA000_2020 &&
+                model.updates[0].new_pte == pte(
+                44'h10200, Leaf));
+    mem.write64(56'h9000_4408, pte(44'hA0200, FlagV | FlagR | FlagW | FlagU | FlagA));
+    expect_pa("store sets VS D, then G D", request(64'h4020_4abc, ACC_STORE, vs), 56'hA020_0abc);
+    expect_true("VS D update, then G D update",
+                model.updates.size() == 2 &&
+                model.updates[0].addr == 56'hA000_2020 && !model.updates[0].g_stage &&
+                model.updates[1].addr == 56'h9000_4408 && model.updates[1].g_stage &&
+                model.updates[1].new_pte == pte(
+                44'hA0200, Leaf | FlagU));
+    model.deny(56'hA000_2020, 56'hA000_2027, 1'b0, 1'b1);
+    expect_fault("refused VS D update", request(64'h4020_4abc, ACC_STORE, vs), CAUSE_STORE_ACCESS);
+    expect_true("no G D after a refused VS D update", model.updates.size() == 0);
+    model.clear_denials();
+    mem.write64(56'hA000_2020, pte(44'h10200, Leaf));
+    expect_pa("store with VS D set", request(64'h4020_4abc, ACC_STORE, vs), 56'hA020_0abc);
+    expect_true("G D update alone",
+                model.updates.size() == 1 && model.updates[0].addr == 56'h9000_4408);
+    mem.write64(56'hA000_2020, 64'h0);
+    mem.write64(56'h9000_4408, 64'h0);
     mem.write64(56'hA000_2018, pte(44'h10050, Leaf));
 
     // G-stage only
@@ -837,32 +866,80 @@ module alp_ref_selftest;
   endtask
 
   // Two-stage walk with a G-stage read-only page
+  // The data page 0x1020_0000 sits in a G-stage 2 MiB page of its own, apart from the VS tables.
   task automatic test_two_stage_walk();
     xlate_ctx_t vs = two_stage(PRIV_S);
+    xlate_ctx_t vs_sum = two_stage(PRIV_S);
     alp_walk_result result;
     walk_req_t walk_req = '0;
     lookup_rsp_t rsp;
     $display("Two-stage walk-level results");
     build_two_stage();
-    mem.write64(56'hA000_2018, pte(44'h10050, FlagV | FlagR | FlagW | FlagA));
-    mem.write64(56'h9000_4400, pte(44'hA0000, FlagV | FlagR | FlagU | FlagA | FlagD));
+    mem.write64(56'hA000_2018, pte(44'h10200, FlagV | FlagR | FlagW | FlagA));
+    mem.write64(56'h9000_4408, pte(44'hA0200, FlagV | FlagR | FlagU | FlagA | FlagD));
     walk_req.vpn = 52'h40203;
     walk_req.access = ACC_STORE;
     walk_req.ctx = vs;
     result = model.walk(walk_req);
-    expect_true("store walk under a G read-only page returns the leaf",
+    expect_true("store walk under a G read-only page sets VS D and returns the leaf",
                 result.fill.fault.kind == FAULT_NONE && result.fill.store_fault.kind == FAULT_NONE &&
                 result.fill.entry.regime == REGIME_TWO && result.fill.entry.vmid == 14'h0005 &&
                 result.fill.entry.asid == 16'h0002 && result.fill.entry.size == SIZE_4K &&
-                result.fill.entry.vs_perm == 5'b11000 && result.fill.entry.g_perm == 4'b1001 &&
-                result.fill.gpa_vpn == 52'h10050 && result.fill.entry.ppn == 44'hA0050 &&
-                result.updates.size() == 0);
+                result.fill.entry.vs_perm == 5'b11001 && result.fill.entry.g_perm == 4'b1001 &&
+                result.fill.gpa_vpn == 52'h10200 && result.fill.entry.ppn == 44'hA0200 &&
+                result.updates.size() == 1 && result.updates[0].addr == 56'hA000_2018);
     rsp = model.answer(request(64'h4020_3008, ACC_STORE, vs), result.fill);
     expect_true(
         "merged store gets a guest-page fault",
-        rsp.fault && rsp.cause == CAUSE_STORE_GUEST && rsp.gpa == 64'h1005_0008 && !rsp.implicit);
+        rsp.fault && rsp.cause == CAUSE_STORE_GUEST && rsp.gpa == 64'h1020_0008 && !rsp.implicit);
     rsp = model.answer(request(64'h4020_3008, ACC_LOAD, vs), result.fill);
-    expect_true("merged load is answered", !rsp.fault && rsp.paddr == 56'hA005_0008);
+    expect_true("merged load is answered", !rsp.fault && rsp.paddr == 56'hA020_0008);
+
+    // Refused VS D update: the store faults ahead of the G-stage check
+    model.deny(56'hA000_2018, 56'hA000_201f, 1'b0, 1'b1);
+    result = model.walk(walk_req);
+    expect_true("refused VS D update is the store fault, no G-stage update",
+                result.fill.fault.kind == FAULT_NONE &&
+                result.fill.store_fault.kind == FAULT_ACCESS && !result.fill.entry.vs_perm.d &&
+                result.updates.size() == 0);
+    rsp = model.answer(request(64'h4020_3008, ACC_STORE, vs), result.fill);
+    expect_true("merged store gets the access fault before the G-stage check",
+                rsp.fault && rsp.cause == CAUSE_STORE_ACCESS);
+    rsp = model.answer(request(64'h4020_3008, ACC_LOAD, vs), result.fill);
+    expect_true("merged load is still answered", !rsp.fault && rsp.paddr == 56'hA020_0008);
+    model.clear_denials();
+
+    // Store walk the VS leaf refuses, merged store that it allows
+    mem.write64(56'hA000_2018, pte(44'h10200, FlagV | FlagR | FlagW | FlagU | FlagA));
+    vs_sum.vs_sum = 1'b1;
+    result = model.walk(walk_req);
+    expect_true("store walk refused by VS U makes no D update",
+                result.fill.fault.kind == FAULT_NONE && !result.fill.entry.vs_perm.d &&
+                result.updates.size() == 0);
+    rsp = model.answer(request(64'h4020_3008, ACC_STORE, vs), result.fill);
+    expect_true("starting store takes its page fault", rsp.fault && rsp.cause == CAUSE_STORE_PAGE);
+    rsp = model.answer(request(64'h4020_3008, ACC_STORE, vs_sum), result.fill);
+    expect_true("merged store with SUM misses again ahead of the G-stage check",
+                model.last_replay && !rsp.fault);
+
+    // VS table page read-only in the G stage: the D update faults as an implicit write
+    mem.write64(56'h9000_4400, pte(44'hA0000, FlagV | FlagR | FlagU | FlagA | FlagD));
+    mem.write64(56'hA000_2020, pte(44'h10201, FlagV | FlagR | FlagW | FlagA));
+    walk_req.vpn = 52'h40204;
+    result = model.walk(walk_req);
+    expect_true("G fault of the VS D update is the store fault",
+                result.fill.fault.kind == FAULT_NONE &&
+                result.fill.store_fault.kind == FAULT_GUEST &&
+                result.fill.store_fault.implicit && result.fill.store_fault.implicit_write &&
+                result.fill.store_fault.gpa == 64'h1000_2020 && result.updates.size() == 0);
+    rsp = model.answer(request(64'h4020_4008, ACC_STORE, vs), result.fill);
+    expect_true("merged store gets the implicit guest-page fault",
+                rsp.fault && rsp.cause == CAUSE_STORE_GUEST && rsp.gpa == 64'h1000_2020 &&
+                rsp.implicit && rsp.implicit_write);
+    rsp = model.answer(request(64'h4020_4008, ACC_LOAD, vs), result.fill);
+    expect_true("merged load of the page is answered", !rsp.fault && rsp.paddr == 56'hA020_1008);
+    mem.write64(56'hA000_2020, 64'h0);
+    mem.write64(56'h9000_4408, 64'h0);
     mem.write64(56'hA000_2018, pte(44'h10050, Leaf));
     mem.write64(56'h9000_4400, pte(44'hA0000, Leaf | FlagU));
   endtask
