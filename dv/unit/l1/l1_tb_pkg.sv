@@ -478,18 +478,21 @@ package l1_tb_pkg;
             ) && vs_permits(
                 t, regime, miss.access, miss.hlvx, mode
             )) begin
-          fill.store_fault.kind = FAULT_PAGE;
+          fill.store_fault.kind  = FAULT_PAGE;
+          fill.store_fault.stage = FAULT_AFTER_VS;
         end
         return fill;
       end
 
-      // A store that passes its permissions sets D, or meets Svade
+      // A store that passes its first-stage permissions sets D there, or meets Svade, before
+      // the G stage is looked at
       vs_store = store && t.has_vs && !t.vs.d;
       if (vs_store && vs_permits(t, regime, miss.access, miss.hlvx, mode)) begin
         if (vs_adue(ctx)) begin
-          if (!t.has_g || g_permits(t, miss.access, miss.hlvx, mode)) set_dirty(ctx, va, 1, 0);
+          set_dirty(ctx, va, 1, 0);
         end else begin
-          fill.store_fault.kind = FAULT_PAGE;
+          fill.store_fault.kind  = FAULT_PAGE;
+          fill.store_fault.stage = FAULT_AFTER_VS;
         end
       end
       t = translate(ctx, va);
@@ -500,8 +503,9 @@ package l1_tb_pkg;
           set_dirty(ctx, va, 0, 1);
           t = translate(ctx, va);
         end else begin
-          fill.store_fault.kind = FAULT_GUEST;
-          fill.store_fault.gpa  = t.gpa & ~64'hfff;
+          fill.store_fault.kind  = FAULT_GUEST;
+          fill.store_fault.stage = FAULT_AFTER_LEAF;
+          fill.store_fault.gpa   = t.gpa & ~64'hfff;
         end
       end
       fill.entry.regime = regime;
