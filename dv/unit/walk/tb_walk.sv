@@ -156,6 +156,11 @@ module tb;
   fault_e last_store_fault;
   walk_rsp_t last_result;
 
+  // Memory requests and check-port requests, in order, while tracing
+  bit trace_on;
+  mem_req_t trace_mem[$];
+  chk_req_t trace_chk[$];
+
   function automatic void fail(string message);
     $error("%0t: %s", $time, message);
     errors++;
@@ -304,12 +309,11 @@ module tb;
       stale_results++;
       return;
     end
-    if (!item.check_content) return;
-
     last_store_fault = rsp.fill.store_fault.kind;
     last_result = rsp;
     if (rsp.fill.fault.kind != FAULT_NONE) fault_kinds[rsp.fill.fault.kind]++;
     if (rsp.fill.store_fault.kind != FAULT_NONE) store_faults++;
+    if (!item.check_content) return;
     if (item.force_changed) begin
       if (!fill_is(item.changed, rsp.fill, diff))
         fail($sformatf("%s: slice %0d miss %0d %s", item.name, rsp.slice, rsp.miss_id, diff));
@@ -441,6 +445,7 @@ module tb;
       // Memory accesses of the walker
       if (mem_req_valid && mem_req_ready) begin
         mem_requests++;
+        if (trace_on) trace_mem.push_back(mem_req);
         if (mem_req.src[MemSrcIdWidth-1] != 1'b0 || int'(mem_req.src) >= Walkers)
           fail($sformatf("memory request from source %0d", mem_req.src));
         else if (mem_open[mem_req.src])
@@ -473,6 +478,8 @@ module tb;
         mem_open[mem_rsp.src] = 1'b0;
       end
       if (tag_rsp_valid) fail("tag response with no tag request");
+      if (trace_on && memory.chk_req_valid && memory.chk_req_ready)
+        trace_chk.push_back(memory.chk_req);
 
       // Busy contexts never exceed the walks held
       if (int'(busy) > Walkers) fail($sformatf("%0d busy contexts", busy));
@@ -636,6 +643,7 @@ module tb;
     memory.u_chk.knobs = chk_knobs;
     default_knobs();
     check_traffic = 1'b1;
+    trace_on = 1'b0;
     release_pending = 1'b0;
     op_request = 1'b0;
     window_open = 1'b0;

@@ -1097,6 +1097,22 @@ task automatic run_test(string test);
       vs_dirty_chain_cases(AtpSv39);
       vs_dirty_chain_cases(AtpSv48);
     end
+    "walk_vs_ad_before_g": begin
+      vs_ad_order_cases(AtpSv39, AtpSv39);
+      vs_ad_order_cases(AtpSv48, AtpSv48);
+    end
+    "walk_vs_dirty_refused": begin
+      vs_dirty_refused_cases(AtpSv39, AtpSv39);
+      vs_dirty_refused_cases(AtpSv48, AtpSv48);
+    end
+    "walk_vs_dirty_gfault": begin
+      vs_dirty_gfault_cases(AtpSv39, AtpSv39);
+      vs_dirty_gfault_cases(AtpSv48, AtpSv48);
+    end
+    "walk_vs_dirty_then_g": begin
+      vs_dirty_then_g_cases(AtpSv39, AtpSv39);
+      vs_dirty_then_g_cases(AtpSv48, AtpSv48);
+    end
     default: fail($sformatf("unknown test %s", test));
   endcase
 endtask

@@ -700,3 +700,365 @@ task automatic vs_dirty_chain_cases(atp_mode_t vs_mode);
                    memory.u_axi.reads - reads));
   `undef D_SET
 endtask
+
+// First-stage A and D of a two-stage store, set before the final G-stage translation. The
+// reference model still puts the first-stage D update after the final G stage, so these walks
+// skip its comparison. They are checked against values worked out by hand from the privileged
+// architecture's translation process, and against the memory and check-port traffic.
+alp_pt_builder order_g;
+alp_pt_builder order_vs;
+xlate_ctx_t order_ctx;
+vaddr_t order_va;
+vaddr_t order_vs_gpa;
+ppn_t order_guest;
+ppn_t order_host;
+paddr_t order_vs_pte;
+paddr_t order_g_leaf;
+pte_t order_vs_before;
+pte_t order_g_before;
+string order_name;
+
+// Build a fresh two-stage space with one page, its VS leaf and final G leaf as given
+task automatic order_space(string name, atp_mode_t vs_mode, atp_mode_t g_mode, string vs_leaf,
+                           string g_leaf, priv_e priv = PRIV_S, bit adue = 1'b1);
+  alp_page_pool guest_pool = new(44'h40000, 64'h1000);
+  vmid_t vmid = next_vmid;
+  asid_t asid = next_asid;
+  next_vmid++;
+  next_asid++;
+  order_name = $sformatf("%s/%s %s", vs_mode == AtpSv48 ? "sv48" : "sv39",
+                         g_mode == AtpSv48 ? "sv48x4" : "sv39x4", name);
+  order_g = new(mem, table_pool, g_mode, 1'b1);
+  order_vs = new(mem, guest_pool, vs_mode, 1'b0);
+  order_vs.attach_gstage(order_g, flags("VRWUAD"));
+  order_ctx = ctx_two(vs_mode, order_vs.root(), asid, g_mode, order_g.root(), vmid, priv, adue);
+  order_va = 64'h0000_0000_4a6c_3000;
+  order_guest = 44'h0_1357_9;
+  order_host = data_page(SIZE_4K);
+  order_vs.map(order_va, order_guest, SIZE_4K, flags(vs_leaf));
+  order_g.map(vaddr_t'(order_guest) << 12, order_host, SIZE_4K, flags(g_leaf));
+  order_vs_gpa = vaddr_t'(order_vs.pte_addr(order_va, 0));
+  order_vs_pte = order_vs.host_addr(order_vs.pte_addr(order_va, 0));
+  order_g_leaf = order_g.pte_addr(vaddr_t'(order_guest) << 12, 0);
+  order_vs_before = mem.read64(order_vs_pte);
+  order_g_before = mem.read64(order_g_leaf);
+endtask
+
+// Clear W, or D, of the G-stage leaf that maps the page holding the VS leaf
+task automatic order_table_page(bit clear_w, bit clear_d);
+  vaddr_t table_page = order_vs_gpa & ~64'hfff;
+  pte_t pte = order_g.read_raw(table_page, 0);
+  if (clear_w) pte.w = 1'b0;
+  if (clear_d) pte.d = 1'b0;
+  order_g.write_raw(table_page, 0, pte);
+endtask
+
+// Run one walk alone with its traffic traced, and no model comparison
+task automatic order_walk(access_e access, vaddr_t offset = 64'h548);
+  trace_mem.delete();
+  trace_chk.delete();
+  trace_on = 1'b1;
+  check_traffic = 1'b0;
+  last_result = '0;
+  send_walk(order_name, order_ctx, order_va + offset, access);
+  board.last_queued.check_content = 1'b0;
+  wait_idle(order_name);
+  trace_on = 1'b0;
+  check_traffic = 1'b1;
+  if (last_result.vpn != board.last_queued.req.vpn) fail($sformatf("%s: no result", order_name));
+endtask
+
+// Position of the nth memory request of a kind to a word, -1 if there is none
+function automatic int order_find(mem_kind_e kind, paddr_t addr, int unsigned nth = 0);
+  foreach (trace_mem[index]) begin
+    if (trace_mem[index].kind == kind && trace_mem[index].paddr == addr) begin
+      if (nth == 0) return index;
+      nth--;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic int unsigned order_count(mem_kind_e kind, paddr_t addr);
+  int unsigned count = 0;
+  foreach (trace_mem[index]) begin
+    count += 32'(trace_mem[index].kind == kind && trace_mem[index].paddr == addr);
+  end
+  return count;
+endfunction
+
+function automatic int unsigned order_atomics();
+  int unsigned count = 0;
+  foreach (trace_mem[index]) count += 32'(trace_mem[index].kind == MEM_PTE_AMO);
+  return count;
+endfunction
+
+function automatic int unsigned order_update_checks(paddr_t addr);
+  int unsigned count = 0;
+  foreach (trace_chk[index]) begin
+    count += 32'(trace_chk[index].kind == CHK_PTE_UPDATE && trace_chk[index].paddr == addr);
+  end
+  return count;
+endfunction
+
+// Require one AtomicCompare of a word with the given compare and swap values, return its position
+function automatic int order_update(string what, paddr_t addr, pte_t compare, pte_t swap);
+  int first = order_find(MEM_PTE_AMO, addr);
+  if (order_count(MEM_PTE_AMO, addr) != 1) begin
+    fail($sformatf("%s: %0d AtomicCompares of the %s at %h, expected 1", order_name,
+                   order_count(MEM_PTE_AMO, addr), what, addr));
+    return first;
+  end
+  if (trace_mem[first].compare != compare || trace_mem[first].swap != swap)
+    fail($sformatf("%s: %s AtomicCompare %h to %h, expected %h to %h", order_name, what,
+                   trace_mem[first].compare, trace_mem[first].swap, compare, swap));
+  return first;
+endfunction
+
+// Require the update to come before the final G leaf is read
+function automatic void order_before_final(string what, int update);
+  int leaf_read = order_find(MEM_PTE_READ, order_g_leaf);
+  if (leaf_read < 0) fail($sformatf("%s: the final G leaf at %h was never read", order_name,
+                                    order_g_leaf));
+  else if (update < 0 || update > leaf_read)
+    fail($sformatf("%s: %s at request %0d, the final G leaf read at request %0d", order_name, what,
+                   update, leaf_read));
+endfunction
+
+// Require the final G leaf untouched: no update check, no AtomicCompare, D still clear
+function automatic void order_g_untouched();
+  pte_t after = mem.read64(order_g_leaf);
+  if (order_update_checks(order_g_leaf) != 0 || order_count(MEM_PTE_AMO, order_g_leaf) != 0)
+    fail($sformatf("%s: %0d update checks and %0d AtomicCompares of the final G leaf, %s",
+                   order_name, order_update_checks(order_g_leaf),
+                   order_count(MEM_PTE_AMO, order_g_leaf), "expected none"));
+  if (after != order_g_before)
+    fail($sformatf("%s: final G leaf %h after the walk, expected %h", order_name, after,
+                   order_g_before));
+endfunction
+
+// Require the fill of the final translation, with the D bits of both leaves as given
+function automatic void order_fill(bit vs_d, bit g_w, bit g_d);
+  fill_t fill = last_result.fill;
+  if (fill.fault.kind != FAULT_NONE || fill.entry.ppn != order_host ||
+      fill.gpa_vpn != vpn_t'(order_guest) || fill.entry.vs_perm.d != vs_d ||
+      fill.entry.g_perm.w != g_w || fill.entry.g_perm.d != g_d || !fill.entry.g_perm.r)
+    fail($sformatf(
+         {"%s: fill fault %0d ppn %h gpa page %h vs D %0b g W %0b D %0b, ",
+          "expected no fault, ppn %h gpa page %h vs D %0b g W %0b D %0b"},
+         order_name, fill.fault.kind, fill.entry.ppn, fill.gpa_vpn, fill.entry.vs_perm.d,
+         fill.entry.g_perm.w, fill.entry.g_perm.d, order_host, order_guest, vs_d, g_w, g_d));
+endfunction
+
+// Require the store-only fault of the fill
+function automatic void order_store_fault(fault_e kind, fault_stage_e stage, bit implicit = 1'b0,
+                                          vaddr_t gpa = '0);
+  fault_t seen = last_result.fill.store_fault;
+  bit gpa_ok = kind != FAULT_GUEST || (seen.gpa == gpa && seen.implicit == implicit &&
+                                       seen.implicit_write == implicit);
+  if (seen.kind != kind || (kind != FAULT_NONE && seen.stage != stage) || !gpa_ok)
+    fail($sformatf(
+         {"%s: store fault %0d stage %0d gpa %h implicit %0b/%0b, ",
+          "expected %0d stage %0d gpa %h implicit %0b/%0b"},
+         order_name, seen.kind, seen.stage, seen.gpa, seen.implicit, seen.implicit_write, kind,
+         stage, gpa, implicit, implicit));
+endfunction
+
+// A and D of the VS leaf by one AtomicCompare, then the final G leaf with its own A and D
+task automatic vs_ad_order_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
+  pte_t vs_want;
+  pte_t g_want;
+  int vs_update;
+  int g_update;
+  for (int variant = 0; variant < 2; variant++) begin
+    if (variant == 0) begin
+      order_space("store, VS leaf A=0 D=0", vs_mode, g_mode, "VRW", "VRWU");
+      order_walk(ACC_STORE);
+    end else begin
+      order_space("user AMO, VS leaf A=0 D=0", vs_mode, g_mode, "VRWXU", "VRWXU", PRIV_U);
+      order_walk(ACC_AMO);
+    end
+    $display("  %s", order_name);
+    vs_want = order_vs_before;
+    vs_want.a = 1'b1;
+    vs_want.d = 1'b1;
+    g_want = order_g_before;
+    g_want.a = 1'b1;
+    g_want.d = 1'b1;
+    vs_update = order_update("VS leaf", order_vs_pte, order_vs_before, vs_want);
+    order_before_final("VS A and D update", vs_update);
+    g_update = order_update("final G leaf", order_g_leaf, order_g_before, g_want);
+    if (g_update < vs_update)
+      fail($sformatf("%s: final G leaf updated at request %0d, ahead of the VS leaf (%0d)",
+                     order_name, g_update, vs_update));
+    if (order_atomics() != 2)
+      fail($sformatf("%s: %0d AtomicCompares, expected 2", order_name, order_atomics()));
+    if (mem.read64(order_vs_pte) != vs_want || mem.read64(order_g_leaf) != g_want)
+      fail($sformatf("%s: VS leaf %h, final G leaf %h after the walk, expected %h and %h",
+                     order_name, mem.read64(order_vs_pte), mem.read64(order_g_leaf), vs_want,
+                     g_want));
+    order_fill(1'b1, 1'b1, 1'b1);
+    order_store_fault(FAULT_NONE, FAULT_AT_WALK);
+  end
+endtask
+
+// Refused D update of the VS leaf: a store access fault ahead of the G stage, and the final
+// translation still made for the loads, with no D update of its G leaf
+task automatic vs_dirty_refused_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
+  pte_t vs_want;
+  int vs_update;
+  refuse_e refusal;
+  for (int how = REFUSE_CHECK; how <= REFUSE_DECERR_R; how++) begin
+    for (int g_writable = 1; g_writable >= 0; g_writable--) begin
+      refusal = refuse_e'(how);
+      order_space($sformatf("store, VS D update refused by %s, final G leaf %s", refusal.name(),
+                            g_writable ? "writable" : "without W"), vs_mode, g_mode, "VRWA",
+                  g_writable ? "VRWUA" : "VRXUA");
+      $display("  %s", order_name);
+      refuse(order_vs_pte, order_vs_pte + 7, 1'b0, 1'b1, refusal);
+      order_walk(ACC_STORE);
+      clear_refusals();
+      vs_want = order_vs_before;
+      vs_want.d = 1'b1;
+      vs_update = order_update("VS leaf", order_vs_pte, order_vs_before, vs_want);
+      order_before_final("VS D update", vs_update);
+      if (order_update_checks(order_vs_pte) != 1)
+        fail($sformatf("%s: %0d update checks of the VS leaf, expected 1", order_name,
+                       order_update_checks(order_vs_pte)));
+      if (mem.read64(order_vs_pte) != order_vs_before)
+        fail($sformatf("%s: VS leaf %h after the refused update, expected %h", order_name,
+                       mem.read64(order_vs_pte), order_vs_before));
+      order_g_untouched();
+      order_fill(1'b0, g_writable[0], 1'b0);
+      order_store_fault(FAULT_ACCESS, FAULT_AFTER_VS);
+    end
+  end
+endtask
+
+// The store to the VS leaf for its D bit faults in the G stage: a store guest-page fault with
+// the guest-physical address of the VS leaf, and the final translation still made
+task automatic vs_dirty_gfault_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
+  for (int variant = 0; variant < 3; variant++) begin
+    case (variant)
+      0: begin
+        order_space("store, VS leaf table page without G-stage W", vs_mode, g_mode, "VRWA",
+                    "VRWUA");
+        order_table_page(1'b1, 1'b0);
+      end
+      1: begin
+        order_space("store, VS leaf table page without G-stage W, final G leaf without W",
+                    vs_mode, g_mode, "VRWA", "VRXUA");
+        order_table_page(1'b1, 1'b0);
+      end
+      default: begin
+        order_space("store, VS leaf table page G-stage D=0 under G-stage Svade", vs_mode, g_mode,
+                    "VRWA", "VRWUA", PRIV_S, 1'b0);
+        order_table_page(1'b0, 1'b1);
+      end
+    endcase
+    $display("  %s", order_name);
+    order_walk(ACC_STORE);
+    if (order_atomics() != 0 || order_update_checks(order_vs_pte) != 0)
+      fail($sformatf("%s: %0d AtomicCompares, %0d update checks of the VS leaf, expected none",
+                     order_name, order_atomics(), order_update_checks(order_vs_pte)));
+    if (mem.read64(order_vs_pte) != order_vs_before)
+      fail($sformatf("%s: VS leaf %h after the walk, expected %h", order_name,
+                     mem.read64(order_vs_pte), order_vs_before));
+    order_g_untouched();
+    order_fill(1'b0, variant != 1, 1'b0);
+    order_store_fault(FAULT_GUEST, FAULT_AFTER_VS, 1'b1, order_vs_gpa);
+  end
+endtask
+
+// A successful VS D update, then the final G leaf gets its own D
+task automatic vs_dirty_then_g_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
+  pte_t vs_want;
+  pte_t g_want;
+  pte_t raced;
+  pte_t raced_g_before;
+  ppn_t raced_host;
+  paddr_t raced_leaf;
+  int vs_update;
+  int g_update;
+  for (int variant = 0; variant < 5; variant++) begin
+    case (variant)
+      0: order_space("store, VS D=0, final G D=0", vs_mode, g_mode, "VRWA", "VRWUA");
+      1: order_space("store, VS D=0, final G A=0 D=0", vs_mode, g_mode, "VRWA", "VRWU");
+      2: order_space("store, VS D=0 behind a cached G leaf of its table", vs_mode, g_mode, "VRWA",
+                     "VRWUA");
+      3: order_space("store, VS D=0, final G leaf without W", vs_mode, g_mode, "VRWA", "VRXUA");
+      default: order_space("store, VS D=0, VS leaf changed under its AtomicCompare", vs_mode,
+                           g_mode, "VRWA", "VRWUA");
+    endcase
+    $display("  %s", order_name);
+    vs_want = order_vs_before;
+    vs_want.d = 1'b1;
+    g_want = order_g_before;
+    g_want.a = 1'b1;
+    g_want.d = 1'b1;
+
+    // Cache the G leaf of the VS leaf table with a load to the next page
+    if (variant == 2) begin
+      order_vs.map(order_va + 64'h1000, order_guest, SIZE_4K, flags("VRWAD"));
+      order_walk(ACC_LOAD, 64'h1000);
+      order_vs_before = mem.read64(order_vs_pte);
+    end
+
+    // Move the VS leaf to another guest page just before its AtomicCompare
+    if (variant == 4) begin
+      raced = order_vs_before;
+      raced.ppn = order_guest + 1;
+      raced_host = data_page(SIZE_4K);
+      order_g.map(vaddr_t'(order_guest + 1) << 12, raced_host, SIZE_4K, flags("VRWUA"));
+      raced_leaf = order_g.pte_addr(vaddr_t'(order_guest + 1) << 12, 0);
+      raced_g_before = mem.read64(raced_leaf);
+      store.race(order_vs_pte, raced);
+    end
+
+    order_walk(ACC_STORE);
+    if (variant == 4) begin
+      // The lost AtomicCompare, a second read of the VS leaf, and one that sets D on the new PTE
+      vs_want = raced;
+      vs_want.d = 1'b1;
+      vs_update = order_find(MEM_PTE_AMO, order_vs_pte, 1);
+      if (order_count(MEM_PTE_AMO, order_vs_pte) != 2 ||
+          order_count(MEM_PTE_READ, order_vs_pte) != 2 || vs_update < 0 ||
+          trace_mem[vs_update].compare != raced || trace_mem[vs_update].swap != vs_want)
+        fail($sformatf({"%s: %0d reads and %0d AtomicCompares of the VS leaf, ",
+                        "expected 2 and 2, the second %h to %h"},
+                       order_name, order_count(MEM_PTE_READ, order_vs_pte),
+                       order_count(MEM_PTE_AMO, order_vs_pte), raced, vs_want));
+      if (order_count(MEM_PTE_READ, order_g_leaf) != 0 ||
+          order_count(MEM_PTE_AMO, order_g_leaf) != 0)
+        fail($sformatf("%s: the G leaf of the old guest page at %h was read or updated",
+                       order_name, order_g_leaf));
+      order_g_leaf = raced_leaf;
+      order_g_before = raced_g_before;
+      order_host = raced_host;
+      order_guest = order_guest + 1;
+      g_want = raced_g_before;
+      g_want.d = 1'b1;
+      g_update = order_update("final G leaf", order_g_leaf, order_g_before, g_want);
+    end else begin
+      vs_update = order_update("VS leaf", order_vs_pte, order_vs_before, vs_want);
+      if (variant == 3) begin
+        g_update = -1;
+        order_g_untouched();
+      end else begin
+        g_update = order_update("final G leaf", order_g_leaf, order_g_before, g_want);
+      end
+    end
+    order_before_final("VS D update", vs_update);
+    if (variant != 3 && g_update < vs_update)
+      fail($sformatf("%s: final G leaf updated at request %0d, ahead of the VS leaf (%0d)",
+                     order_name, g_update, vs_update));
+    if (mem.read64(order_vs_pte) != vs_want)
+      fail($sformatf("%s: VS leaf %h after the walk, expected %h", order_name,
+                     mem.read64(order_vs_pte), vs_want));
+    if (variant != 3 && mem.read64(order_g_leaf) != g_want)
+      fail($sformatf("%s: final G leaf %h after the walk, expected %h", order_name,
+                     mem.read64(order_g_leaf), g_want));
+    order_fill(1'b1, variant != 3, variant != 3);
+    order_store_fault(FAULT_NONE, FAULT_AT_WALK);
+  end
+endtask
