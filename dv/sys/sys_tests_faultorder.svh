@@ -34,6 +34,19 @@ localparam int OrderAxiWrites = 2;
 localparam int OrderOnR = 1;
 localparam int OrderOnB = 2;
 
+// Two-stage stores around the VS-stage D update: refused by allow=0, atomic_ok=0, SLVERR or
+// DECERR, faulting in the G stage on the PTE store, or meeting a final G leaf without W
+localparam int DirtyKinds = 7;
+localparam int DirtyTargets = 6;
+localparam int DirtyRefusedCheck = 0;
+localparam int DirtyRefusedAtomicOk = 1;
+localparam int DirtyRefusedSlverr = 2;
+localparam int DirtyRefusedDecerr = 3;
+localparam int DirtyPteStoreFault = 4;
+localparam int DirtyFinalNoWrite = 5;
+localparam int DirtyFinalNoWriteRefused = 6;
+localparam int DirtyRoundPercent = 15;
+
 // Access kinds as counted: load, HLVX, store, AMO, fetch on a DTLB port, fetch on the ITLB port
 localparam int OrderAccessKinds = 6;
 localparam int OrderDefaultRounds = 1500;
@@ -64,6 +77,9 @@ bit order_round_met[OrderRefusals][OrderPlaces];
 bit order_d_allowed[paddr_t];
 sys_lookup order_lookups[$];
 bit order_watch;
+int order_dirty;
+bit order_misaligned;
+vaddr_t order_leaf_gpa;
 
 // Counts over the test
 int order_regime_rounds[OrderRegimes];
@@ -84,6 +100,10 @@ int order_unplanned;
 int order_mismatches;
 int order_case_count[string];
 string order_case_keys[$];
+int order_dirty_stores[DirtyKinds];
+int order_dirty_loads[DirtyKinds];
+int order_dirty_met[DirtyKinds];
+int order_dirty_rounds[DirtyTargets];
 
 // Watch the check port and AXI for the refusals that the round placed
 paddr_t order_check_words[$];
@@ -297,6 +317,128 @@ function automatic void order_pick(output int kind, output int place);
   end while (!order_planned(kind, place));
 endfunction
 
+// Name the two-stage store kinds for the report
+function automatic string order_dirty_name(int dirty);
+  case (dirty)
+    DirtyRefusedCheck: return "VS D update refused, allow=0";
+    DirtyRefusedAtomicOk: return "VS D update refused, atomic_ok=0";
+    DirtyRefusedSlverr: return "VS D update refused, SLVERR";
+    DirtyRefusedDecerr: return "VS D update refused, DECERR";
+    DirtyPteStoreFault: return "VS D update faults in the G stage";
+    DirtyFinalNoWrite: return "final G leaf without W, VS leaf needs D";
+    default: return "final G leaf without W, VS D update refused";
+  endcase
+endfunction
+
+// Pick a round aimed at one two-stage store kind, the one met least so far
+function automatic int order_dirty_pick();
+  int least = -1;
+  int picks[$];
+  if ($urandom_range(99, 0) >= DirtyRoundPercent) return -1;
+  for (int dirty = 0; dirty < DirtyTargets; dirty++) begin
+    if (least < 0 || order_dirty_rounds[dirty] < least) begin
+      least = order_dirty_rounds[dirty];
+      picks.delete();
+    end
+    if (order_dirty_rounds[dirty] == least) picks.push_back(dirty);
+  end
+  return picks[$urandom_range(picks.size() - 1, 0)];
+endfunction
+
+// Refusal that a round aimed at a refused VS D update places on the VS leaf
+function automatic int order_dirty_refusal(int dirty);
+  bit on_b = $urandom_range(1, 0);
+  case (dirty)
+    DirtyRefusedCheck: return RefuseCheckUpdate;
+    DirtyRefusedAtomicOk: return RefuseAtomicOk;
+    DirtyRefusedSlverr: return on_b ? RefuseSlverrB : RefuseSlverrR;
+    DirtyRefusedDecerr: return on_b ? RefuseDecerrB : RefuseDecerrR;
+    default: return -1;
+  endcase
+endfunction
+
+// Shape the leaves of a round aimed at a two-stage store kind
+// The VS leaf allows a store and has D clear, and only the final G leaf or the
+// G leaf of the VS leaf's table page withholds W.
+function automatic void order_dirty_leaves(int dirty);
+  order_leaf.v = 1'b1;
+  order_leaf.r = 1'b1;
+  order_leaf.w = 1'b1;
+  order_leaf.g = 1'b0;
+  order_leaf.a = (dirty == DirtyFinalNoWrite) ? ($urandom_range(99, 0) >= 30) : 1'b1;
+  order_leaf.d = 1'b0;
+  order_leaf.reserved = '0;
+  order_leaf.pbmt = PBMT_PMA;
+
+  order_g_table.v = 1'b1;
+  order_g_table.r = 1'b1;
+  order_g_table.u = 1'b1;
+  order_g_table.a = 1'b1;
+  order_g_table.w = dirty != DirtyPteStoreFault;
+  order_g_table.reserved = '0;
+  order_g_table.pbmt = PBMT_PMA;
+
+  order_g_leaf.v = 1'b1;
+  order_g_leaf.r = 1'b1;
+  order_g_leaf.u = 1'b1;
+  order_g_leaf.g = 1'b0;
+  order_g_leaf.reserved = '0;
+  order_g_leaf.pbmt = PBMT_PMA;
+  if (dirty == DirtyFinalNoWrite) order_g_leaf.w = 1'b0;
+  else if (dirty <= DirtyRefusedDecerr) order_g_leaf.w = $urandom_range(1, 0);
+  else order_g_leaf.w = 1'b1;
+  if (!order_g_leaf.w) order_g_leaf.d = 1'b0;
+endfunction
+
+// Tell whether a lookup is a two-stage store that the VS leaf, as written, allows with D clear
+function automatic bit order_vs_store_needs_d(sys_lookup lookup);
+  xlate_ctx_t ctx = lookup.req.ctx;
+  if (!(lookup.req.access inside {ACC_STORE, ACC_AMO})) return 1'b0;
+  if (order_regime < OrderFirstTwo || order_regime >= OrderFirstBare) return 1'b0;
+  if (!ctx.adue || !ctx.vs_adue || order_misaligned) return 1'b0;
+  if (!order_leaf.v || !order_leaf.r || !order_leaf.w || order_leaf.d) return 1'b0;
+  if (order_leaf.reserved != '0 || order_leaf.pbmt == PBMT_RSV) return 1'b0;
+  if (order_leaf.pbmt != PBMT_PMA && !ctx.vs_pbmte) return 1'b0;
+  if (ctx.priv == PRIV_U) return order_leaf.u;
+  return !order_leaf.u || ctx.vs_sum;
+endfunction
+
+// Sort an answered lookup into the two-stage store kinds, by its stimulus and the model's answer
+// Returns the kinds as bits, or 0 for none of them.
+function automatic int order_dirty_kinds(sys_lookup lookup);
+  lookup_rsp_t want = lookup.expected;
+  paddr_t leaf_word = {order_leaf_addr[PaWidth-1:3], 3'b000};
+  int refusal = order_kind_of.exists(leaf_word) ? order_kind_of[leaf_word] : -1;
+  bit refused_alone = refusal >= 0 && refusal < OrderUpdateRefusals && order_kind_of.size() == 1;
+  int kinds = 0;
+  if (!order_vs_store_needs_d(lookup) || !want.fault) return 0;
+
+  // Refused D update alone, an access fault
+  if (order_leaf.a && refused_alone && want.cause == CAUSE_STORE_ACCESS) begin
+    case (refusal)
+      RefuseCheckUpdate: kinds |= 1 << DirtyRefusedCheck;
+      RefuseAtomicOk: kinds |= 1 << DirtyRefusedAtomicOk;
+      RefuseSlverrR, RefuseSlverrB: kinds |= 1 << DirtyRefusedSlverr;
+      default: kinds |= 1 << DirtyRefusedDecerr;
+    endcase
+    if (!order_g_leaf.w) kinds |= 1 << DirtyFinalNoWriteRefused;
+  end
+
+  // G-stage fault of the store to the VS leaf, at the leaf's guest-physical address
+  if (order_leaf.a && !order_g_table.w && order_kind_of.size() == 0 &&
+      want.cause == CAUSE_STORE_GUEST && want.implicit && want.implicit_write &&
+      want.gpa == order_leaf_gpa) begin
+    kinds |= 1 << DirtyPteStoreFault;
+  end
+
+  // Final G leaf without W, met after the VS update
+  if (!order_g_leaf.w && order_kind_of.size() == 0 && want.cause == CAUSE_STORE_GUEST &&
+      !want.implicit) begin
+    kinds |= 1 << DirtyFinalNoWrite;
+  end
+  return kinds;
+endfunction
+
 // Draw leaf bits: every permission encoding, the reserved W-only and WX among them
 function automatic pte_t order_flags(bit g_stage, int level);
   pte_t pte = '0;
@@ -453,6 +595,10 @@ task automatic order_build(int round, int regime, int first_kind, int first_plac
     adue = 1'b1;
     if (first_place == PlaceVsLeaf) vs_adue = 1'b1;
   end
+  if (order_dirty >= 0) begin
+    adue = 1'b1;
+    vs_adue = 1'b1;
+  end
 
   order_regime = regime;
   order_has_vs = regime < 2 || regime >= OrderFirstTwo;
@@ -461,8 +607,9 @@ task automatic order_build(int round, int regime, int first_kind, int first_plac
   order_g_size = order_page_size(1'b1);
   level = alp_size_level(order_size);
   g_level = alp_size_level(order_g_size);
-  misaligned = level > 0 && $urandom_range(99, 0) < 5;
-  g_misaligned = g_level > 0 && $urandom_range(99, 0) < 5;
+  misaligned = level > 0 && order_dirty < 0 && $urandom_range(99, 0) < 5;
+  g_misaligned = g_level > 0 && order_dirty < 0 && $urandom_range(99, 0) < 5;
+  order_misaligned = misaligned;
   order_leaf = order_flags(1'b0, level);
   order_g_leaf = order_flags(1'b1, g_level);
   order_g_table = order_flags(1'b1, 0);
@@ -477,6 +624,7 @@ task automatic order_build(int round, int regime, int first_kind, int first_plac
   if (update && first_place inside {PlaceSingleLeaf, PlaceVsLeaf}) order_leaf = order_bias(order_leaf);
   if (update && first_place inside {PlaceGLeafOnly, PlaceGLeafTwo}) order_g_leaf = order_bias(order_g_leaf);
   if (update && first_place == PlaceGTableLeaf) order_g_table = order_bias(order_g_table);
+  if (order_dirty >= 0) order_dirty_leaves(order_dirty);
   order_leaf_note = "";
 
   case (regime)
@@ -529,6 +677,7 @@ task automatic order_build(int round, int regime, int first_kind, int first_plac
           ppn_t'(44'h100000) + ppn_t'((longint'({$urandom} % 64'h0F0_0000) / span) * span);
       order_write_leaf(vs, order_piece, gppn, order_size, order_leaf, misaligned);
       order_leaf_addr = vs.host_addr(vs.pte_addr(order_piece, level));
+      order_leaf_gpa = vaddr_t'(vs.pte_addr(order_piece, level));
       order_words[PlaceVsLeaf].push_back(order_leaf_addr);
       for (int l = level + 1; l < int'(vs.levels()); l++) begin
         order_words[PlaceVsTable].push_back(vs.host_addr(vs.pte_addr(order_piece, l)));
@@ -571,7 +720,7 @@ endtask
 task automatic order_send(int round, bit shared);
   int count;
   int draw = $urandom_range(99, 0);
-  bit together = $urandom_range(99, 0) < 60;
+  bit together = order_dirty >= 0 || $urandom_range(99, 0) < 60;
   int main_core = $urandom_range(NumCores - 1, 0);
   if (draw < 10) count = 1;
   else if (draw < 35) count = 2;
@@ -579,6 +728,7 @@ task automatic order_send(int round, bit shared);
   else if (draw < 80) count = 4;
   else if (draw < 90) count = 5;
   else count = 6;
+  if (order_dirty >= 0 && count < 2) count = 2;
   for (int i = 0; i < count; i++) begin
     int core = main_core;
     int port;
@@ -599,6 +749,13 @@ task automatic order_send(int round, bit shared);
     ctx.mxr = $urandom_range(1, 0);
     ctx.vs_sum = $urandom_range(1, 0);
     ctx.vs_mxr = $urandom_range(1, 0);
+
+    // Lead an aimed round with a store on a DTLB port, and send a load beside it
+    if (order_dirty >= 0 && i < 2) begin
+      access = (i == 1) ? ACC_LOAD : ($urandom_range(1, 0) ? ACC_STORE : ACC_AMO);
+      port = $urandom_range(1, 0);
+      ctx.priv = order_leaf.u ? PRIV_U : PRIV_S;
+    end
     lookup = push(core, port, va, access, ctx, 1'b1, $sformatf("fault order round %0d lookup %0d", round, i));
     if (ctx.virt && lookup.req.access == ACC_LOAD && $urandom_range(99, 0) < 20) lookup.req.hlvx = 1'b1;
 
@@ -608,6 +765,27 @@ task automatic order_send(int round, bit shared);
       pte_t old_pte = pte_t'(model.updates[k].old_pte);
       pte_t new_pte = pte_t'(model.updates[k].new_pte);
       if (new_pte.d && !old_pte.d) order_d_allowed[model.updates[k].addr] = 1'b1;
+    end
+
+    // Allow the G-stage D that a speculative A update of the VS leaf sets on the leaf of its page
+    // A walk may set A for an access that then faults, so predict it for the widest load.
+    if (order_regime >= OrderFirstTwo && order_regime < OrderFirstBare) begin
+      lookup_req_t widest = lookup.req;
+      widest.access = ACC_LOAD;
+      widest.hlvx = 1'b0;
+      widest.ctx.priv = PRIV_S;
+      widest.ctx.sum = 1'b1;
+      widest.ctx.mxr = 1'b1;
+      widest.ctx.vs_sum = 1'b1;
+      widest.ctx.vs_mxr = 1'b1;
+      void'(model.predict(widest, scoreboard.ctrl, core_id_t'(core)));
+      foreach (model.updates[k]) begin
+        pte_t old_pte = pte_t'(model.updates[k].old_pte);
+        pte_t new_pte = pte_t'(model.updates[k].new_pte);
+        if (model.updates[k].addr == order_g_table_addr && new_pte.d && !old_pte.d) begin
+          order_d_allowed[order_g_table_addr] = 1'b1;
+        end
+      end
     end
     order_lookups.push_back(lookup);
     if (!together) wait_cycles($urandom_range(40, 0));
@@ -659,6 +837,8 @@ function automatic void order_account(int round);
   int mixed = 0;
   pte_t leaf_now = order_has_vs ? pte_t'(mem.read64(order_leaf_addr)) : '0;
   pte_t g_leaf_now = order_has_g ? pte_t'(mem.read64(order_g_leaf_addr)) : '0;
+  bit two_stage = order_regime >= OrderFirstTwo && order_regime < OrderFirstBare;
+  pte_t g_table_now = two_stage ? pte_t'(mem.read64(order_g_table_addr)) : '0;
 
   order_regime_rounds[order_regime]++;
   if (order_has_g || order_regime < 2) begin
@@ -712,11 +892,36 @@ function automatic void order_account(int round);
     order_seen_causes[seen_key] = order_seen_causes.exists(seen_key) ? order_seen_causes[seen_key] + 1 : 1;
 
     // Count permission faults that the ISA orders ahead of a refused update met in the round
+    // A VS-stage update comes before the final G-stage translation, so a fault of that
+    // translation counts only against a refused update of the final G leaf.
     if (want.fault && !(want.cause inside {CAUSE_FETCH_ACCESS, CAUSE_LOAD_ACCESS, CAUSE_STORE_ACCESS})) begin
+      bit final_g = want.cause inside {CAUSE_FETCH_GUEST, CAUSE_LOAD_GUEST, CAUSE_STORE_GUEST} &&
+                    !want.implicit;
       for (int place = 0; place < OrderPlaces; place++) begin
         bit met = 1'b0;
         for (int kind = 0; kind < OrderUpdateRefusals; kind++) met |= order_round_met[kind][place];
+        if (final_g && place inside {PlaceVsLeaf, PlaceGTableLeaf}) met = 1'b0;
         if (met) order_perm_over_refusal[place]++;
+      end
+    end
+
+    // Count the two-stage store kinds, and the loads in flight beside each
+    begin
+      int kinds = order_dirty_kinds(lookup);
+      for (int dirty = 0; dirty < DirtyKinds; dirty++) begin
+        if (!kinds[dirty]) continue;
+        order_dirty_stores[dirty]++;
+        if ((dirty <= DirtyRefusedDecerr || dirty == DirtyFinalNoWriteRefused) &&
+            order_round_met[order_kind_of[{order_leaf_addr[PaWidth-1:3], 3'b000}]][PlaceVsLeaf]) begin
+          order_dirty_met[dirty]++;
+        end
+        foreach (order_lookups[j]) begin
+          if (order_lookups[j].req.access == ACC_LOAD && order_lookups[j].answered &&
+              order_lookups[j].accept_cycle <= lookup.answer_cycle &&
+              order_lookups[j].answer_cycle >= lookup.accept_cycle) begin
+            order_dirty_loads[dirty]++;
+          end
+        end
       end
     end
 
@@ -762,6 +967,23 @@ function automatic void order_account(int round);
     end
   end
 
+  // Allow D on the final G leaf only once the VS leaf has D
+  // A store sets the VS leaf's D before its final G-stage translation, so a final
+  // G leaf that gained D under a VS leaf still without D was updated out of order.
+  if (two_stage && !leaf_now.d) begin
+    check(!(g_leaf_now.d && !order_g_leaf.d),
+          $sformatf("round %0d: D of the final G leaf at %h set while the VS leaf at %h has none (%s)",
+                    round, order_g_leaf_addr, order_leaf_addr, order_placed));
+  end
+
+  // Require A and D on the G leaf of the VS leaf's page once the VS leaf changed
+  // The VS update is a store through that leaf, which must allow it and get D.
+  if (two_stage && leaf_now != order_leaf) begin
+    check(g_table_now.a && g_table_now.d,
+          $sformatf("round %0d: VS leaf at %h changed from %h to %h, G leaf of its page at %h left as %h",
+                    round, order_leaf_addr, order_leaf, leaf_now, order_g_table_addr, g_table_now));
+  end
+
   // Allow D set only where the model sets it for one of the round's lookups
   if (order_has_vs && leaf_now.d && !order_leaf.d) begin
     check(order_d_allowed.exists(order_leaf_addr),
@@ -772,6 +994,11 @@ function automatic void order_account(int round);
     check(order_d_allowed.exists(order_g_leaf_addr),
           $sformatf("round %0d: D of the G leaf at %h set, which no lookup of the round sets (%s)",
                     round, order_g_leaf_addr, order_placed));
+  end
+  if (two_stage && g_table_now.d && !order_g_table.d) begin
+    check(order_d_allowed.exists(order_g_table_addr),
+          $sformatf("round %0d: D of the G leaf of the VS leaf's page at %h set, which no lookup of the round sets (%s)",
+                    round, order_g_table_addr, order_placed));
   end
 endfunction
 
@@ -841,6 +1068,17 @@ task automatic order_report();
     check(order_d_only_met[place] > 0, $sformatf("no refused D update at %s", order_place_name(place)));
   end
 
+  phase("two-stage stores whose VS leaf needs D, by kind (stores, of them with the refusal met at the ports, loads in flight beside them):");
+  for (int dirty = 0; dirty < DirtyKinds; dirty++) begin
+    $display("    %-46s stores %5d  met %5s  loads %5d%s", order_dirty_name(dirty), order_dirty_stores[dirty],
+             (dirty inside {DirtyPteStoreFault, DirtyFinalNoWrite}) ? "-" :
+             $sformatf("%0d", order_dirty_met[dirty]), order_dirty_loads[dirty],
+             (dirty < DirtyTargets) ? $sformatf("  aimed rounds %0d", order_dirty_rounds[dirty]) : "");
+    check(order_dirty_stores[dirty] > 0, $sformatf("no store of kind '%s'", order_dirty_name(dirty)));
+    check(order_dirty_loads[dirty] > 0, $sformatf("no load beside a store of kind '%s'",
+                                                  order_dirty_name(dirty)));
+  end
+
   check(order_unplanned == 0, $sformatf("%0d refusals that no round placed", order_unplanned));
   phase($sformatf("%0d answers differ from the model, in %0d kinds:", order_mismatches,
                   order_case_keys.size()));
@@ -854,6 +1092,7 @@ task automatic test_fault_order();
   void'($value$plusargs("rounds=%d", rounds));
   start_test();
   order_clear();
+  order_dirty = -1;
   order_watch = 1'b1;
   for (int round = 0; round < rounds; round++) begin
     int kind;
@@ -876,6 +1115,15 @@ task automatic test_fault_order();
 
     order_pick(kind, place);
     regime = (place >= 0) ? order_regime_for(place) : $urandom_range(OrderRegimes - 1, 0);
+
+    // Aim some rounds at a two-stage store kind
+    order_dirty = order_dirty_pick();
+    if (order_dirty >= 0) begin
+      order_dirty_rounds[order_dirty]++;
+      kind = order_dirty_refusal(order_dirty);
+      place = (kind >= 0) ? PlaceVsLeaf : -1;
+      regime = OrderFirstTwo + $urandom_range(3, 0);
+    end
     scoreboard.forget_history();
     order_build(round, regime, kind, place);
     if (place >= 0) begin
@@ -885,7 +1133,7 @@ task automatic test_fault_order();
     end
 
     // Place a second refusal elsewhere in the walk now and then
-    if ($urandom_range(99, 0) < 20) begin
+    if (order_dirty < 0 && $urandom_range(99, 0) < 20) begin
       int other_kind = $urandom_range(OrderRefusals - 1, 0);
       int other_place = $urandom_range(OrderPlaces - 1, 0);
       if (order_planned(other_kind, other_place) && order_place_fits(other_place, regime) &&
@@ -897,9 +1145,10 @@ task automatic test_fault_order();
 
     // Print the round with +order_trace
     if (trace) begin
-      phase($sformatf("round %0d: %s, va %h, leaf %h, G leaf %h, G leaf of the VS table page %h, adue %0b vs_adue %0b, refusals [%s]",
+      phase($sformatf("round %0d: %s, va %h, leaf %h, G leaf %h, G leaf of the VS table page %h, adue %0b vs_adue %0b, refusals [%s], aimed at %s",
                       round, order_regime_name(order_regime), order_piece, order_leaf, order_g_leaf,
-                      order_g_table, order_ctx.adue, order_ctx.vs_adue, order_placed));
+                      order_g_table, order_ctx.adue, order_ctx.vs_adue, order_placed,
+                      (order_dirty >= 0) ? order_dirty_name(order_dirty) : "nothing"));
     end
     order_send(round, round >= rounds / 2);
     drain(OrderRoundBound);

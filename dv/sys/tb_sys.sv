@@ -798,6 +798,7 @@ module tb_sys;
   `include "sys_tests_chain.svh"
   `include "sys_tests_faultorder.svh"
   `include "sys_tests_walk.svh"
+  `include "sys_tests_vsdirty.svh"
 
   // Dispatch a test by name
   // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -844,6 +845,7 @@ module tb_sys;
       "fault_order": fork test_fault_order(); join_none
       "gstage_refused_a": fork test_gstage_refused_a(); join_none
       "bare_g_dirty": fork test_bare_g_dirty(); join_none
+      "vsdirty_refused_d", "vsdirty_refused_d_gro", "vsdirty_order", "vsdirty_g_readonly", "vsdirty_shared_walk", "vsdirty_sum_merge": fork test_vsdirty(name); join_none
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test %s", name);
