@@ -122,6 +122,7 @@ task automatic run_test(string name);
     "ad_race": fork test_ad_race(); join_none
     "svadu_svade": fork test_svadu_svade(); join_none
     "guest_write_protect": fork test_guest_write_protect(); join_none
+    "vs_dirty_order": fork test_vs_dirty_order(); join_none
     "merged_outcomes": fork test_merged_outcomes(); join_none
     "asids": fork test_asids(); join_none
     "random": fork test_random(); join_none
