@@ -426,6 +426,10 @@ module isa_gen;
       if (!table_no_write && !flags.w) flags = alp_pte_flags("VRWUAD");
       if (mxr_tables) flags = alp_pte_flags("VXUAD");
       if (table_no_write) flags = alp_pte_flags("VRUAD");
+
+      // Keep G-stage D of the table page, which the ISA simulator never sets for the walk's
+      // own store to a VS PTE
+      if (vs_dirty) flags.d = 1'b1;
       flags.ppn = pt.table_host[chosen];
       g.write_raw(vaddr_t'(chosen) << PageOffsetWidth, 0, flags);
       count("G-stage leaf of a VS table with a fault bit");
@@ -529,12 +533,12 @@ module isa_gen;
                      xlate.pbmte, xlate.vs_pbmte, ctx.pmp_kind);
   endfunction
 
-  // Tell whether a store meets a VS leaf with D = 0 and then a faulting final G stage
+  // Tell whether an AMO meets a VS leaf with D = 0 and then a faulting final G stage
   // The probe runs with Svadu on and no refusals, and changes nothing.
-  function automatic bit dirty_before_g_fault(lookup_req_t req);
+  function automatic bit amo_dirty_before_g_fault(lookup_req_t req);
     lookup_rsp_t rsp;
     alp_deny_rule_t saved[$] = model.deny_rules;
-    if (alp_regime(req.ctx) != REGIME_TWO || !(req.access inside {ACC_STORE, ACC_AMO})) return 1'b0;
+    if (alp_regime(req.ctx) != REGIME_TWO || req.access != ACC_AMO) return 1'b0;
     req.ctx.adue = 1'b1;
     req.ctx.vs_adue = 1'b1;
     model.apply_updates = 1'b0;
@@ -641,9 +645,9 @@ module isa_gen;
       end
 
       // Keep the ISA simulator's known ordering differences out of random images
-      if (!vs_dirty && dirty_before_g_fault(req)) begin
+      if (!vs_dirty && amo_dirty_before_g_fault(req)) begin
         req.access = ACC_LOAD;
-        count("store made a load: VS D = 0 over a faulting final G stage");
+        count("AMO made a load: VS D = 0 over a faulting final G stage");
       end
       if (!vs_dirty && vs_refused_amo(req)) begin
         req.access = ACC_STORE;
