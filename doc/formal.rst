@@ -2234,33 +2234,38 @@ and proved in the same run, not only derived.
      - 68
      - 159
    * - Sv39 over Sv39x4
-     - 44
-     - 17
-     - 15
-     - 851
-     - 1,423
+     - 34
+     - 12
+     - 10
+     - 486
+     - 928
    * - Sv48 over Sv48x4
-     - 59
-     - 17
-     - 15
-     - 1,136
-     - 1,903
+     - 47
+     - 12
+     - 10
+     - 668
+     - 1,279
 
 The access count of a two-stage walk follows from the table depths. With
 ``V`` first-stage levels and a G-stage translation of ``g`` accesses (one
 read a G-stage level and one A/D update, so 4 for Sv39x4 and 5 for
 Sv48x4), a walk without a refused compare makes ``V`` x (``g`` + 1)
-accesses down to its leaf, then ``g`` + 1 for the A update, ``g`` for the
-final guest page and ``g`` + 1 for the D update. A refused compare is
-followed by a re-read of the PTE and the rest of the walk from that level,
-which adds at most 3 x ``g`` + 3 accesses, whatever level it happens at.
-A single-stage or G-stage-only walk makes one read a level and one update,
+accesses down to its leaf, then ``g`` + 1 for the first-stage A/D update
+(one AtomicCompare that sets A and D together) and ``g`` for the final
+guest page. Nothing follows the final G-stage leaf, because the first-stage
+D bit is set before the final translation. A refused compare is followed
+by a re-read of the PTE and the rest of the walk from that level, which
+adds at most 2 x ``g`` + 2 accesses, whatever level it happens at. A
+single-stage or G-stage-only walk makes one read a level and one update,
 and a refused compare adds two accesses. The proof also covers the mixed
-regimes (Sv39 over Sv48x4 gives ``A`` = 53, Sv48 over Sv39x4 gives 49).
+regimes (Sv39 over Sv48x4 gives ``A`` = 41, Sv48 over Sv39x4 gives 39).
 
 ``C`` is five cycles for every step between an answer and the next access
-(at most three steps in a two-stage walk, one otherwise), plus two cycles
-in the memory queue. A step takes four cycles in the step pipeline, and a
+(at most two steps in a two-stage walk, one otherwise), plus two cycles
+in the memory queue. A two-stage walk takes two steps where a first-stage
+decode or update leads to a G-stage lookup, and where a failed G-stage
+translation of the first-stage D update goes on to the lookup of the final
+guest page. A step takes four cycles in the step pipeline, and a
 context that is ready to step waits at most one cycle, while the other
 context takes the grant. This grant bound is proved as its own property,
 and it replaces for this setting the bounded grant proof of
@@ -2351,7 +2356,7 @@ every request taken gets its result. A request waits in the intake register
 only while both contexts are busy, and both took their walks before it, so
 it waits no longer than the longest walk (Sv48 over Sv48x4). The result
 therefore comes within twice that bound plus three cycles of acceptance
-(2,279 cycles at ``N`` = 2 and 3,813 at ``N`` = 15). Together the two
+(1,343 cycles at ``N`` = 2 and 2,565 at ``N`` = 15). Together the two
 properties give exactly one result per walk request. Every request key
 (slice and miss entry) is followed, not one watched key. The proof relies
 on the slice rule that a miss entry sends no second walk before its
@@ -2360,27 +2365,36 @@ same at most one result, to a depth of 20 cycles.
 
 A request that the scheduler refuses (``walk_ready_o`` low) is held by the
 slice. ``refusal_in_bound`` shows that it is taken within the longest walk
-plus one cycle (1,139 cycles at ``N`` = 2 and 1,906 at ``N`` = 15). A
+plus one cycle (671 cycles at ``N`` = 2 and 1,282 at ``N`` = 15). A
 request is refused only while the intake register is full and every
 context is busy, so it waits for the first context to free, and age
 priority among the contexts does not enter the figure. One slice and two
 contexts are the formal size of the chain in "Chain from a lookup to its
 answer", so this is the bound that the chain needs.
 
+The slice, miss-entry and front-end proofs take the walk time and the
+refusal bound as given figures (2,279 and 3,813 cycles of walk time, 1,139
+and 1,906 cycles of refusal, and the larger figures of the stalled and tag
+settings). Those figures come from the walk bounds of the earlier order, in
+which the first-stage D update followed the final G-stage translation. Each
+is larger than the bound that the walk scheduler now meets in the same
+setting, so those proofs still hold for it and were not run again for the
+change of order.
+
 With several slices the intake round robin can also pass a refused request
 over for another slice. ``walk_bound-progress_slices`` runs the proof of
 ``walk_bound-progress`` with two slices and two contexts, and proves that a
-refused request is taken within 2 x (``B`` + 1) cycles (2,278 at ``N`` =
-2), where ``B`` + 1 = 1,139 is the bound above. Until the round robin
+refused request is taken within 2 x (``B`` + 1) cycles (1,342 at ``N`` =
+2), where ``B`` + 1 = 671 is the bound above. Until the round robin
 passes it over, the request waits as with one slice, for a context that was
 busy before the refusal began. Once passed over it is next in the round
 robin, and no context can take a walk before it is taken, because a context
 takes the intake's walk only in a cycle in which the intake is open. Its
 wait from the pass is therefore bounded by the hold of a context that was
 busy at the pass. ``helper_refusal`` states both phases, with the refused
-count at the pass. The task is a k-induction of depth 3 and took 168 s of
-CPU time and 244 s of wall time beside one other proof at a load average
-near 20.
+count at the pass. The task is a k-induction of depth 3 and took 67 s of
+CPU time and 66 s of wall time beside three other proofs at a load average
+of 5 to 7.
 
 With ``W`` contexts and ``S`` slices the same argument gives at most ``S`` x
 (``B`` + 1) cycles, where ``B`` is the longest context hold, because a
@@ -2442,19 +2456,19 @@ walk bound plus ``R``.
      - 77
      - 181
    * - Sv39 over Sv39x4
-     - 19
-     - 32
-     - 870
-     - 1,455
+     - 14
+     - 27
+     - 500
+     - 955
    * - Sv48 over Sv48x4
-     - 19
-     - 32
-     - 1,155
-     - 1,935
+     - 14
+     - 27
+     - 682
+     - 1,306
 
 The refused request is bounded in the same way. It is taken within the
 longest walk plus ``R`` plus one cycle of the last acknowledgment or of its
-first refusal, whichever is later (1,158 cycles at ``N`` = 2 and 1,938 at
+first refusal, whichever is later (685 cycles at ``N`` = 2 and 1,309 at
 ``N`` = 15). The bound from a request to its result (``result_in_bound``)
 is left out of these two tasks, because an operation also holds a walk in
 the intake register.
@@ -2517,7 +2531,7 @@ none. An access queued behind the other context's access is taken within
 
 Each step then costs 4 + ``G`` cycles, and the memory queue adds 2 x ``M``
 cycles to a segment. With ``s`` steps between an answer and the next
-access (one, or three in a two-stage walk):
+access (one, or two in a two-stage walk):
 
 * ``C`` = (4 + ``G``) x ``s`` + 1 + ``G`` + 2 x ``M``
 * ``D`` = ``C`` - (4 + ``G``) + 3 - 2 x ``M``
@@ -2558,25 +2572,25 @@ The figures at ``S`` = ``M`` = 6 (``G`` = 15) are these:
      - 362
      - 453
    * - Sv39 over Sv39x4
-     - 85
-     - 57
-     - 3,885
-     - 4,457
+     - 66
+     - 38
+     - 2,350
+     - 2,792
    * - Sv48 over Sv48x4
-     - 85
-     - 57
-     - 5,190
-     - 5,957
+     - 66
+     - 38
+     - 3,234
+     - 3,845
    * - request to result
      -
      -
-     - 10,467
-     - 12,001
+     - 6,555
+     - 7,777
    * - refused request taken
      -
      -
-     - 5,219
-     - 5,986
+     - 3,263
+     - 3,874
 
 The result port of the walk scheduler is the intake of the tag engine,
 which ``tag_engine-time`` and ``tag_engine-time_mem15`` show takes an
@@ -2585,7 +2599,7 @@ while the slice holds its fills for up to 30 cycles (see "Tag engine time
 and pass-through"). ``walk_bound-progress_stall_tag``
 and ``walk_bound-latency_stall_tag`` run the same proofs at those figures,
 with ``M`` = 6. Then ``G`` is 179 and 231 cycles, ``C`` is 375 and 479 cycles
-for one step (741 and 949 for three), and the bounds are these:
+for one step (558 and 714 for two), and the bounds are these:
 
 .. list-table::
    :header-rows: 1
@@ -2604,17 +2618,17 @@ for one step (741 and 949 for three), and the bounds are these:
      - 2,822
      - 3,693
    * - Sv39 over Sv39x4
-     - 33,241
-     - 43,121
+     - 19,406
+     - 25,256
    * - Sv48 over Sv48x4
-     - 44,386
-     - 57,581
+     - 26,686
+     - 34,733
    * - request to result
-     - 89,515
-     - 116,113
+     - 54,115
+     - 70,417
    * - refused request taken
-     - 44,579
-     - 57,826
+     - 26,879
+     - 34,978
 
 The stall tasks widen the time counters of the property module to 18 bits,
 because the request bound at these figures no longer fits in 16.
@@ -2664,20 +2678,20 @@ is left out, because operations hold a walk in the intake register.
      - 62
      - 515
    * - Sv39 over Sv39x4
-     - 87
-     - 3,972
-     - 100
-     - 4,557
+     - 68
+     - 2,418
+     - 81
+     - 2,873
    * - Sv48 over Sv48x4
-     - 87
-     - 5,277
-     - 100
-     - 6,057
+     - 68
+     - 3,302
+     - 81
+     - 3,926
    * - refused request taken
      -
-     - 5,306
+     - 3,331
      -
-     - 6,086
+     - 3,955
 
 An operation clears the property module's count of lost grants but not the
 scheduler's pass count, so a context can stay overdue across an operation
@@ -2690,7 +2704,7 @@ depth 3.
 ``walk_bound-progress_stall_inv_tag`` (``N`` = 2, ``S`` = 88) and
 ``walk_bound-latency_stall_inv_tag`` (``N`` = 15, ``S`` = 114) run the same
 proofs at the tag engine's refusal bounds, with ``M`` = 6. ``R`` is then 377
-and 494 cycles for one step between accesses, and 743 and 964 for three:
+and 494 cycles for one step between accesses, and 560 and 729 for two:
 
 .. list-table::
    :header-rows: 1
@@ -2709,14 +2723,14 @@ and 494 cycles for one step between accesses, and 743 and 964 for three:
      - 3,199
      - 4,187
    * - Sv39 over Sv39x4
-     - 33,984
-     - 44,085
+     - 19,966
+     - 25,985
    * - Sv48 over Sv48x4
-     - 45,129
-     - 58,545
+     - 27,246
+     - 35,462
    * - refused request taken
-     - 45,322
-     - 58,790
+     - 27,439
+     - 35,707
 
 With invalidations on, the simulation forms below run in
 ``formal_sva_walk_stall_inv`` (the ``walk_inv`` test) and
@@ -2762,7 +2776,9 @@ operation), and the run prints how many walks and results were checked and
 skipped. In ``formal_sva_walk_stall_random`` 578 of 789 walks and results
 were checked, in ``formal_sva_walk_stall_slices`` 600 of 827, and all of
 them in the other two tests. The longest checked refusal was 170 cycles at
-one slice and 165 at two. The memory port never
+one slice and 165 at two. A run of the present RTL, with the ``A``, ``C``
+and ``D`` of the first-stage A/D update made before the final translation,
+gave the same counts and passed every check. The memory port never
 refused an access at two contexts, the result queue held at most two
 results, and the longest checked grant wait was one cycle. A full result
 queue and a stalled memory-request port are therefore checked only by the
@@ -2929,25 +2945,25 @@ again at every operation.
      - 161
      - 4,820
    * - Sv39 over Sv39x4
-     - 853
-     - 25,580
-     - 1,425
-     - 42,740
+     - 488
+     - 14,630
+     - 930
+     - 27,890
    * - Sv48 over Sv48x4
-     - 1,138
-     - 34,130
-     - 1,905
-     - 57,140
+     - 670
+     - 20,090
+     - 1,281
+     - 38,420
    * - request to result
      -
-     - 68,295
+     - 40,215
      -
-     - 114,315
+     - 76,875
    * - refused request taken, outside operations
      -
-     - 6,829
+     - 4,021
      -
-     - 11,431
+     - 7,687
 
 The figures are loose. The factor of five charges operations at the highest
 rate throughout, and each restart is charged a whole busy limit, although a
@@ -3063,28 +3079,30 @@ The counters are 20 bits wide.
      - 481
      - 14,290
    * - Sv39 over Sv39x4
-     - 3,913
-     - 117,250
-     - 4,485
-     - 134,410
+     - 2,378
+     - 71,200
+     - 2,820
+     - 84,460
    * - Sv48 over Sv48x4
-     - 5,218
-     - 156,400
-     - 5,985
-     - 179,410
+     - 3,262
+     - 97,720
+     - 3,873
+     - 116,050
    * - request to result
      -
-     - 313,235
+     - 195,875
      -
-     - 359,255
+     - 232,535
    * - refused request taken, outside operations
      -
-     - 31,309
+     - 19,573
      -
-     - 35,911
+     - 23,239
 
-They took 818 s and 915 s of CPU time (819 s and 919 s of wall time), so
-they are not part of ``make formal``. ``formal_sva_walk_held_ops_stall``
+On the present RTL they took 473 s and 478 s of CPU time (688 s and 692 s of
+wall time, beside up to four other proofs at a load average of 40 to 75), and
+818 s and 915 s of CPU time before the change of order, so they are not part
+of ``make formal``. ``formal_sva_walk_held_ops_stall``
 runs its simulation forms in the same test, whose ports are always ready, so
 the stalls are not reached there. The hold bounds are written for two
 contexts and one slice.
@@ -3150,115 +3168,121 @@ Results
    * - ``walk_bound-progress`` (``N`` = 2)
      - k-induction (Bitwuzla)
      - unbounded
-     - 104 s
-     - 198 s
+     - 61 s
+     - 58 s
    * - ``walk_bound-latency`` (``N`` = 15)
      - k-induction (Bitwuzla)
      - unbounded
-     - 98 s
-     - 150 s
+     - 60 s
+     - 57 s
    * - ``walk_bound-progress_inv`` (``N`` = 2, invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 82 s
-     - 116 s
+     - 40 s
+     - 39 s
    * - ``walk_bound-latency_inv`` (``N`` = 15, invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 73 s
-     - 109 s
+     - 32 s
+     - 31 s
    * - ``walk_bound-stall_inv`` (``N`` = 2, invalidations, stalls, k = 12)
      - k-induction (Bitwuzla)
      - unbounded
-     - 221 s
-     - 272 s
+     - 100 s
+     - 80 s
    * - ``walk_bound-grant_inv`` (``N`` = 2, operations at the highest
        rate, wait counted in every cycle, k = 12)
      - k-induction (Bitwuzla)
      - unbounded
-     - 187 s
-     - 291 s
+     - 139 s
+     - 118 s
    * - ``walk_bound-progress_stall`` (``N`` = 2, ``S`` = ``M`` = 6)
      - k-induction (Bitwuzla)
      - unbounded
-     - 140 s
-     - 192 s
+     - 63 s
+     - 62 s
    * - ``walk_bound-latency_stall`` (``N`` = 15, ``S`` = ``M`` = 6)
      - k-induction (Bitwuzla)
      - unbounded
-     - 187 s
-     - 266 s
+     - 85 s
+     - 83 s
    * - ``walk_bound-progress_stall_tag`` (``N`` = 2, ``S`` = 88, ``M`` = 6)
      - k-induction (Bitwuzla)
      - unbounded
-     - 200 s
-     - 222 s
+     - 89 s
+     - 87 s
    * - ``walk_bound-latency_stall_tag`` (``N`` = 15, ``S`` = 114, ``M`` = 6)
      - k-induction (Bitwuzla)
      - unbounded
-     - 193 s
-     - 216 s
+     - 102 s
+     - 100 s
    * - ``walk_bound-progress_slices`` (``N`` = 2, two slices)
      - k-induction (Bitwuzla)
      - unbounded
-     - 168 s
-     - 244 s
+     - 67 s
+     - 66 s
    * - ``walk_bound-progress_stall_inv`` (``N`` = 2, ``S`` = ``M`` = 6,
        invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 143 s
-     - 168 s
+     - 54 s
+     - 53 s
    * - ``walk_bound-latency_stall_inv`` (``N`` = 15, ``S`` = ``M`` = 6,
        invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 142 s
-     - 139 s
+     - 51 s
+     - 50 s
    * - ``walk_bound-progress_stall_inv_tag`` (``N`` = 2, ``S`` = 88,
        ``M`` = 6, invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 156 s
-     - 159 s
+     - 56 s
+     - 54 s
    * - ``walk_bound-latency_stall_inv_tag`` (``N`` = 15, ``S`` = 114,
        ``M`` = 6, invalidations)
      - k-induction (Bitwuzla)
      - unbounded
-     - 181 s
-     - 362 s
+     - 59 s
+     - 57 s
    * - ``walk_bound-progress_hold_stall`` (``N`` = 2, ``S`` = ``M`` = 6,
        invalidations under the starving hold)
      - k-induction (Bitwuzla)
      - unbounded
-     - 818 s
-     - 819 s
+     - 473 s
+     - 688 s
    * - ``walk_bound-latency_hold_stall`` (``N`` = 15, ``S`` = ``M`` = 6,
        invalidations under the starving hold)
      - k-induction (Bitwuzla)
      - unbounded
-     - 915 s
-     - 919 s
+     - 478 s
+     - 692 s
    * - ``walk_bound-progress_hold`` (``N`` = 2, invalidations under the
        starving hold)
      - k-induction (Bitwuzla)
      - unbounded
-     - 635 s
-     - 742 s
+     - 249 s
+     - 250 s
    * - ``walk_bound-latency_hold`` (``N`` = 15, invalidations under the
        starving hold)
      - k-induction (Bitwuzla)
      - unbounded
-     - 614 s
-     - 669 s
+     - 250 s
+     - 251 s
 
-The times were measured with one other proof running beside each on a
-shared machine at a load average of 20 to 30 (the stall tasks at 15 to
-25). The ``_hold`` and ``_stall_inv`` tasks ran alone or beside one other
-proof, at a load average of 10 to 33 from other work on the machine. Earlier runs of the first two,
-before the invalidation and refusal properties were added, took 105 s and
-114 s of CPU time. The module was checked against these faults, each put into
-a scratch copy of the RTL:
+The times were measured after the first-stage A/D update was moved ahead
+of the final G-stage translation, with four proofs running at once on a
+shared machine at a load average of 1 to 7. The two ``_hold_stall`` tasks
+ran beside up to four other proofs at a load average of 40 to 75. The BMC
+task ``walk_bound-reach`` (16 cycles from reset, outside ``make formal``)
+passes on the present RTL in 113 s of CPU time. The cover tasks were not
+run again. With the same property module
+the RTL of the earlier order (A update, final translation, then the
+first-stage D update) fails ``walk_bound-progress`` in the induction on
+``helper_access_budget`` and ``helper_segment_budget``, so the smaller
+``A`` and ``C`` are not met by a walk that still has a D update after its
+final G-stage leaf. Before that change, the module was checked against these
+faults, each put into a scratch copy of the RTL:
 
 .. list-table::
    :header-rows: 1
@@ -3373,30 +3397,32 @@ in every reachable state.
      - k-induction (Bitwuzla)
      - unbounded
      - 333 s
-     - 42 s, 85 s
+     - 28 s, 26 s
    * - ``walk_sched-sv48``
      - 64 cycles
      - k-induction (Bitwuzla)
      - unbounded
      - 489 s
-     - 45 s, 86 s
+     - 42 s, 42 s
    * - ``walk_sched-sv39x4``
      - 56 cycles
      - k-induction (Bitwuzla)
      - unbounded
      - 188 s
-     - 52 s, 102 s
+     - 45 s, 46 s
    * - ``walk_sched-sv48x4``
      - 64 cycles
      - k-induction (Bitwuzla)
      - unbounded
      - 448 s
-     - 49 s, 97 s
+     - 42 s, 39 s
 
 The earlier CPU times were measured with three proofs in parallel, where
 wall times were three to four times longer. The new times were measured
-with one other proof beside each, on a shared machine at a load average of
-20 to 30.
+with four proofs running at once, on a shared machine at a load average of
+5 to 7, after the first-stage A/D update was moved ahead of the final
+G-stage translation. That change does not touch these walks, which have a
+single stage.
 
 Store walk results
 ~~~~~~~~~~~~~~~~~~
@@ -3409,7 +3435,23 @@ none). The refusal is the front end's check with the privilege, SUM and
 VS-stage SUM of the walk request. The property module
 ``formal/alp_walk_store_props.sv`` records these rights for every request
 key (slice and miss entry) when the scheduler takes the request, and
-checks every result that leaves on the result port.
+checks every result that leaves on the result port (``store_result_ready``).
+
+The same run proves the order of the two D updates of a two-stage walk
+(``final_dirty_after_first``). In the privileged specification's
+translation process the first-stage leaf's A/D update comes before the
+final guest-physical address is translated by the G stage. So the final
+G-stage leaf may get D only after the first-stage leaf has it in memory,
+either as read or through the walk's own AtomicCompare that set it. The
+property module follows every memory answer of each context. The D bit of
+the last first-stage PTE read, or the outcome of the last first-stage
+AtomicCompare (answered without an error, matching the compared value, with
+D in the swap value), is what the walk has seen of the first-stage leaf.
+Every G-stage AtomicCompare of a two-stage walk's final page that sets D
+must then find that the leaf has D. A failed D-only update of the
+first-stage leaf (refused by the check port, an error response or a G-stage
+fault of its store) therefore leaves the final page without D, while the
+loads that share the walk still get its translation.
 
 The proof runs in the harness of the walk bound proofs, with the same
 environment (memory answers within two cycles, at most one refused compare
@@ -3432,19 +3474,15 @@ These helper invariants hold for every busy context of a store walk:
    * - Svadu only
      - a first-stage A or D update, and a G-stage translation for one, are
        made only with Svadu on for the first stage
-   * - final page
-     - once the final page is known, its G-stage leaf has D set, refuses
-       the store, or the walk carries a store fault or a first-stage leaf
-       that refuses the store
-   * - first-stage D update
-     - only a walk with a G stage has a final page, and a first-stage
-       update after it sets D and follows a G-stage leaf with D set or
-       without W
+   * - final translation
+     - a two-stage walk translates its final page (G-stage lookup or walk
+       with that purpose) only once its first-stage leaf has D set, refuses
+       the store, or the walk carries a store fault, and it never reads or
+       updates a first-stage PTE with that purpose
    * - pending first-stage update
-     - an update in flight sets D, or the leaf has D set or refuses the
-       store, or it is an A update of a two-stage walk whose final page is
-       still to come. A refused compare clears the store fault, so this
-       holds without it.
+     - an update in flight, or its G-stage translation, sets D, or the leaf
+       has D set or refuses the store. A refused compare clears the store
+       fault, so this holds without it.
    * - G-stage update
      - an update of the final page's G-stage leaf sets D unless the leaf
        has it, refuses the store, or Svadu is off for the G stage
@@ -3453,11 +3491,21 @@ These helper invariants hold for every busy context of a store walk:
        the store flag, privilege, SUM and regime of the request recorded
        for their key, and a result at the port or being pushed is ready
        for a store of that key
+   * - ``helper_first_dirty``
+     - (every two-stage walk, load or store) from the first-stage leaf's
+       read on, the recorded D state equals the D bit of the PTE that the
+       walk holds. A first-stage update in flight sets A or D, sets D only
+       on a leaf without it, and was sent with the held PTE as compare
+       value and D in the swap value exactly when the leaf has D or the
+       update sets it. Once it is answered, the recorded state is that of
+       a matching answer without error.
 
-``walk_store-dirty`` took 102 s of CPU time and 104 s of wall time,
-run alone on a shared machine at a load average near 15. ``walk_store-reach``
-runs the same harness by BMC to 16 cycles. It passes on the design in 414 s
-of CPU time and is not part of ``make formal`` because of that time.
+``walk_store-dirty`` took 94 s of CPU time and 272 s of wall time, beside
+four other proofs on a shared machine at a load average of 40 to 75.
+``walk_store-reach`` runs the same harness by BMC to 16 cycles. It passes on
+the present RTL in 188 s of CPU time (184 s of wall time at a load average
+near 5) and took 414 s on the RTL of the earlier order. It is not part of
+``make formal``.
 
 ``walk_store-dirty_inv`` runs the same proof with invalidations on, in the
 environment of ``walk_bound-progress_inv`` (see "Walks under
@@ -3466,8 +3514,8 @@ touch, and a marked walk restarts from the root with its request. The walk
 bound ``result_in_bound`` is removed from this task, as in
 ``walk_bound-progress_inv``, because it does not hold while operations keep
 arriving, and the other helper invariants are proved again. It is a
-k-induction of depth 3 (smtbmc with Bitwuzla) and took 53 s of CPU time and
-85 s of wall time beside one other proof at a load average near 20. With a scratch copy of the RTL
+k-induction of depth 3 (smtbmc with Bitwuzla) and took 50 s of CPU time and
+165 s of wall time under the same load. With a scratch copy of the RTL
 in which a walk marked as its step leaves P3 restarts with its store flag
 cleared, ``walk_store-dirty_inv`` fails in the induction at
 ``helper_store_contexts``, while ``walk_store-dirty`` still passes on that
@@ -3477,9 +3525,8 @@ copy, because without invalidations no walk restarts.
 ``walk_bound-progress_stall``, with the result port stalling for up to six
 cycles and the memory-request port for up to six. The result queue can then
 hold four results, so ``helper_store_queue`` checks every queued result and
-not only the head. It is a k-induction of depth 3 and took 184 s of CPU
-time and 258 s of wall time beside one other proof at a load average near
-20.
+not only the head. It is a k-induction of depth 3 and took 99 s of CPU
+time and 277 s of wall time under the same load.
 
 The proof was checked against a scratch copy of the RTL in which a
 single-stage store walk never asks for a D update (``need_d`` tied low
@@ -3490,7 +3537,16 @@ simulation form ``alp_walk_store_result_ready`` fails with the same copy in
 ``formal_sva_walk_store_ad``, ``formal_sva_walk_store_random`` and
 ``formal_sva_top_store_random``. The top-level A/D race test does not reach
 the fault. ``walk_store-dirty_stall`` fails on that copy in the induction
-at ``helper_store_facts``.
+at ``helper_store_facts``. That check was made on the RTL before the
+first-stage A/D update was moved ahead of the final translation.
+
+On a scratch copy of the present RTL in which the final page's G-stage leaf
+gets D even when the walk carries a store fault (the store-fault term taken
+out of its ``need_d``), ``walk_store-dirty`` fails in the induction at
+``final_dirty_after_first``. The RTL of the earlier order fails
+``walk_store-dirty`` in the induction at ``helper_store_push``, with the
+property module of the new order. The times and results in this section
+are those of the present RTL, run with the walk bound tasks.
 
 Tag engine time and pass-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -5089,6 +5145,17 @@ walk unit tests (``formal/sim/walk_store_sva.f``: A/D updates, random,
 two-stage and invalidation tests) and in the top-level A/D race and random
 tests (``formal/sim/top_store_sva.f``). There it checks every result that
 leaves the walk scheduler, with walks restarted by invalidations included.
+The order of the two D updates runs in the same tests as
+``alp_walk_store_final_dirty``, and each run prints how many final-page D
+updates it checked. In the last run ``formal_sva_top_store_random`` checked
+5 and the walk unit tests none, so the scratch copy of "Store walk results"
+passes every one of these tests and only the proof finds it. In that run
+``formal_sva_top_store_random`` failed, on no assertion but on its
+scoreboard, which rejected two first-stage AtomicCompares that set A and D
+together. The reference model behind the scoreboard still sets the
+first-stage D bit after the final G-stage translation, so it does not yet
+allow the update that the RTL makes in the specification's order. The other
+five tests of the two file lists passed.
 The front-end harness parameters have no simulation form, because the
 top-level testbench drives the real slice and crossbar.
 

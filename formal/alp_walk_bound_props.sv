@@ -134,9 +134,9 @@ module alp_walk_bound_props
     return guest_top(walk) + cost_t'(2);
   endfunction
 
-  // After a first-stage leaf is read: A update, final translation and D update
+  // After a first-stage leaf is read: its A/D update, then the final translation
   function automatic cost_t leaf_tail(walk_ctx_t walk);
-    return cost_t'(3) * guest_walk(walk) + cost_t'(2);
+    return cost_t'(2) * guest_walk(walk) + cost_t'(1);
   endfunction
 
   // After the first-stage PTE of a level is read
@@ -165,10 +165,8 @@ module alp_walk_bound_props
   function automatic cost_t after_guest(walk_ctx_t walk);
     case (walk.purpose)
       GP_TABLE_READ: return cost_t'(1) + first_from(walk, walk.vs_level);
-      GP_TABLE_WRITE: begin
-        return walk.final_done ? cost_t'(1) : cost_t'(2) * guest_walk(walk) + cost_t'(2);
-      end
-      default: return guest_walk(walk) + cost_t'(1);
+      GP_TABLE_WRITE: return guest_walk(walk) + cost_t'(1);
+      default: return '0;
     endcase
   endfunction
 
@@ -207,7 +205,7 @@ module alp_walk_bound_props
             if (walk.phase == PH_AMO_CHECK && refused(walk)) begin
               return cost_t'(1) + first_from(walk, walk.vs_level);
             end
-            return walk.final_done ? '0 : cost_t'(2) * guest_walk(walk) + cost_t'(1);
+            return guest_walk(walk);
           end
           default: return '0;
         endcase
@@ -254,21 +252,21 @@ module alp_walk_bound_props
     return refusal_cost(fresh(walk));
   endfunction
 
-  // Most steps before the next access or the result
+  // Most steps before the next access or the result. A failed G-stage translation of the
+  // first-stage leaf's D update takes one more lookup, of the final guest page.
   function automatic cost_t steps_left(walk_ctx_t walk);
     if (walk.regime != REGIME_TWO) return cost_t'(1);
     case (walk.phase)
-      PH_START, PH_DECODE: return cost_t'(2);
-      PH_GLOOKUP: return (walk.purpose == GP_FINAL) ? cost_t'(2) : cost_t'(1);
-      PH_AMO_CHECK: return (!walk.g_stage && !walk.final_done) ? cost_t'(3) : cost_t'(2);
+      PH_START, PH_DECODE, PH_AMO_CHECK: return cost_t'(2);
+      PH_GLOOKUP: return (walk.purpose == GP_TABLE_WRITE) ? cost_t'(2) : cost_t'(1);
       default: return '0;
     endcase
   endfunction
 
   // Cycles from an answer to the next access or the result: a step cost for each of at most
-  // three steps (one outside two-stage walks), the answer's cycle and the grant wait
+  // two steps (one outside two-stage walks), the answer's cycle and the grant wait
   function automatic cost_t segment_limit(walk_ctx_t walk);
-    return cost_t'(StepCost) * ((walk.regime == REGIME_TWO) ? cost_t'(3) : cost_t'(1)) +
+    return cost_t'(StepCost) * ((walk.regime == REGIME_TWO) ? cost_t'(2) : cost_t'(1)) +
         cost_t'(1) + cost_t'(GrantWait) + cost_t'(QueueWait);
   endfunction
 

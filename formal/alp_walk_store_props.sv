@@ -7,7 +7,10 @@ module alp_walk_store_props
     parameter type walk_req_t = alp_pkg::walk_req_t,
     parameter type walk_rsp_t = alp_pkg::walk_rsp_t,
     parameter type walk_ctx_t = alp_walk_pkg::walk_ctx_t,
-    localparam int unsigned Walkers = Cfg.NumWalkers
+    parameter type mem_req_t = alp_pkg::mem_req_t,
+    parameter type mem_rsp_t = alp_pkg::mem_rsp_t,
+    localparam int unsigned Walkers = Cfg.NumWalkers,
+    localparam int unsigned ContextWidth = (Walkers > 1) ? $clog2(Walkers) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,15 +23,22 @@ module alp_walk_store_props
     input walk_rsp_t result_i,
     input logic      result_ready_i,
 
-    // Intake, contexts and the step that pushes a result
-    input logic      intake_valid_i,
-    input walk_req_t intake_i,
-    input walk_ctx_t ctx_i         [Walkers],
-    input logic      p3_valid_i,
-    input step_op_e  p3_op_i,
-    input walk_ctx_t p3_ctx_i,
-    input logic      result_push_i,
-    input walk_rsp_t push_result_i
+    // Memory answers
+    input logic     mem_rsp_valid_i,
+    input mem_rsp_t mem_rsp_i,
+
+    // Intake, contexts and the step that pushes a result or an access
+    input logic                         intake_valid_i,
+    input walk_req_t                    intake_i,
+    input walk_ctx_t                    ctx_i         [Walkers],
+    input logic                         p3_valid_i,
+    input logic      [ContextWidth-1:0] p3_index_i,
+    input step_op_e                     p3_op_i,
+    input walk_ctx_t                    p3_ctx_i,
+    input logic                         result_push_i,
+    input walk_rsp_t                    push_result_i,
+    input logic                         mem_push_i,
+    input mem_req_t                     push_req_i
 );
 
   localparam int unsigned KeyWidth = SliceIdWidth + SliceMissIdWidth;
@@ -110,6 +120,53 @@ module alp_walk_store_props
     end
   end
 
+  // Whether memory holds the first-stage leaf of each walk with D set, as far as its answers
+  // show: the D bit of the last first-stage PTE read, or a first-stage AtomicCompare that
+  // matched and set D
+  pte_word_t               sent_compare_q[Walkers];
+  pte_word_t               sent_swap_q   [Walkers];
+  logic      [Walkers-1:0] first_dirty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_dirty_q <= '0;
+    end else begin
+      for (int unsigned walker = 0; walker < Walkers; walker++) begin
+        automatic walk_ctx_t walk = ctx_i[walker];
+        automatic pte_t answered = pte_t'(mem_rsp_i.data);
+        automatic pte_t swapped = pte_t'(sent_swap_q[walker]);
+        if (mem_rsp_valid_i && int'(mem_rsp_i.src) == walker && !walk.g_stage) begin
+          if (walk.phase == PH_WAIT) first_dirty_q[walker] <= !mem_rsp_i.fault && answered.d;
+          if (walk.phase == PH_AMO_WAIT) begin
+            first_dirty_q[walker] <= !mem_rsp_i.fault &&
+                mem_rsp_i.data == sent_compare_q[walker] && swapped.d;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_push_i && push_req_i.kind == MEM_PTE_AMO) begin
+      sent_compare_q[p3_index_i] <= push_req_i.compare;
+      sent_swap_q[p3_index_i] <= push_req_i.swap;
+    end
+  end
+
+  // A G-stage AtomicCompare that sets D in the final page's leaf of a two-stage walk
+  logic final_dirty_push;
+  logic final_dirty_ok;
+
+  always_comb begin
+    automatic pte_t compared = pte_t'(push_req_i.compare);
+    automatic pte_t swapped = pte_t'(push_req_i.swap);
+    final_dirty_push = mem_push_i && push_req_i.kind == MEM_PTE_AMO &&
+        p3_ctx_i.regime == REGIME_TWO && p3_ctx_i.g_stage && p3_ctx_i.purpose == GP_FINAL &&
+        swapped.d && !compared.d;
+  end
+
+  assign final_dirty_ok = !final_dirty_push || first_dirty_q[p3_index_i];
+
 `ifdef FORMAL
   // Store permission of a first-stage leaf, as the walk decides it
   function automatic logic leaf_allows(walk_ctx_t walk);
@@ -124,11 +181,11 @@ module alp_walk_store_props
   endfunction
 
   // Facts about a busy store walk that make its result ready for the store when it finishes
-  function automatic logic [5:0] walk_sound(walk_ctx_t walk);
+  function automatic logic [4:0] walk_sound(walk_ctx_t walk);
     pte_t leaf;
     pte_t guest;
     logic sf_set;
-    logic [5:0] facts;
+    logic [4:0] facts;
     leaf = pte_t'(walk.vs_pte);
     guest = pte_t'(walk.g_pte);
     sf_set = walk.store_fault.kind != FAULT_NONE;
@@ -139,23 +196,20 @@ module alp_walk_store_props
     // First-stage updates happen only with Svadu on
     facts[1] = walk.vs_adue || (!first_update(walk) && walk.purpose != GP_TABLE_WRITE);
 
-    // Once the final guest page is known its leaf is dirty, refuses the store, or faults it
-    facts[2] = !walk.final_done || walk.g_perm.d || !walk.g_perm.w || sf_set ||
-        (walk.regime == REGIME_TWO && !leaf_allows(walk));
-
-    // A first-stage update after the final page sets D and follows a dirty G-stage leaf, and
-    // only a walk with a G stage has a final page
-    facts[3] = !walk.final_done || (!first_update(walk) && walk.purpose != GP_TABLE_WRITE ||
-                                    walk.vs_upd_d && (walk.g_perm.d || !walk.g_perm.w)) &&
-        walk.regime inside {REGIME_TWO, REGIME_GONLY};
+    // The final translation of a two-stage walk starts once the first-stage leaf is dirty,
+    // refuses the store, or has faulted it. Until then a first-stage read or update is for a
+    // table or the leaf.
+    facts[2] = !(walk.regime == REGIME_TWO && walk.purpose == GP_FINAL &&
+                 walk.phase != PH_START) ||
+        (walk.g_stage || walk.phase == PH_GLOOKUP) && (leaf.d || !leaf_allows(walk) || sf_set);
 
     // A pending first-stage update sets D unless the leaf needs none. A refused compare
     // clears the store fault, so this must hold without it.
-    facts[4] = !(first_update(walk) || walk.purpose == GP_TABLE_WRITE) || walk.vs_upd_d || leaf.d ||
-        !leaf_allows(walk) || (walk.regime == REGIME_TWO && !walk.final_done);
+    facts[3] = !(first_update(walk) || walk.purpose == GP_TABLE_WRITE) || walk.vs_upd_d || leaf.d ||
+        !leaf_allows(walk);
 
     // A G-stage update of the final page sets D unless the page needs none
-    facts[5] = !(walk.g_stage && walk.purpose == GP_FINAL &&
+    facts[4] = !(walk.g_stage && walk.purpose == GP_FINAL &&
                  (walk.phase == PH_AMO_WAIT || walk.phase == PH_AMO_CHECK)) ||
         walk.g_upd_d || guest.d || !guest.w || sf_set || !walk.g_adue ||
         (walk.regime == REGIME_TWO && !leaf_allows(walk));
@@ -164,7 +218,7 @@ module alp_walk_store_props
 
   // Contexts carry the rights of the request they hold
   logic contexts_sound;
-  logic [5:0] facts_sound;
+  logic [4:0] facts_sound;
   logic intake_sound;
   logic queue_sound;
   logic push_sound;
@@ -237,6 +291,48 @@ module alp_walk_store_props
     end
   end
 
+  // The recorded state of the first-stage leaf follows the walk from the leaf's read on
+  function automatic logic dirty_sound(walk_ctx_t walk, logic first_dirty, pte_word_t compare,
+                                       pte_word_t swap);
+    pte_t leaf;
+    pte_t read;
+    pte_t swapped;
+    logic updating;
+    leaf = pte_t'(walk.vs_pte);
+    read = pte_t'(walk.rsp_data);
+    swapped = pte_t'(swap);
+    updating = (walk.vs_upd_a || walk.vs_upd_d) && !(walk.vs_upd_d && leaf.d);
+    if (walk.regime != REGIME_TWO || walk.phase == PH_IDLE) return 1'b1;
+    if (!walk.g_stage && walk.phase == PH_DECODE) begin
+      return first_dirty == (!walk.rsp_fault && read.d);
+    end
+    if (!walk.g_stage && walk.phase == PH_AMO_WAIT) begin
+      return updating && first_dirty == leaf.d && compare == walk.vs_pte &&
+          swapped.d == (leaf.d || walk.vs_upd_d);
+    end
+    if (!walk.g_stage && walk.phase == PH_AMO_CHECK) begin
+      return updating && first_dirty ==
+          (!walk.rsp_fault && walk.rsp_data == walk.vs_pte && (leaf.d || walk.vs_upd_d));
+    end
+    if ((walk.g_stage || walk.phase == PH_GLOOKUP) && walk.purpose != GP_TABLE_READ) begin
+      return first_dirty == leaf.d && (walk.purpose != GP_TABLE_WRITE || updating);
+    end
+    return 1'b1;
+  endfunction
+
+  logic dirty_tracked;
+
+  always_comb begin
+    dirty_tracked = 1'b1;
+    for (int unsigned walker = 0; walker < Walkers; walker++) begin
+      if (!dirty_sound(
+              ctx_i[walker], first_dirty_q[walker], sent_compare_q[walker], sent_swap_q[walker]
+          )) begin
+        dirty_tracked = 1'b0;
+      end
+    end
+  end
+
   assign push_sound = !result_push_i ||
       !rights_q[{push_result_i.slice, push_result_i.miss_id}].store ||
       store_ready(
@@ -257,14 +353,18 @@ module alp_walk_store_props
   assert property (@(posedge clk_i) !rst_ni || push_sound);
   helper_store_queue :
   assert property (@(posedge clk_i) !rst_ni || queue_sound);
+  helper_first_dirty :
+  assert property (@(posedge clk_i) !rst_ni || dirty_tracked);
 
-  // One-expression form for the property checker
+  // One-expression forms for the property checker
   store_result_ready :
   assert property (@(posedge clk_i) !rst_ni || !result_take || result_ok);
+  final_dirty_after_first :
+  assert property (@(posedge clk_i) !rst_ni || final_dirty_ok);
 `else
   logic unused_inputs;
   assign unused_inputs = ^{intake_valid_i, intake_i, result_push_i, push_result_i, recorded_q,
-                          p3_valid_i, p3_op_i, p3_ctx_i};
+                          p3_valid_i, p3_op_i};
 
   for (genvar walker = 0; walker < Walkers; walker++) begin : gen_unused
     logic unused_ctx;
@@ -274,6 +374,20 @@ module alp_walk_store_props
   // A store walk result faults, refuses the store, or has D set in every stage it uses
   alp_walk_store_result_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_take |-> result_ok);
+
+  // The final page of a two-stage walk gets D only once its first-stage leaf has D in memory
+  alp_walk_store_final_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) final_dirty_push |-> final_dirty_ok);
+
+  // Count the checked updates
+  int unsigned final_dirty_checked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) final_dirty_checked <= 0;
+    else if (final_dirty_push) final_dirty_checked <= final_dirty_checked + 1;
+  end
+
+  final $display("walk store: %0d final-page D updates checked", final_dirty_checked);
 `endif
 
 endmodule
