@@ -506,16 +506,28 @@ Hardware A/D updates
 When the governing ADUE bit is set (Svadu), a walk that reaches a leaf with
 A = 0, or a store or AMO walk that reaches a leaf with D = 0, updates the PTE
 in memory with an AXI5 AtomicCompare of the old value against the new one.
-The store's permission in both stages is checked first: a store that would
-fault on permission never sets D. A may be set speculatively, as the
-privileged specification allows, so an access that then faults on permission
-can leave A set in its leaf (VS-stage or G-stage). D is set only for a
-permitted store. If the compare fails because software
-changed the PTE, the walk reads that PTE again and repeats the level with the
-new value. When ADUE is clear (Svade), A = 0 is a page fault for every access
-and D = 0 is a page fault for stores and AMOs only. A guest's VS-stage A/D
-update is a store to the page-table page through the G stage, so the G stage
-must permit it.
+If the compare fails because software changed the PTE, the walk reads that
+PTE again and repeats the level with the new value. When ADUE is clear
+(Svade), A = 0 is a page fault for every access and D = 0 is a page fault for
+stores and AMOs only.
+
+A leaf gets D only for a store that the leaf itself permits. A may be set
+speculatively, as the privileged specification allows, so an access that
+then faults on permission can leave A set in its leaf (VS-stage or G-stage).
+
+A two-stage walk updates the VS-stage leaf before it translates the final
+guest-physical address, in the order of the privileged specification
+(sections "Virtual Address Translation Process" and "Two-Stage Address
+Translation"). One AtomicCompare sets A if it is clear and, for a store or
+AMO, D if it is clear and the VS-stage leaf permits the store. The update is
+a store to the page-table page through the G stage, so the G stage must
+permit it. The final G-stage leaf gets D only when the VS-stage leaf permits
+the store and holds D (from before the walk or from a successful update), and
+only when the G-stage leaf has W = 1. A store that the final G stage then
+refuses can leave VS-stage D set. The privileged specification allows this in
+section "Addressing and Memory Protection" of Sv32: "If a trap occurs then
+the A and/or D bit may be updated but the memory access that caused the PTE
+update might not occur".
 
 Causes
 ~~~~~~
@@ -541,13 +553,25 @@ Causes
      - 21
      - 23
 
-HLVX is a load and reports load causes. A failed D update that only stores
-meet (refused by the check port, or an AXI error on its AtomicCompare) is an
-access fault for the store and leaves loads to the page unaffected. A failed
-A update is an access fault only for an access that passes the permission
-check of the leaf it updates. An access that fails that check reports its
-page fault or guest-page fault instead, in either stage, as it would with A
-already set.
+HLVX is a load and reports load causes.
+
+An A/D update fails when the check port denies it or answers with
+``atomic_ok`` = 0, when its AtomicCompare ends with SLVERR or DECERR, or, for
+a VS-stage leaf, when the G-stage translation of the implicit store to the
+VS-stage PTE fails. A guest-page fault on that translation is reported with
+the guest-physical address of the VS-stage PTE in ``gpa`` and with
+``implicit`` and ``implicit_write`` both 1. Every other failure is an access
+fault, with ``gpa`` = 0.
+
+A failed update that sets A, alone or with D, fails every access that passes
+the permission check of the leaf it updates. An access that fails that check
+reports its page fault or guest-page fault instead, in either stage, as it
+would with A already set. A failed update that sets D alone fails only the
+stores and AMOs (cause 7, or 23 for the guest-page fault above), and a load
+that shares the walk is answered with the translation. A failed VS-stage D
+update is reported after the VS-stage permission check and ahead of the
+G-stage check of the final guest-physical address. A failed G-stage D update
+is reported after that check.
 
 Permission checks
 ~~~~~~~~~~~~~~~~~

@@ -16,7 +16,7 @@ Features and checks not yet built
      - Reason
    * - Layout of the whole top at the default configuration
      - Only the smallest tested configuration (one core, one slice, four
-       walkers, 16 DTLB entries, about 297,000 cells after synthesis) is
+       walkers, 16 DTLB entries, about 302,000 cells after synthesis) is
        laid out whole. At the default size (about 1.57 million cells) the
        paths between eight core front ends, four slices and the crossbar are timed only by the
        synthesis estimate, and each unit's layout assumes the 25 ps
@@ -157,7 +157,7 @@ Features and checks not yet built
        ``mem_port-responses`` proves without bound at four AXI IDs and a
        check queue of four.
    * - Cover points reached only in unit tests
-     - ``make coverage`` measured 97.8% of lines and 97.2% of branches and
+     - ``make coverage`` measured 98.0% of lines and 97.4% of branches and
        hit all 129 cover points. Two walk cover points, a non-canonical
        VS-stage address and a Bare address beyond the physical range, are
        hit only by the walk unit tests, because the L1 answers such a lookup
@@ -187,14 +187,6 @@ These are listed in ``dv/known_failing.txt`` and do not fail ``make test``.
 
    * - Test
      - Reason
-   * - ``isa_vs_dirty``
-     - QEMU sets the VS-stage D bit before the G-stage check of the final
-       guest-physical address, so a store that takes a guest-page fault
-       leaves D set. The model sets D only when both stages allow the store.
-   * - ``isa_vs_dirty_refused``
-     - A refused VS-stage D update on a page whose final G stage also
-       refuses the store. QEMU reports the access fault, the design the
-       guest-page fault (see the deviation below).
    * - ``isa_amo_order``
      - For an AMO that the VS stage refuses over a G stage that refuses the
        write, QEMU reports the guest-page fault of the final address. The ISA
@@ -215,17 +207,20 @@ Targets
    * - Target
      - Status
    * - L2 hits: 3.5 fills per cycle, median latency 8 cycles or less
-     - Met: 3.63 fills per cycle while all eight cores send misses and a
-       median of 6 cycles (``top_bench_l2hit`` in ``make test``).
+     - Met: 3.52 fills per cycle while all eight cores send misses and a
+       median of 6 cycles (``top_bench_l2hit`` in ``make test``). The
+       margin is thin, and the figure moves with the benchmark's random
+       stimulus: the same RTL gave 3.63 under a testbench build that drew
+       its random numbers in another order.
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
-     - Met with ASIDs and VMIDs shared across cores: one fill every 18.0
+     - Met with ASIDs and VMIDs shared across cores: one fill every 17.7
        cycles, 3.99 memory reads per walk (``sys_bench_walks``). With
        per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
        walk-cache entry matches only the core that walked it, eight copies
        of the upper levels do not fit, and the same guest gives one fill
-       every 27.3 cycles, 5.72 reads per walk (missed, reported). The
+       every 27.1 cycles, 5.69 reads per walk (missed, reported). The
        strictest reading, 4 KiB pages in both stages with page tables spread
-       over the footprint, gives one fill every 63.5 cycles, 12.32 reads per
+       over the footprint, gives one fill every 66.0 cycles, 12.37 reads per
        walk (missed, reported). A VS-stage read of a two-stage walk takes one
        step-pipeline pass less than other reads, and no step is taken
        straight from the R beat.
@@ -233,13 +228,13 @@ Targets
      - Met: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA within 12 cycles under
        the L2-hit workload (``sys_bench_shootdown``).
    * - 1 GiB tag-policy invalidation within 400 cycles, lookups at half peak
-     - Met: finished within 325 cycles while slice lookups kept 0.65 of
+     - Met: finished within 325 cycles while slice lookups kept 0.67 of
        their workload rate (``sys_bench_tag_policy``).
    * - 384 MHz on ASAP7
-     - Met in synthesis, by the synthesis tool's layout estimate: +3 ps for
+     - Met in synthesis, by the synthesis tool's layout estimate: +7 ps for
        the whole top, and every unit met alone (``make synth``). With an
        ideal clock and wires by fan-out only, before any buffering, the top
-       shows -227 ps, the slice -157 ps and the core front end -75 ps.
+       shows -305 ps, the slice -157 ps and the core front end -104 ps.
        Layout must buffer these wide nets. The estimate takes the clock
        behind each clock gate as ideal like the rest, so the delay of the
        gate is left to the clock tree of the layout. Hold is not timed
@@ -247,9 +242,9 @@ Targets
        nine units meet setup and hold at both corners after routing, with
        the least setup slack +115.5 ps (tag engine, WC) and the least hold
        slack +3.6 ps (crossbar, BC). The whole top at the smallest tested
-       configuration, laid out as one block, meets setup by +366.7 ps and
-       hold by +15.0 ps, and its paths between units by at least +422.7 ps
-       and +19.8 ps.
+       configuration, laid out as one block, meets setup by +374.7 ps and
+       hold by +17.3 ps, and its paths between units by at least +491.1 ps
+       and +17.3 ps.
 
 Deviations from the ISA
 -----------------------
@@ -263,20 +258,6 @@ Deviations from the ISA
        VS-stage page-table reads
      - Follows the ISA reference simulator, where the ISA text leaves room
        for either reading. QEMU applies it (``isa_mxr_tables``).
-   * - A VS-stage D update that is refused or meets an AXI error, on a page
-       whose final G-stage check would also fault, reports the guest-page
-       fault
-     - The walk sets VS-stage D only after the final G stage allows the
-       store, so the G-stage fault is found first. The ISA reference
-       simulator and QEMU report the access fault (``isa_vs_dirty_refused``).
-   * - A store whose VS-stage D update is refused or meets an AXI error
-       can leave the final G-stage D bit set
-     - For the same reason the final G-stage D bit is set before the
-       VS-stage D update, so the store ends with an access fault after
-       G-stage D was set. In the ISA's order the VS-stage update comes first
-       and the G stage is not reached. The model does the same, so
-       ``sys_fault_order`` accepts it. No test compares the D bit left in
-       this case with the ISA's order.
 
 Weaknesses
 ----------
@@ -287,9 +268,9 @@ Weaknesses
    * - Item
      - Reason
    * - Area
-     - The whole top is about 1.57 million cells, 267,938 um2 of cells and
-       385,230 flops (``make synth``). Synthesis gates the clock of 94% of
-       the flops. Of the 21,795 flops without a gate, 5,890 have an enable
+     - The whole top is about 1.57 million cells, 268,355 um2 of cells and
+       386,582 flops (``make synth``). Synthesis gates the clock of 94% of
+       the flops. Of the 22,020 flops without a gate, 5,890 have an enable
        that fewer than four bits share and keep a hold multiplexer, and the
        rest have no enable, such as pipeline registers written every cycle.
        The eight core front ends are 59% of the cells, most of it the DTLB
@@ -307,10 +288,10 @@ Weaknesses
        ``HOME``, passed in 30 minutes 16 seconds with 119 proofs, 16 seconds
        over the aim.
    * - ``make synth`` memory and time
-     - The whole top needs about 13 GB (a peak of 12,708 MB by the synthesis
-       tool's report) and took 10 minutes on four threads, beside a layout
-       and a test run. Run it with no other job holding more than half of
-       the machine's memory.
+     - The whole top needs about 13 GB (a peak of 12,739 MB by the synthesis
+       tool's report) and took 5.2 minutes on four threads, on a machine
+       shared with other work. Run it with no other job holding more than
+       half of the machine's memory.
    * - Proof run times
      - Under heavy load, ``walk_sched-safety`` has hit its limit. The walk
        proofs take about one to four minutes each at a load average near 30
@@ -344,7 +325,7 @@ Weaknesses
        of a TLB. A fill that waits at the head of the round robin also keeps
        back fills of other slices that name only the other TLB, which costs
        throughput under mixed data and instruction misses. The L2-hit
-       benchmark has data misses only and is unchanged by it (3.63 fills per
+       benchmark has data misses only and is unchanged by it (3.52 fills per
        cycle, median 6 cycles, ``top_bench_l2hit``).
    * - The tag engine has no refusal path for stale leaves
      - A leaf that an invalidation overlaps after it leaves the walker is
@@ -397,10 +378,18 @@ Weaknesses
        are allowed until the fence, so this is not a corruption.
    * - Random ISA images avoid QEMU's known differences
      - The random images turn three kinds of access into others (a
-       two-stage store meeting VS D = 0 over a faulting G stage becomes a
+       two-stage AMO meeting VS D = 0 over a faulting final G stage becomes a
        load, a two-stage AMO refused by the VS stage becomes a store, and VS
        table pages keep G-stage R and W). Each image log counts them, and the
-       directed images cover them.
+       directed images cover them. The ``isa_vs_dirty`` image also keeps D
+       set in the G-stage leaf of a VS table page, because QEMU translates
+       the walk's own store to a VS PTE as a load in the G stage and never
+       sets that D bit (the difference ``isa_table_no_write`` shows).
+   * - Random ISA images beyond the listed seeds can meet that difference
+     - Of 40 seeds of the random image tried by hand, seed 22 fails: a fetch
+       whose VS-stage A update goes through a table page with G-stage D = 0,
+       which the model sets and QEMU does not. The listed seeds 1 to 6 pass.
+       The random images do not yet keep G-stage D set on VS table pages.
    * - QEMU and ``mstatus.MPV``
      - QEMU 10.0 ignores M-mode writes of ``mstatus.MPV``, so the agreement
        runtime enters VS-mode and VU-mode through SRET from HS-mode.
@@ -477,7 +466,7 @@ Weaknesses
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
+The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs,
 each applied only to a copy of the tree. Rows M05, M21 and M22 left the table
 because their lines are gone (the L1 store merge now applies the store-class
 rule, the walk-cache install was registered, and the level-3 leaf fault was
@@ -486,3 +475,7 @@ and M33 in place of M05, from the data lines of the L1 files, so that the
 table keeps 16 control and 14 data rows. M23 is waived as equivalent, with
 its reason in the table: it reads one entry past the end of an array, which
 changes nothing that can be observed.
+
+M34 to M36 were added by hand for the order of the VS-stage D update of a
+two-stage store. They are not drawn, and the drawn 30 keep their 16 control
+and 14 data rows.

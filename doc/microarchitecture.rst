@@ -98,7 +98,7 @@ which maps them to the PDK's RAM macros. The L2 way arrays and the G leaf
 cache data (128 x 52 bits) are that large. Associative searches are CAMs in
 flops, and no unit searches a RAM with a loop. The waiting requests of a
 fault and response unit (16 x 219 = 3,504 bits) are under the limit and stay
-in flops. The walk contexts (16 x 750 bits) are state registers rather than
+in flops. The walk contexts (16 x 749 bits) are state registers rather than
 an array, as described under Walk contexts below.
 
 An array with one entry per core or per slice that is read by a core or
@@ -626,9 +626,9 @@ of the age matrix.
 A step is a walk-cache lookup and the next address, a PTE decode, the check
 of an A/D update, or a Bare translation. In a two-stage walk, the decode of a
 VS-stage PTE also takes the G-stage lookup of the guest-physical address that
-the PTE leads to (the next table, the PTE itself for its A update, or the
-final page). That address is formed from the PTE in P1, so the G-stage caches
-compare it while the PTE is checked. Each of the two output queues
+the PTE leads to (the next table, the PTE itself for its A or D update, or
+the final page). That address is formed from the PTE in P1, so the G-stage
+caches compare it while the PTE is checked. Each of the two output queues
 (memory requests and results) has four entries.
 
 Single-stage and two-stage walks
@@ -652,38 +652,71 @@ it needs.
      - read the VS-stage PTE
    * - table write
      - U and W, A and D set or set now
-     - AtomicCompare the VS-stage PTE
+     - AtomicCompare the VS-stage PTE, then look up the final page
    * - final
-     - U, A set or set now, D set or set now for a permitted store
-     - finish, or update VS-stage D
+     - U, A set or set now, D set or set now for a store that both stages
+       permit and that has no store-only failure yet
+     - finish
 
 A G-stage lookup uses a G leaf cache entry when it allows the purpose.
 Otherwise it walks the G stage from the deepest level that the G non-leaf
 cache holds, or from the 16 KiB root. G-stage pointers go into the G non-leaf
 cache, and G-stage leaves of table pages into the G leaf cache. A cached leaf
-that needs an A or D update is evicted and walked again. The VS-stage A bit
-is set before the final translation, and VS-stage D last, once both stages
-allow the store.
+that needs an A or D update is evicted and walked again.
+
+A VS-stage leaf is updated before the final page is looked up, as the
+privileged specification orders the steps. One AtomicCompare sets A where it
+is clear and, for a store walk under Svadu, D where it is clear and the
+VS-stage leaf permits the store. The final G-stage leaf is updated after
+that, with D as the purpose table gives. A store that the final G stage
+refuses can therefore leave VS-stage D set, which the privileged
+specification allows.
 
 An A/D update is an AtomicCompare of the old PTE against the updated one. A
 failed compare (software changed the PTE) makes the walk read that PTE again
-and redo the level. A refused A update is an access fault, and a refused D
-update a store-only access fault. With ADUE clear, A = 0 is a page fault
-(guest-page fault in the G stage) and D = 0 a store-only fault. A walk
-checks the store's permission in both stages before any D update.
+and redo the level. A refused update that sets A is an access fault of the
+whole walk, and a G-stage failure on the way to a VS-stage PTE that gets A
+fails the whole walk too. With ADUE clear, A = 0 is a page fault
+(guest-page fault in the G stage).
+
+A failure that only stores meet is kept in the context's ``store_fault``
+while the walk goes on, so that loads merged into a store walk still get the
+translation. Its stage tells the response unit where to apply it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Store-only failure
+     - Stage
+   * - single-stage or VS-stage D = 0 with its ADUE clear
+     - ``FAULT_AFTER_VS``
+   * - refused single-stage or VS-stage D update (check port denial,
+       ``atomic_ok`` = 0, SLVERR or DECERR)
+     - ``FAULT_AFTER_VS``
+   * - G-stage failure of the implicit store that sets VS-stage D (a
+       guest-page fault with the PTE's guest-physical address, or an access
+       fault)
+     - ``FAULT_AFTER_VS``
+   * - final G-stage D = 0 with G-stage ADUE clear
+     - ``FAULT_AFTER_LEAF``
+   * - refused final G-stage D update
+     - ``FAULT_AFTER_LEAF``
+
+After any of the VS-stage failures the walk still looks up the final
+page for the loads that share it.
 
 The result is a fault or the leaf with its permissions, its A and D state,
-its guest-physical page and any failure that only stores meet. A fault
-carries the point at which the response unit applies it: before every
-permission check (``FAULT_AT_WALK``), after the VS-stage check
-(``FAULT_AFTER_VS``) or after the G-stage check as well
-(``FAULT_AFTER_LEAF``). A fault applied after a check carries the
-permissions that the check reads. The walk sets A before the waiting
-accesses are checked, so a refused A update is applied after the check of
-the leaf it updates (``FAULT_AFTER_VS`` for a single-stage or VS-stage
-leaf, ``FAULT_AFTER_LEAF`` for the final G-stage leaf). The result carries
-the context's epoch and goes to the tag-attribute engine through the result
-queue, which frees the context.
+its guest-physical page and any store-only failure. A fault carries the point
+at which the response unit applies it: before every permission check
+(``FAULT_AT_WALK``), after the VS-stage check (``FAULT_AFTER_VS``) or after
+the G-stage check as well (``FAULT_AFTER_LEAF``). A fault applied after a
+check carries the permissions that the check reads. The walk sets A before
+the waiting accesses are checked, so a refused A update is applied after the
+check of the leaf it updates (``FAULT_AFTER_VS`` for a single-stage or
+VS-stage leaf, ``FAULT_AFTER_LEAF`` for the final G-stage leaf). The result
+carries the context's epoch and goes to the tag-attribute engine through the
+result queue, which frees the context.
 
 Walk caches
 ~~~~~~~~~~~
@@ -740,10 +773,10 @@ leaf.
 Walk contexts
 ~~~~~~~~~~~~~
 
-Each context holds 750 bits: the request and its settings (190 bits), the
+Each context holds 749 bits: the request and its settings (190 bits), the
 progress of the walk with its addresses and the last memory answer (252), the
 two leaf PTEs with their A/D updates (132) and the translation found so far
-(176). The contexts are state registers rather than an addressed array, and no
+(175). The contexts are state registers rather than an addressed array, and no
 single-port RAM macro can hold them. In one cycle, allocation, the P3
 write-back and a memory answer can each write a different context, and the
 first cycle of an invalidation compares the address, ASID, VMID and regime of
@@ -1211,8 +1244,8 @@ the top-level clock tree must meet between neighbouring units.
      - 384 MHz on ASAP7, slow corner
      - L1 compare and select in separate stages, slice RAM read over two
        stages, one decision per walk step stage
-     - met by the synthesis estimate at the whole top (+3 ps, 1,574,898
-       cells, 385,230 flops of which 363,435 clock-gated, 267,938 um2,
+     - met by the synthesis estimate at the whole top (+7 ps, 1,574,212
+       cells, 386,582 flops of which 364,562 clock-gated, 268,355 um2,
        33 ``fakeram7_128x64`` macros) and in every unit synthesized alone at
        full size (``make synth``). In layout (``make pnr``) all nine units
        meet setup and hold at both the slow and the fast corner, and so does
@@ -1230,15 +1263,15 @@ the top-level clock tree must meet between neighbouring units.
        latency 8 cycles or less
      - 5 cycles unloaded (receive buffer, S1, S2, S3 into the fill-link
        register, L1 fill buffer), and a 6-cycle loop per miss entry
-     - 3.63 fills per cycle while every core sends misses, median 6 cycles,
+     - 3.52 fills per cycle while every core sends misses, median 6 cycles,
        5 cycles unloaded (``top_bench_l2hit``)
    * - walks
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
-     - one fill every 18.0 cycles with IDs shared across cores, 3.99 reads
-       per walk. With per-core IDs 27.3 cycles, and with 4 KiB pages in both
-       stages and spread tables 63.5 cycles, both reported as misses
+     - one fill every 17.7 cycles with IDs shared across cores, 3.99 reads
+       per walk. With per-core IDs 27.1 cycles, and with 4 KiB pages in both
+       stages and spread tables 66.0 cycles, both reported as misses
        (``sys_bench_walks``)
    * - single-page global shootdown
      - acknowledged within 48 cycles
@@ -1250,6 +1283,6 @@ the top-level clock tree must meet between neighbouring units.
      - within 400 cycles, lookups keeping half their peak rate
      - 128 set reads per slice in parallel, paced as described under
        Slices
-     - 325 cycles with slice lookups at 0.65 of their workload rate under
+     - 325 cycles with slice lookups at 0.67 of their workload rate under
        the L2-hit workload (``sys_bench_tag_policy``), and 321 cycles with
        0.601 lookups per cycle in one slice (``slice_throughput``)

@@ -470,8 +470,31 @@ four.
        MXR clear give guest-page faults, permitted accesses access faults),
        and A left clear
    * - ``walk_vs_dirty_chain``
-     - a VS-stage D update in the step that resolves the final address at
-       once, with a Bare G stage and with a G leaf cache hit
+     - a VS-stage D update whose store to the VS PTE is translated in the
+       step that decodes the VS leaf, with a Bare G stage and with a G leaf
+       cache hit
+   * - ``walk_vs_ad_before_g``
+     - two-stage S-mode store and U-mode AMO to a VS leaf with A and D
+       clear, Sv39 over Sv39x4 and Sv48 over Sv48x4: one AtomicCompare sets
+       both before the final G-stage leaf is read, and the final G leaf gets
+       its own update after it
+   * - ``walk_vs_dirty_refused``
+     - a VS leaf that needs D only, its update refused in six ways
+       (``allow`` = 0, ``atomic_ok`` = 0, SLVERR or DECERR on R or on B),
+       over a final G leaf with and without W: a store access fault staged
+       after the VS leaf, no PTE-update check or AtomicCompare of the final
+       G leaf, whose D stays clear, and a fill that still carries the final
+       translation for loads
+   * - ``walk_vs_dirty_gfault``
+     - a VS leaf that needs D only, in a page-table page without G-stage W,
+       or with G-stage D clear under G-stage Svade: a store guest-page fault
+       with the guest-physical address of the VS PTE and ``implicit`` =
+       ``implicit_write`` = 1, no update, and the final translation made
+   * - ``walk_vs_dirty_then_g``
+     - a store whose VS leaf and final G leaf both need D (also with A and D
+       clear, a cached G leaf for the VS table page, a final G leaf without
+       W, and a VS PTE changed under its AtomicCompare): every VS update
+       comes before any access of the final G leaf
    * - ``walk_reset``
      - reset with walks in flight, then a walk in the first cycle
    * - ``walk_bare``
@@ -658,6 +681,14 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
        W = 0, G-stage X = 0 and a refused D update
    * - ``top_guest_write_protect``
      - a guest store after a load to a G-stage read-only page
+   * - ``top_vs_dirty_order``
+     - nine two-stage stores to a VS leaf with W and A set and D clear, each
+       with a load beside it, whose VS D update is refused by ``allow`` = 0,
+       ``atomic_ok`` = 0, SLVERR on R or DECERR on B, over a final G leaf
+       with and without W, or whose VS table page lacks G-stage W: the
+       store's cause, ``gpa`` and implicit flags, the load translated, and
+       the final G leaf left without a PTE-update check, an AtomicCompare or
+       D
    * - ``top_asids``
      - Bare, Sv39 and Sv48 spaces with 16-bit ASIDs over the same addresses
    * - ``top_random_s1`` to ``top_random_s3``, ``top_random_errors``
@@ -1018,8 +1049,17 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        regime, access kind, privilege or expected cause is never seen, if an
        update refusal is never met at a leaf or a read refusal at any PTE,
        or if no refused D update or no permission fault in a round with a
-       refused update is met at a leaf. The first failing answer of each
-       kind is printed with its stimulus. ``+rounds=N`` sets the number of
+       refused update is met at a leaf. About 15% of the rounds are aimed
+       at a two-stage store whose VS leaf needs D only, with a load beside
+       it, taking in turn the one of six kinds met least so far: the VS D
+       update refused by each of ``allow`` = 0, ``atomic_ok`` = 0, SLVERR
+       and DECERR, the VS table page without G-stage W, and a final G leaf
+       without W. A seventh kind, a final G leaf without W under a refused
+       VS D update, is counted where it occurs. The final G leaf may get D
+       only once the VS leaf has it. The test counts the stores and the
+       loads beside them for each of these seven kinds and fails if a kind
+       has none. The first failing answer of each kind is printed with its
+       stimulus. ``+rounds=N`` sets the number of
        rounds, and ``+order_trace`` prints each round's tables and
        refusals
    * - ``sys_gstage_refused_a``, ``sys_gstage_refused_a_c1s1w4d16``
@@ -1039,8 +1079,8 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        is sent, every answer must match the model, and every case must meet
        its refusal
    * - ``sys_bare_g_dirty``, ``sys_bare_g_dirty_c1s1w4d16``
-     - VS-stage D updates in the step that resolves the final guest-physical
-       address at once. With ``hgatp`` Bare and ``vs_adue`` set: a VU-mode
+     - VS-stage D updates whose store to the VS PTE is translated in the step
+       that decodes the VS leaf. With ``hgatp`` Bare and ``vs_adue`` set: a VU-mode
        store through the VS 2 MiB leaf ``13510005f`` (W and A set, D clear),
        then a store and a load that hit, a store and an AMO sent together
        through a 4 KiB leaf, and a store after a load has cached the clean
@@ -1051,6 +1091,38 @@ Each ``sys_*`` entry uses ``dv/sys/sys.f`` with ``+test=name``.
        the leaf must end with only D changed, by one AtomicCompare where one
        store walks alone, and no assertion may fire, which the simulator's
        exit status reports
+   * - ``sys_vsdirty_refused_d``, ``sys_vsdirty_refused_d_c1s1w4d16``
+     - an AMO and a store through a VS leaf with W and A set and D clear,
+       over a final G leaf with W and D clear, the VS D update refused in
+       six ways (``allow`` = 0, ``atomic_ok`` = 0, SLVERR or DECERR on R or
+       on B). Each takes the store access fault (cause 7, ``gpa`` 0), and
+       the final G leaf gets no PTE-update check and no AtomicCompare and
+       keeps D clear
+   * - ``sys_vsdirty_refused_d_gro``, ``sys_vsdirty_refused_d_gro_c1s1w4d16``
+     - the same refusals over a final G leaf without W, where the store
+       access fault comes ahead of the guest-page fault, and the VS table
+       pages mapped without G-stage W, where the store takes the guest-page
+       fault of the VS PTE (``implicit`` = ``implicit_write`` = 1)
+   * - ``sys_vsdirty_order``, ``sys_vsdirty_order_c1s1w4d16``
+     - a store, an AMO and a store to a VS leaf with A clear, whose VS leaf
+       and final G leaf both need D: the VS AtomicCompare (A and D in one
+       when both are clear) comes before any access of the final G leaf,
+       and both leaves end with D set
+   * - ``sys_vsdirty_g_readonly``, ``sys_vsdirty_g_readonly_c1s1w4d16``
+     - a store and an AMO over a final G leaf without W: VS-stage D is set,
+       then the guest-page fault of the final address with ``implicit`` = 0
+   * - ``sys_vsdirty_shared_walk``, ``sys_vsdirty_shared_walk_c1s1w4d16``
+     - a load and a store on one walk with the VS D update refused in the
+       six ways: the load is translated, the store takes the access fault,
+       and the final G leaf gets A but not D
+   * - ``sys_vsdirty_sum_merge``, ``sys_vsdirty_sum_merge_c1s1w4d16``
+     - an S-mode store with SUM set behind a store walk whose VS leaf
+       refuses the first store, with the VS D update refused: the second
+       store takes its own access fault. In each of the six
+       ``sys_vsdirty_*`` tests every answer must match the model, whose
+       answer is first compared with the cause given here, and the D bits in
+       memory and the order and addresses of the PTE-update checks,
+       AtomicCompares and reads are checked
    * - ``sys_bench_shootdown``
      - single-page global fences of each kind under the L2-hit workload with
        80-cycle memory, against 48 cycles (R9)
@@ -1148,9 +1220,11 @@ counts those. Any other difference fails the image.
    * - ``isa_mix_1`` to ``isa_mix_6``
      - 300 random accesses each over all regimes, page sizes and faults above
    * - ``isa_vs_dirty``
-     - stores to VS leaves with D = 0 whose G-stage leaf refuses the write
+     - stores to VS leaves with D = 0 whose G-stage leaf refuses the write,
+       where VS-stage D is set before the G-stage fault
    * - ``isa_vs_dirty_refused``
      - the same, with the VS leaf table read-only, so the D update is refused
+       and the store takes the access fault ahead of the G-stage check
    * - ``isa_amo_order``
      - AMOs to VS leaves without W or with D = 0, over G-stage leaves that
        refuse the write
@@ -1161,12 +1235,14 @@ counts those. Any other difference fails the image.
      - VS table pages whose G-stage leaf is read-only, holding leaves with A
        and D clear
 
-The last five images check cases in which the emulator differs from the
+The last three images check cases in which the emulator differs from the
 model, and they stay in the list as known failures. The random images leave
-those cases out: a two-stage store that meets a VS leaf with D = 0 and then a
+those cases out: a two-stage AMO that meets a VS leaf with D = 0 and then a
 faulting final G stage is made a load, a two-stage AMO that the VS stage
 refuses is made a store, and VS table pages keep G-stage R and W. Each image
-log counts these changes.
+log counts these changes. The ``isa_vs_dirty`` image keeps D set in the
+G-stage leaf of its VS table pages, because the emulator never sets it for
+the walk's own store to a VS PTE.
 
 .. list-table::
    :header-rows: 1
@@ -1175,19 +1251,9 @@ log counts these changes.
    * - Image
      - Emulator
      - Model and the specification
-   * - ``isa_vs_dirty``
-     - sets the VS-stage D bit before the G-stage check of the final
-       guest-physical address, so a store that takes a guest-page fault
-       leaves D set
-     - D is set only when both stages allow the store, as Svadu requires D
-       updates to be exact
-   * - ``isa_vs_dirty_refused``
-     - reports the access fault of the refused VS D update
-     - reports the guest-page fault, a listed deviation that the emulator
-       reads as the ISA reference simulator does
    * - ``isa_amo_order``
      - reports a guest-page fault of the final address where the VS stage
-       refuses the AMO's write, and sets D as above
+       refuses the AMO's write, and sets VS-stage D first
      - the VS-stage page fault comes first
    * - ``isa_mxr_tables``
      - applies ``mstatus.MXR`` to the G-stage check of implicit VS
@@ -1695,13 +1761,37 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can fail. ``dv/mutants/mutants.tsv``
-holds 30 deliberate test bugs across the L1, the slice, the crossbar, the
+holds 33 deliberate test bugs across the L1, the slice, the crossbar, the
 walk subsystem, the memory port, the control block, the shootdown
 controller and the tag engine, each with the list entry that must catch it.
 Each one is applied to a copy of the tree and its test is run there. A mutant
 counts as caught when its test fails. M23 carries a waiver, because
 equivalence checking shows it equal to the design. The target reports the
 mutants caught, waived and missed.
+
+Thirty rows were drawn by ``dv/mutants/draw.py``. Rows M34 to M36 were
+written by hand for the order of a two-stage store, in which the VS leaf's D
+update comes before the final G-stage translation. They are outside the
+drawn set, and their class follows the rule of the draw script.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Row
+     - Fault
+     - Test
+   * - M34
+     - A refused D update of the VS leaf is staged after the G stage, so its
+       store access fault loses to a G-stage fault.
+     - ``walk_vs_dirty_refused``
+   * - M35
+     - The response check puts only a page fault of the VS stage ahead of the
+       G-stage check, so a failed VS D update is ordered after it.
+     - ``top_vs_dirty_order``
+   * - M36
+     - A failed VS D update no longer stops the D update of the final G leaf.
+     - ``walk_vs_dirty_refused``
 
 Coverage
 --------
@@ -2125,31 +2215,31 @@ proof, and a change anywhere in the top needs a new ``make gls``.
      - equivalent, 3 s
    * - ``alp_mem_port``
      - 8,802
-     - equivalent, 6 s
+     - equivalent, 4 s
    * - ``alp_shootdown``
      - 8,814
-     - equivalent, 8 s
+     - equivalent, 6 s
    * - ``alp_tag_engine``
      - 40,229
-     - equivalent, 40 s
+     - equivalent, 32 s
    * - ``alp_xbar``
      - 259,845
-     - equivalent, 41 s
+     - equivalent, 29 s
    * - ``alp_walk_sched``
-     - 123,696
-     - equivalent, 137 s
+     - 124,865
+     - equivalent, 231 s
    * - ``alp_l2_slice``
      - 130,062
-     - equivalent, 213 s
+     - equivalent, 186 s
    * - ``alp_core_front``
-     - 139,517
-     - equivalent, 83 s
+     - 138,836
+     - equivalent, 102 s
    * - ``alp_gls_top`` (whole top, 1 core, 1 slice)
-     - 339,387
-     - equivalent from a two-cycle reset, 381 s
+     - 345,143
+     - equivalent from a two-cycle reset, 518 s
 
-The last ``make gls`` took 2.2 minutes, 1.7 of them in synthesis of the
-297,353-cell netlist (83,747 flops). Both tests passed on the RTL and on the
+The last ``make gls`` took 1.8 minutes, 1.4 of them in synthesis of the
+301,891-cell netlist (83,905 flops). Both tests passed on the RTL and on the
 netlist.
 
 .. list-table::
@@ -2162,8 +2252,8 @@ netlist.
    * - ``short_paths``
      - pass
      - pass: 20 lookups, 31 PTE and tag reads, 5 L2 hits, 2 fences
-     - 5 s
+     - 4 s
    * - ``fence_random``
      - pass
      - pass: 5,180 lookups, 230 fences, 175 shootdowns
-     - 20 s
+     - 15 s
