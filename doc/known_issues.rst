@@ -284,9 +284,10 @@ Weaknesses
        each slot, 4 GB for a translation, 3.5 GB for a compile job, 1 GB for
        a run) and to ``JOBS`` runs, and ``make ci`` runs the proofs at nice
        10, longest first. No proof, test or mutant was taken out. The last
-       full run, on a clean clone of commit a3d4494 with an empty
-       ``HOME``, passed in 30 minutes 16 seconds with 119 proofs, 16 seconds
-       over the aim.
+       full run, on a clean clone of commit 977b00a with an empty
+       ``HOME``, passed in 37 minutes 9 seconds with 119 proofs, 33 mutants
+       and 364 tests, 7 minutes 9 seconds over the aim. It ran alone on the
+       machine, with the Debian packages already installed.
    * - ``make synth`` memory and time
      - The whole top needs about 13 GB (a peak of 12,739 MB by the synthesis
        tool's report) and took 5.2 minutes on four threads, on a machine
