@@ -17,15 +17,6 @@ typedef struct {
 traffic_event_t traffic_log[$];
 bit traffic_logging;
 
-// One lookup of a case with the answer the specification gives
-class dirty_lookup;
-  sys_lookup lookup;
-  string label;
-  lookup_rsp_t expected;
-endclass
-
-dirty_lookup dirty_lookups[$];
-
 // Log PTE reads, AtomicCompares and checks in the order they are accepted
 always @(posedge clk) begin
   if (rst_n && traffic_logging) begin
@@ -97,52 +88,6 @@ function automatic void show_leaf_traffic(string name, paddr_t vs_leaf, paddr_t 
   end
 endfunction
 
-// Answer the specification gives: a translation (cause < 0) or a fault
-function automatic lookup_rsp_t spec_answer(vaddr_t va, int cause, vaddr_t gpa = '0,
-                                            bit implicit = 1'b0);
-  lookup_rsp_t rsp = '0;
-  if (cause < 0) return rsp;
-  rsp.fault = 1'b1;
-  rsp.cause = cause_e'(cause);
-  rsp.tval = va;
-  if (is_guest(cause)) begin
-    rsp.gpa = gpa;
-    rsp.implicit = implicit;
-    rsp.implicit_write = implicit;
-  end
-  return rsp;
-endfunction
-
-// Queue one strict lookup once the model agrees with the specification
-// The model's A/D updates for the lookup, in order, go to updates.
-function automatic void dirty_send(int core, int port, vaddr_t va, access_e access,
-                                   xlate_ctx_t ctx, lookup_rsp_t spec, string label,
-                                   output alp_ad_update_t updates[$]);
-  dirty_lookup item = new();
-  lookup_req_t req = '0;
-  lookup_rsp_t predicted;
-  string why;
-  req.vaddr = va;
-  req.access = access;
-  req.ctx = ctx;
-
-  // Hold the model to the specification
-  predicted = model.predict(req, scoreboard.ctrl, core_id_t'(core));
-  if (spec.fault) begin
-    check(model.rsp_match(spec, predicted, why), $sformatf("%s: the model disagrees: %s", label,
-                                                           why));
-  end else begin
-    check(!predicted.fault, $sformatf("%s: the model predicts %s, the specification a translation",
-                                      label, model.rsp_string(predicted)));
-  end
-  updates = model.updates;
-
-  item.lookup = push(core, port, va, access, ctx, 1'b1, label);
-  item.label = label;
-  item.expected = predicted;
-  dirty_lookups.push_back(item);
-endfunction
-
 // Start logging the traffic of a case
 function automatic void dirty_begin();
   traffic_log.delete();
@@ -150,29 +95,10 @@ function automatic void dirty_begin();
   scoreboard.forget_history();
 endfunction
 
-// Wait for the queued lookups and check each answer against the model
+// Wait for the case's lookups and stop logging its traffic
 task automatic dirty_finish(string name);
-  bit failed = 0;
-  drain();
+  finish_case(name);
   traffic_logging = 0;
-  foreach (dirty_lookups[i]) begin
-    dirty_lookup item = dirty_lookups[i];
-    string why;
-    bit ok;
-
-    // Take the tag the driver gave the lookup
-    item.expected.tag = item.lookup.req.tag;
-    ok = item.lookup.answered && model.rsp_match(item.expected, item.lookup.seen, why);
-    phase($sformatf("%s: %s expected %s, seen %s%s", name, item.label,
-                    model.rsp_string(item.expected),
-                    item.lookup.answered ? model.rsp_string(item.lookup.seen) : "no answer",
-                    ok ? "" : " WRONG"));
-    check(ok, $sformatf("%s: %s answered wrongly", name, item.label));
-    if (!ok) failed = 1;
-  end
-  dirty_lookups.delete();
-  case_count++;
-  if (failed) case_failures++;
 endtask
 
 // Check a PTE in memory against the value the specification leaves there
@@ -257,7 +183,7 @@ task automatic refused_d_case(sys_space space, ref vaddr_t next_va, input refusa
                   vs_clean, g_leaf, g_clean, core, port));
   refuse_update(kind, vs_leaf);
   dirty_begin();
-  dirty_send(core, port, va, access, space.ctx, spec_answer(va, CAUSE_STORE_ACCESS),
+  case_send(core, port, va, access, space.ctx, spec_answer(va, CAUSE_STORE_ACCESS),
              $sformatf("%s of %h", access_name(access), va), updates);
   dirty_finish(name);
   show_leaf_traffic(name, vs_leaf, g_leaf);
@@ -294,7 +220,7 @@ task automatic table_read_only_case(sys_space space, ref vaddr_t next_va, input 
   phase($sformatf("%s: VS leaf %h (guest-physical %h) = %h, final G leaf %h = %h", name,
                   vs_leaf, pte_gpa, vs_clean, g_leaf, g_clean));
   dirty_begin();
-  dirty_send(core, 0, va, ACC_STORE, space.ctx, spec_answer(va, CAUSE_STORE_GUEST, pte_gpa, 1'b1),
+  case_send(core, 0, va, ACC_STORE, space.ctx, spec_answer(va, CAUSE_STORE_GUEST, pte_gpa, 1'b1),
              $sformatf("store to %h", va), updates);
   dirty_finish(name);
   show_leaf_traffic(name, vs_leaf, g_leaf);
@@ -379,7 +305,7 @@ task automatic dirty_order_case(sys_space space, ref vaddr_t next_va, input pte_
   phase($sformatf("%s: VS leaf %h = %h, final G leaf %h = %h, core %0d port %0d", what, vs_leaf,
                   vs_clean, g_leaf, g_clean, core, port));
   dirty_begin();
-  dirty_send(core, port, va, access, space.ctx, spec_answer(va, -1),
+  case_send(core, port, va, access, space.ctx, spec_answer(va, -1),
              $sformatf("%s of %h", access_name(access), va), updates);
   dirty_finish(what);
   show_leaf_traffic(what, vs_leaf, g_leaf);
@@ -440,7 +366,7 @@ task automatic test_vsdirty_g_readonly();
     phase($sformatf("%s: VS leaf %h = %h, final G leaf %h = %h", name, vs_leaf, vs_clean, g_leaf,
                     g_clean));
     dirty_begin();
-    dirty_send(i % NumCores, i, va, accesses[i], space.ctx,
+    case_send(i % NumCores, i, va, accesses[i], space.ctx,
                spec_answer(va, CAUSE_STORE_GUEST, page.gpa + vaddr_t'(64'h5b0)),
                $sformatf("%s of %h", access_name(accesses[i]), va), updates);
     dirty_finish(name);
@@ -485,9 +411,9 @@ task automatic test_vsdirty_shared_walk();
                     vs_clean, g_leaf, g_clean, core));
     refuse_update(kinds[k], vs_leaf);
     dirty_begin();
-    dirty_send(core, 0, store_va, ACC_STORE, space.ctx, spec_answer(store_va, CAUSE_STORE_ACCESS),
+    case_send(core, 0, store_va, ACC_STORE, space.ctx, spec_answer(store_va, CAUSE_STORE_ACCESS),
                $sformatf("store to %h", store_va), store_updates);
-    dirty_send(core, 1, load_va, ACC_LOAD, space.ctx, spec_answer(load_va, -1),
+    case_send(core, 1, load_va, ACC_LOAD, space.ctx, spec_answer(load_va, -1),
                $sformatf("load of %h", load_va), load_updates);
     dirty_finish(name);
     show_leaf_traffic(name, vs_leaf, g_leaf);
@@ -559,10 +485,10 @@ task automatic test_vsdirty_sum_merge();
     sum_ctx.vs_sum = 1'b1;
     refuse_update(kinds[k], vs_leaf);
     dirty_begin();
-    dirty_send(0, 0, first_va, ACC_STORE, space.ctx, spec_answer(first_va, CAUSE_STORE_PAGE),
+    case_send(0, 0, first_va, ACC_STORE, space.ctx, spec_answer(first_va, CAUSE_STORE_PAGE),
                "store without SUM", updates);
     wait_cycles(4);
-    dirty_send(0, 1, second_va, ACC_STORE, sum_ctx, spec_answer(second_va, CAUSE_STORE_ACCESS),
+    case_send(0, 1, second_va, ACC_STORE, sum_ctx, spec_answer(second_va, CAUSE_STORE_ACCESS),
                "store with SUM", updates);
     dirty_finish(name);
     show_leaf_traffic(name, vs_leaf, g_leaf);

@@ -10,13 +10,11 @@ typedef enum int {
   REFUSE_DECERR_B
 } refusal_e;
 
-// One lookup of a case with the answer the specification gives
-// cause is -1 for a translation, gpa is compared for guest-page faults only.
+// One lookup of a case with the model's answer, which matched the specification's
 class walk_case_lookup;
   sys_lookup lookup;
   string label;
-  int cause;
-  vaddr_t gpa;
+  lookup_rsp_t expected;
 endclass
 
 alp_atomic_rule refusal_rule;
@@ -95,57 +93,80 @@ function automatic void clear_refusals();
   model.clear_denials();
 endfunction
 
-// Queue one strict lookup of a case once the model agrees with the specification
-function automatic void case_lookup(int core, int port, vaddr_t va, access_e access,
-                                    xlate_ctx_t ctx, int cause, vaddr_t gpa, string label);
-  walk_case_lookup item = new();
-  lookup_req_t req = '0;
-  lookup_rsp_t predicted;
-  req.vaddr = va;
-  req.access = access;
-  req.ctx = ctx;
-
-  // Require the model's answer to be the specification's
-  predicted = model.predict(req, scoreboard.ctrl, core_id_t'(core));
-  if (cause < 0) begin
-    check(!predicted.fault, $sformatf("%s: the model predicts %s, the specification a translation",
-                                      label, model.rsp_string(predicted)));
-  end else begin
-    check(predicted.fault && int'(predicted.cause) == cause &&
-          (!is_guest(cause) || (predicted.gpa == gpa && !predicted.implicit)),
-          $sformatf("%s: the model predicts %s, the specification cause %0d gpa %h", label,
-                    model.rsp_string(predicted), cause, gpa));
-  end
-
-  item.lookup = push(core, port, va, access, ctx, 1'b1, label);
-  item.label = label;
-  item.cause = cause;
-  item.gpa = gpa;
-  case_lookups.push_back(item);
-endfunction
-
 function automatic bit is_guest(int cause);
   return cause inside {CAUSE_FETCH_GUEST, CAUSE_LOAD_GUEST, CAUSE_STORE_GUEST};
 endfunction
 
-// Wait for the queued lookups of a case and check each answer
+// Answer the specification gives: a translation (cause < 0) or a fault
+function automatic lookup_rsp_t spec_answer(vaddr_t va, int cause, vaddr_t gpa = '0,
+                                            bit implicit = 1'b0);
+  lookup_rsp_t rsp = '0;
+  if (cause < 0) return rsp;
+  rsp.fault = 1'b1;
+  rsp.cause = cause_e'(cause);
+  rsp.tval = va;
+  if (is_guest(cause)) begin
+    rsp.gpa = gpa;
+    rsp.implicit = implicit;
+    rsp.implicit_write = implicit;
+  end
+  return rsp;
+endfunction
+
+// Queue one strict lookup once the model agrees with the specification
+// The model's A/D updates for the lookup, in order, go to updates.
+function automatic void case_send(int core, int port, vaddr_t va, access_e access,
+                                  xlate_ctx_t ctx, lookup_rsp_t spec, string label,
+                                  output alp_ad_update_t updates[$]);
+  walk_case_lookup item = new();
+  lookup_req_t req = '0;
+  lookup_rsp_t predicted;
+  string why;
+  req.vaddr = va;
+  req.access = access;
+  req.ctx = ctx;
+
+  // Hold the model to the specification
+  predicted = model.predict(req, scoreboard.ctrl, core_id_t'(core));
+  if (spec.fault) begin
+    check(model.rsp_match(spec, predicted, why), $sformatf("%s: the model disagrees: %s", label,
+                                                           why));
+  end else begin
+    check(!predicted.fault, $sformatf("%s: the model predicts %s, the specification a translation",
+                                      label, model.rsp_string(predicted)));
+  end
+  updates = model.updates;
+
+  item.lookup = push(core, port, va, access, ctx, 1'b1, label);
+  item.label = label;
+  item.expected = predicted;
+  case_lookups.push_back(item);
+endfunction
+
+// Queue one strict lookup whose fault, if any, is not implicit
+function automatic void case_lookup(int core, int port, vaddr_t va, access_e access,
+                                    xlate_ctx_t ctx, int cause, vaddr_t gpa, string label);
+  alp_ad_update_t updates[$];
+  case_send(core, port, va, access, ctx, spec_answer(va, cause, gpa), label, updates);
+endfunction
+
+// Wait for the queued lookups of a case and check each answer against the model
 task automatic finish_case(string name);
   bit failed = 0;
   drain();
   foreach (case_lookups[i]) begin
     walk_case_lookup item = case_lookups[i];
-    lookup_rsp_t seen = item.lookup.seen;
-    string wanted;
+    string why;
     bit ok;
-    if (item.cause < 0) ok = item.lookup.answered && !seen.fault;
-    else ok = item.lookup.answered && seen.fault && int'(seen.cause) == item.cause &&
-        (!is_guest(item.cause) || (seen.gpa == item.gpa && !seen.implicit));
-    wanted = (item.cause < 0) ? "a translation" : $sformatf("cause %0d", item.cause);
-    if (is_guest(item.cause)) wanted = $sformatf("%s gpa %h implicit 0", wanted, item.gpa);
-    phase($sformatf("%s: %s expected %s, seen %s%s", name, item.label, wanted,
-                    item.lookup.answered ? model.rsp_string(seen) : "no answer",
+
+    // Take the tag the driver gave the lookup
+    item.expected.tag = item.lookup.req.tag;
+    ok = item.lookup.answered && model.rsp_match(item.expected, item.lookup.seen, why);
+    phase($sformatf("%s: %s expected %s, seen %s%s", name, item.label,
+                    model.rsp_string(item.expected),
+                    item.lookup.answered ? model.rsp_string(item.lookup.seen) : "no answer",
                     ok ? "" : " WRONG"));
-    check(ok, $sformatf("%s: %s answered %s", name, item.label, model.rsp_string(seen)));
+    check(ok, $sformatf("%s: %s answered wrongly", name, item.label));
     if (!ok) failed = 1;
   end
   case_lookups.delete();
