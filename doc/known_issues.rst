@@ -214,14 +214,18 @@ Targets
        its random numbers in another order.
    * - Walks: one fill every 20 cycles under the Sv48x4 benchmark
      - Met with ASIDs and VMIDs shared across cores: one fill every 17.7
-       cycles, 3.99 memory reads per walk (``sys_bench_walks``). With
-       per-core IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every
-       walk-cache entry matches only the core that walked it, eight copies
-       of the upper levels do not fit, and the same guest gives one fill
-       every 27.1 cycles, 5.69 reads per walk (missed, reported). The
-       strictest reading, 4 KiB pages in both stages with page tables spread
-       over the footprint, gives one fill every 66.0 cycles, 12.37 reads per
-       walk (missed, reported). A VS-stage read of a two-stage walk takes one
+       to 18.2 cycles, 3.99 to 4.00 memory reads per walk. With per-core
+       IDs (``CTRL.SHARED_IDS`` = 0, the reset value) every walk-cache
+       entry matches only the core that walked it, eight copies of the
+       upper levels do not fit, and the same guest gives one fill every
+       27.1 to 28.3 cycles, 5.66 to 5.76 reads per walk (missed, reported).
+       The strictest reading, 4 KiB pages in both stages with page tables
+       spread over the footprint, gives one fill every 62.3 to 67.1
+       cycles, 12.03 to 12.37 reads per walk (missed, reported). The
+       figures move with the benchmark's random pages; each is the range
+       over seeds 1 to 16 of ``sys_bench_walks`` (``make test`` runs seed
+       1, and the other seeds ran the same line with only its seed
+       changed). A VS-stage read of a two-stage walk takes one
        step-pipeline pass less than other reads, and no step is taken
        straight from the R beat.
    * - Single-page global shootdown acknowledged within 48 cycles

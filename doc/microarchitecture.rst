@@ -1269,10 +1269,11 @@ the top-level clock tree must meet between neighbouring units.
      - one fill every 20 cycles
      - three dependent reads per walk in the benchmark, about 17 cycles per
        fill over sixteen contexts (estimate)
-     - one fill every 17.7 cycles with IDs shared across cores, 3.99 reads
-       per walk. With per-core IDs 27.1 cycles, and with 4 KiB pages in both
-       stages and spread tables 66.0 cycles, both reported as misses
-       (``sys_bench_walks``)
+     - one fill every 17.7 to 18.2 cycles with IDs shared across cores,
+       3.99 to 4.00 reads per walk. With per-core IDs 27.1 to 28.3 cycles,
+       and with 4 KiB pages in both stages and spread tables 62.3 to 67.1
+       cycles, both reported as misses (``sys_bench_walks``, range over
+       seeds 1 to 16)
    * - single-page global shootdown
      - acknowledged within 48 cycles
      - a single set read in each slice, the other targets in one to three
