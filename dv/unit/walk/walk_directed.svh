@@ -701,10 +701,10 @@ task automatic vs_dirty_chain_cases(atp_mode_t vs_mode);
   `undef D_SET
 endtask
 
-// First-stage A and D of a two-stage store, set before the final G-stage translation. The
-// reference model still puts the first-stage D update after the final G stage, so these walks
-// skip its comparison. They are checked against values worked out by hand from the privileged
-// architecture's translation process, and against the memory and check-port traffic.
+// First-stage A and D of a two-stage store, set before the final G-stage translation. Each walk
+// is compared with the reference model, and checked as well against values worked out by hand
+// from the privileged architecture's translation process and against the order of its memory
+// and check-port traffic.
 alp_pt_builder order_g;
 alp_pt_builder order_vs;
 xlate_ctx_t order_ctx;
@@ -753,18 +753,27 @@ task automatic order_table_page(bit clear_w, bit clear_d);
   order_g.write_raw(table_page, 0, pte);
 endtask
 
-// Run one walk alone with its traffic traced, and no model comparison
-task automatic order_walk(access_e access, vaddr_t offset = 64'h548);
+// Run one walk alone with its traffic traced
+// With race set, the VS leaf is rewritten as raced_vs just before its AtomicCompare, and the
+// walk must give the model's translation of the rewritten leaf.
+task automatic order_walk(access_e access, vaddr_t offset = 64'h548, bit race = 1'b0,
+                          pte_t raced_vs = '0);
   trace_mem.delete();
   trace_chk.delete();
   trace_on = 1'b1;
-  check_traffic = 1'b0;
   last_result = '0;
+  if (race) store.race(order_vs_pte, raced_vs);
   send_walk(order_name, order_ctx, order_va + offset, access);
-  board.last_queued.check_content = 1'b0;
+  if (race) begin
+    alp_walk_item item = board.last_queued;
+    model.overlay[order_vs_pte] = raced_vs;
+    item.changed = model.walk(item.req);
+    model.overlay.delete();
+    item.has_changed   = 1'b1;
+    item.force_changed = 1'b1;
+  end
   wait_idle(order_name);
   trace_on = 1'b0;
-  check_traffic = 1'b1;
   if (last_result.vpn != board.last_queued.req.vpn) fail($sformatf("%s: no result", order_name));
 endtask
 
@@ -1012,10 +1021,9 @@ task automatic vs_dirty_then_g_cases(atp_mode_t vs_mode, atp_mode_t g_mode);
       order_g.map(vaddr_t'(order_guest + 1) << 12, raced_host, SIZE_4K, flags("VRWUA"));
       raced_leaf = order_g.pte_addr(vaddr_t'(order_guest + 1) << 12, 0);
       raced_g_before = mem.read64(raced_leaf);
-      store.race(order_vs_pte, raced);
     end
 
-    order_walk(ACC_STORE);
+    order_walk(ACC_STORE, 64'h548, variant == 4, raced);
     if (variant == 4) begin
       // The lost AtomicCompare, a second read of the VS leaf, and one that sets D on the new PTE
       vs_want = raced;
