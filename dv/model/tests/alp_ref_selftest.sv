@@ -39,6 +39,12 @@ module alp_ref_selftest;
     return (64'(ppn) << 10) | flags;
   endfunction
 
+  // Tell whether the last lookup made one A/D update only, to the given PTE with the given value
+  function automatic bit one_update(paddr_t addr, logic [63:0] new_pte);
+    return model.updates.size() == 1 && model.updates[0].addr == addr &&
+        model.updates[0].new_pte == new_pte;
+  endfunction
+
   // Context of an Sv39 single-stage lookup
   function automatic xlate_ctx_t sv39(priv_e priv);
     xlate_ctx_t ctx = '0;
@@ -638,11 +644,8 @@ module alp_ref_selftest;
     mem.write64(56'h9000_4400, pte(44'hA0000, Leaf | FlagU));
     expect_pa("VS A update through the G-stage", request(64'h4020_3abc, ACC_LOAD, vs),
               56'hA005_0abc);
-    expect_true("VS A update address",
-                model.updates.size() == 1 &&
-                model.updates[0].addr == 56'hA000_2018 &&
-                model.updates[0].new_pte == pte(
-                44'h10050, FlagV | FlagR | FlagW | FlagA));
+    expect_true("VS A update address", one_update(
+                56'hA000_2018, pte(44'h10050, FlagV | FlagR | FlagW | FlagA)));
     vs.vs_adue = 1'b0;
     expect_fault("VS Svade with henvcfg.ADUE = 0", request(64'h4020_3abc, ACC_LOAD, vs),
                  CAUSE_LOAD_PAGE);
@@ -699,11 +702,7 @@ module alp_ref_selftest;
     // Store through both stages sets VS D before the final G-stage check
     mem.write64(56'hA000_2018, pte(44'h10050, FlagV | FlagR | FlagW | FlagA));
     expect_pa("two-stage store sets VS D", request(64'h4020_3abc, ACC_STORE, vs), 56'hA005_0abc);
-    expect_true("VS D update only",
-                model.updates.size() == 1 &&
-                model.updates[0].addr == 56'hA000_2018 &&
-                model.updates[0].new_pte == pte(
-                44'h10050, Leaf));
+    expect_true("VS D update only", one_update(56'hA000_2018, pte(44'h10050, Leaf)));
     mem.write64(56'h9000_4400, pte(44'hA0000, FlagV | FlagR | FlagU | FlagA | FlagD));
     expect_fault("VS D update into a G read-only table page", request(64'h4020_3abc, ACC_STORE, vs),
                  CAUSE_STORE_GUEST, 64'h1000_2018, 1'b1, 1'b1);
@@ -715,11 +714,8 @@ module alp_ref_selftest;
     mem.write64(56'h9000_4408, pte(44'hA0200, FlagV | FlagR | FlagU | FlagA | FlagD));
     expect_fault("store to a G read-only page", request(64'h4020_4abc, ACC_STORE, vs),
                  CAUSE_STORE_GUEST, 64'h1020_0abc);
-    expect_true("VS D set before the G-stage refuses",
-                model.updates.size() == 1 &&
-                model.updates[0].addr == 56'hA000_2020 &&
-                model.updates[0].new_pte == pte(
-                44'h10200, Leaf));
+    expect_true("VS D set before the G-stage refuses", one_update(
+                56'hA000_2020, pte(44'h10200, Leaf)));
     mem.write64(56'h9000_4408, pte(44'hA0200, FlagV | FlagR | FlagW | FlagU | FlagA));
     expect_pa("store sets VS D, then G D", request(64'h4020_4abc, ACC_STORE, vs), 56'hA020_0abc);
     expect_true("VS D update, then G D update",
