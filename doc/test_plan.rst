@@ -691,6 +691,16 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
        D
    * - ``top_asids``
      - Bare, Sv39 and Sv48 spaces with 16-bit ASIDs over the same addresses
+   * - ``top_high_addresses``, ``top_high_addresses_c1s1w4d16``
+     - Bare pages that differ only in physical address bits 55:50, looked up
+       one after another on the DTLB and the ITLB of every core in M-mode and
+       S-mode, low page first and high page first. Each first lookup must be
+       an L1 miss answered with its own address, and a repeat of every page
+       must hit the L1. Then Sv39, Sv48 and Sv48 over Sv48x4 spaces with
+       4 KiB and 2 MiB pages at upper-half addresses and at lower-half
+       addresses with the same low bits. After one walk on each TLB, every
+       repeat must be answered in two cycles with no memory read, and the
+       repeats must add one L1 hit event each and no L1 miss or L2 event
    * - ``top_random_s1`` to ``top_random_s3``, ``top_random_errors``
      - 3,000 random lookups over every regime and page size, with random
        subordinate and check-port errors in ``top_random_errors``
@@ -1306,8 +1316,9 @@ Entries without defines use the default configuration (8 cores, 4 slices,
      - ``ALP_CORES``, ``ALP_SLICES``, ``ALP_WALKERS``, ``ALP_DTLB`` in five
        sets (1/1/4/16, 2/2/4/64, 8/2/16/16, 2/4/16/48, 8/1/4/64), each running
        smoke, PTE faults, guest faults, superpages, exhaustion, AXI error,
-       random and reset. The G-stage PTE test also runs at 2/2/4/16, and the
-       AXI ID test with ``ALP_AXI_IDS`` at 8
+       random and reset. The G-stage PTE test also runs at 2/2/4/16, the
+       high-address test at 1/1/4/16, and the AXI ID test with
+       ``ALP_AXI_IDS`` at 8
    * - port rules
      - none. ``tb_iface`` fixes two cores, two slices, four walkers and 16
        DTLB entries

@@ -104,6 +104,7 @@ endtask
 `include "tb_tests_random.svh"
 `include "tb_tests_bench.svh"
 `include "tb_tests_ids.svh"
+`include "tb_tests_high.svh"
 
 // Dispatch a test by name
 // Each test runs in a process of its own, so a simulator that inlines tasks
@@ -129,6 +130,7 @@ task automatic run_test(string name);
     "reset": fork test_reset(); join_none
     "bench_l2hit": fork test_bench_l2hit(); join_none
     "axi_ids": fork test_axi_ids(); join_none
+    "high_addresses": fork test_high_addresses(); join_none
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test %s", name);
