@@ -471,7 +471,7 @@ Weaknesses
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs,
+The mutant table ``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs,
 each applied only to a copy of the tree. Rows M05, M21 and M22 left the table
 because their lines are gone (the L1 store merge now applies the store-class
 rule, the walk-cache install was registered, and the level-3 leaf fault was
@@ -482,5 +482,5 @@ its reason in the table: it reads one entry past the end of an array, which
 changes nothing that can be observed.
 
 M34 to M36 were added by hand for the order of the VS-stage D update of a
-two-stage store. They are not drawn, and the drawn 30 keep their 16 control
-and 14 data rows.
+two-stage store, and M37 for the L1 key compare of address bits 55:50. They
+are not drawn, and the drawn 30 keep their 16 control and 14 data rows.

@@ -1772,7 +1772,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can fail. ``dv/mutants/mutants.tsv``
-holds 33 deliberate test bugs across the L1, the slice, the crossbar, the
+holds 34 deliberate test bugs across the L1, the slice, the crossbar, the
 walk subsystem, the memory port, the control block, the shootdown
 controller and the tag engine, each with the list entry that must catch it.
 Each one is applied to a copy of the tree and its test is run there. A mutant
@@ -1782,8 +1782,9 @@ mutants caught, waived and missed.
 
 Thirty rows were drawn by ``dv/mutants/draw.py``. Rows M34 to M36 were
 written by hand for the order of a two-stage store, in which the VS leaf's D
-update comes before the final G-stage translation. They are outside the
-drawn set, and their class follows the rule of the draw script.
+update comes before the final G-stage translation. Row M37 was written by
+hand for the L1 key compare of address bits 55:50. These four are outside
+the drawn set, and their class follows the rule of the draw script.
 
 .. list-table::
    :header-rows: 1
@@ -1803,6 +1804,12 @@ drawn set, and their class follows the rule of the draw script.
    * - M36
      - A failed VS D update no longer stops the D update of the final G leaf.
      - ``walk_vs_dirty_refused``
+   * - M37
+     - The L1 compares address bits 55:50 of translated entries and drops
+       them from Bare entries, so a Bare page hits the entry of a page that
+       differs only in those bits and an upper-half virtual address never
+       hits the L1.
+     - ``top_high_addresses``
 
 Coverage
 --------
