@@ -698,9 +698,10 @@ reference walk. The other ``top_*`` entries use ``dv/tb/tb.f``.
        an L1 miss answered with its own address, and a repeat of every page
        must hit the L1. Then Sv39, Sv48 and Sv48 over Sv48x4 spaces with
        4 KiB and 2 MiB pages at upper-half addresses and at lower-half
-       addresses with the same low bits. After one walk on each TLB, every
-       repeat must be answered in two cycles with no memory read, and the
-       repeats must add one L1 hit event each and no L1 miss or L2 event
+       addresses with the same low bits, each half in a round of its own.
+       After one walk on each TLB, every repeat must be answered in two
+       cycles with no memory read, and the repeats must add one L1 hit event
+       each and no L1 miss or L2 event
    * - ``top_random_s1`` to ``top_random_s3``, ``top_random_errors``
      - 3,000 random lookups over every regime and page size, with random
        subordinate and check-port errors in ``top_random_errors``

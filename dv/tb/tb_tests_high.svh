@@ -82,7 +82,6 @@ task automatic bare_alias_case(int core, bit fetch, priv_e priv, bit high_first,
   vaddr_t high[$];
   vaddr_t order[$];
   vaddr_t repeats[$];
-  alp_lookup lookups[$];
   string tlb = fetch ? "ITLB" : "DTLB";
   string mode = (priv == PRIV_M) ? "M" : "S";
   string label = $sformatf(
@@ -112,17 +111,6 @@ task automatic bare_alias_case(int core, bit fetch, priv_e priv, bit high_first,
     drain();
     check_l1_events(earlier, 0, int'(!fetch), 0, int'(fetch), first);
     check_answer(lookup, paddr_t'(va), label);
-    lookups.push_back(lookup);
-  end
-
-  // Compare the pages' answers
-  foreach (lookups[i]) begin
-    for (int k = i + 1; k < lookups.size(); k++) begin
-      paddr_t first = lookups[i].seen.paddr;
-      paddr_t second = lookups[k].seen.paddr;
-      check(first[PaWidth-1:HighPaLsb] != second[PaWidth-1:HighPaLsb], $sformatf(
-            "%s: answers %h and %h are equal in PA bits 55:50", label, first, second));
-    end
   end
 
   // Repeat every page from the L1
@@ -136,40 +124,18 @@ function automatic paddr_t mapped_paddr(vaddr_t va, vaddr_t page_va, ppn_t ppn, 
   return paddr_t'({base, 12'h000}) + paddr_t'(va - page_va);
 endfunction
 
-// Upper-half and lower-half pages with the same low bits, walked once and then hit
-task automatic upper_half_case(alp_space space, int core, string name);
-  vaddr_t upper_bit = vaddr_t'(1) << (space.va_bits - 1);
-  vaddr_t region = space.canonical(space.random_va(SIZE_1G) | upper_bit);
-  vaddr_t pages[$];
-  ppn_t ppns[$];
-  page_size_e sizes[$];
+// Walk pages of one half on both TLBs, then hit them
+// Each half runs on its own, to keep the pages in flight well below the 16 entries of
+// the smallest DTLB.
+task automatic half_round(alp_space space, int core, string name, vaddr_t pages[$], ppn_t ppns[$],
+                          page_size_e sizes[$]);
   vaddr_t repeats[$];
   alp_lookup loads[$];
   alp_lookup fetches[$];
   event_counts_t earlier;
 
-  // Map one 2 MiB page and four 4 KiB pages in distinct 2 MiB slots of each half
-  for (int slot = 0; slot < 5; slot++) begin
-    page_size_e size = (slot == 0) ? SIZE_2M : SIZE_4K;
-    vaddr_t page = (size == SIZE_4K) ? vaddr_t'($urandom_range(511, 0)) : '0;
-    vaddr_t upper = region + (vaddr_t'(slot) << 21) + (page << 12);
-    for (int half = 0; half < 2; half++) begin
-      vaddr_t va = (half == 1) ? (upper & (upper_bit - 1)) : upper;
-      ppn_t   ppn = random_ppn();
-      space.map_page(va, ppn, size, alp_pte_flags("VRWXAD"), size);
-      pages.push_back(va);
-      ppns.push_back(ppn);
-      sizes.push_back(size);
-    end
-  end
-  foreach (pages[i]) begin
-    string half = (i % 2 == 0) ? "upper" : "lower";
-    check(space.canonical(pages[i]) == pages[i] && pages[i][XlenWidth-1] == (i % 2 == 0), $sformatf(
-          "%s: page %h is not a canonical %s-half address", name, pages[i], half));
-  end
-
-  // Walk each page once on the DTLB and the ITLB
-  phase({name, ": walk upper-half and lower-half pages"});
+  // Walk each page once
+  phase({name, ": walk"});
   earlier = event_counts();
   foreach (pages[i]) begin
     vaddr_t va = pages[i] + vaddr_t'({$urandom_range(511, 0), 3'b000});
@@ -178,13 +144,21 @@ task automatic upper_half_case(alp_space space, int core, string name);
   end
   drain();
   check_l1_events(earlier, 0, pages.size(), 0, pages.size(), {name, " walks"});
+
+  // Check answers and the entry size the model gives
   foreach (pages[i]) begin
     paddr_t intended = mapped_paddr(loads[i].req.vaddr, pages[i], ppns[i], sizes[i]);
+    page_size_e cached;
     check_answer(loads[i], intended, {name, " DTLB walk"});
     check_answer(fetches[i], intended, {name, " ITLB walk"});
+    void'(model.predict(loads[i].req, sb.ctrl, core_id_t'(core)));
+    cached = model.last_entry.size;
+    check(cached == sizes[i], $sformatf(
+          "%s: model caches %h as size %0d, the case intends %0d", name, pages[i], cached, sizes[i]
+          ));
   end
 
-  // Hit the same pieces and other pieces of the 2 MiB pages
+  // Hit the same pieces, and other pieces of 2 MiB pages
   foreach (pages[i]) begin
     repeats.push_back(pages[i] + vaddr_t'({$urandom_range(511, 0), 3'b000}));
     if (sizes[i] == SIZE_2M) begin
@@ -194,6 +168,43 @@ task automatic upper_half_case(alp_space space, int core, string name);
   phase({name, ": repeat from the L1"});
   expect_quiet_hits(core, repeats, space.ctx, ACC_LOAD, {name, " DTLB"});
   expect_quiet_hits(core, repeats, space.ctx, ACC_FETCH, {name, " ITLB"});
+endtask
+
+// Upper-half and lower-half pages with the same low bits
+task automatic upper_half_case(alp_space space, int core, string name);
+  vaddr_t upper_bit = vaddr_t'(1) << (space.va_bits - 1);
+  vaddr_t region = space.canonical(space.random_va(SIZE_1G) | upper_bit);
+  vaddr_t pages[2][$];
+  ppn_t ppns[2][$];
+  page_size_e sizes[2][$];
+
+  // Map one 2 MiB and four 4 KiB pages in each half
+  for (int slot = 0; slot < 5; slot++) begin
+    page_size_e size = (slot == 0) ? SIZE_2M : SIZE_4K;
+    vaddr_t page = (size == SIZE_4K) ? vaddr_t'($urandom_range(511, 0)) : '0;
+    vaddr_t upper = region + (vaddr_t'(slot) << 21) + (page << 12);
+    for (int half = 0; half < 2; half++) begin
+      vaddr_t va = (half == 1) ? (upper & (upper_bit - 1)) : upper;
+      ppn_t   ppn = random_ppn();
+      space.map_page(va, ppn, size, alp_pte_flags("VRWXAD"), size);
+      pages[half].push_back(va);
+      ppns[half].push_back(ppn);
+      sizes[half].push_back(size);
+    end
+  end
+
+  // Check the stimulus
+  for (int half = 0; half < 2; half++) begin
+    foreach (pages[half][i]) begin
+      vaddr_t va = pages[half][i];
+      string  which = (half == 0) ? "upper" : "lower";
+      check(space.canonical(va) == va && va[XlenWidth-1] == (half == 0), $sformatf(
+            "%s: page %h is not a canonical %s-half address", name, va, which));
+    end
+  end
+
+  half_round(space, core, {name, " upper half"}, pages[0], ppns[0], sizes[0]);
+  half_round(space, core, {name, " lower half"}, pages[1], ppns[1], sizes[1]);
 endtask
 
 // Bare aliases in PA bits 55:50 and L1 hits on upper-half virtual addresses
@@ -206,6 +217,7 @@ task automatic test_high_addresses();
   int group = 0;
   start_test();
 
+  // Bare aliases on every core
   for (int core = 0; core < NumCores; core++) begin
     phase($sformatf("core %0d: Bare pages that differ only in PA bits 55:50", core));
     for (int fetch = 0; fetch < 2; fetch++) begin
@@ -218,6 +230,7 @@ task automatic test_high_addresses();
     end
   end
 
+  // Upper-half spaces
   sv39.single(AtpSv39, asid_t'(16'h0139));
   sv48.single(AtpSv48, asid_t'(16'h0148));
   guest.guest(AtpSv48, asid_t'(16'h0150), AtpSv48, vmid_t'(14'h0150), guest_tables);
