@@ -288,9 +288,9 @@ Weaknesses
        each slot, 4 GB for a translation, 3.5 GB for a compile job, 1 GB for
        a run) and to ``JOBS`` runs, and ``make ci`` runs the proofs at nice
        10, longest first. No proof, test or mutant was taken out. The last
-       full run, on a clean clone of commit 977b00a with an empty
-       ``HOME``, passed in 37 minutes 9 seconds with 119 proofs, 33 mutants
-       and 364 tests, 7 minutes 9 seconds over the aim. It ran alone on the
+       full run, on a clean clone of commit 573f5a9 with an empty
+       ``HOME``, passed in 36 minutes 56 seconds with 119 proofs, 34 mutants
+       and 366 tests, 6 minutes 56 seconds over the aim. It ran alone on the
        machine, with the Debian packages already installed.
    * - ``make synth`` memory and time
      - The whole top needs about 13 GB (a peak of 12,739 MB by the synthesis
