@@ -61,17 +61,17 @@ task automatic expect_quiet_hits(int core, vaddr_t vas[$], xlate_ctx_t ctx, acce
 endtask
 
 // Check an answer against the model and the address the case intends
-function automatic void check_answer(alp_lookup lookup, paddr_t intended, string label);
+// Returns the size at which the model caches the translation.
+function automatic page_size_e check_answer(alp_lookup lookup, paddr_t intended, string label);
   lookup_rsp_t predicted = model.predict(lookup.req, sb.ctrl, core_id_t'(lookup.core));
   string model_text = model.rsp_string(predicted);
-  string seen_text = model.rsp_string(lookup.seen);
   vaddr_t va = lookup.req.vaddr;
+  string why = "never answered";
+  bit matched = lookup.answered && model.rsp_match(predicted, lookup.seen, why);
   check(!predicted.fault && predicted.paddr == intended, $sformatf(
         "%s: model answers %h with %s, the case intends %h", label, va, model_text, intended));
-  check(
-      lookup.answered && !lookup.seen.fault && lookup.seen.paddr == predicted.paddr &&
-        lookup.seen.pbmt == predicted.pbmt && lookup.seen.tag_attr == predicted.tag_attr,
-      $sformatf("%s: %h answered %s, model %s", label, va, seen_text, model_text));
+  check(matched, $sformatf("%s: answer to %h: %s", label, va, why));
+  return model.last_entry.size;
 endfunction
 
 // Bare pages equal in PA bits 49:12, one at a time on one TLB of a core
@@ -110,7 +110,7 @@ task automatic bare_alias_case(int core, bit fetch, priv_e priv, bit high_first,
     alp_lookup lookup = want(core, va, access, space.ctx, FAULT_NONE, label);
     drain();
     check_l1_events(earlier, 0, int'(!fetch), 0, int'(fetch), first);
-    check_answer(lookup, paddr_t'(va), label);
+    void'(check_answer(lookup, paddr_t'(va), label));
   end
 
   // Repeat every page from the L1
@@ -148,11 +148,8 @@ task automatic half_round(alp_space space, int core, string name, vaddr_t pages[
   // Check answers and the entry size the model gives
   foreach (pages[i]) begin
     paddr_t intended = mapped_paddr(loads[i].req.vaddr, pages[i], ppns[i], sizes[i]);
-    page_size_e cached;
-    check_answer(loads[i], intended, {name, " DTLB walk"});
-    check_answer(fetches[i], intended, {name, " ITLB walk"});
-    void'(model.predict(loads[i].req, sb.ctrl, core_id_t'(core)));
-    cached = model.last_entry.size;
+    page_size_e cached = check_answer(loads[i], intended, {name, " DTLB walk"});
+    void'(check_answer(fetches[i], intended, {name, " ITLB walk"}));
     check(cached == sizes[i], $sformatf(
           "%s: model caches %h as size %0d, the case intends %0d", name, pages[i], cached, sizes[i]
           ));
